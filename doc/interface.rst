@@ -1,0 +1,963 @@
+===========================
+Scheelite-FH interface
+===========================
+
+Scheelite-FH receives one market-data feed on two duplicated Ethernet lines (A and B) and a recovery stream, and delivers one gap-free, in-order message stream to a per-symbol fair-value filter for 4,096 symbols. Each applied message produces a 128-bit record for the quote engine. A hedge signal is produced when a committed fair value leaves its hysteresis band. Gaps in the sequence are requested from the host on the gap-request stream and filled from the recovery stream, and messages beyond a gap are applied speculatively until the gap closes.
+
+This document specifies what is seen at the ports and registers. It is the reference for the transaction-level model and the testbench. Internal unit interfaces are described in the microarchitecture document.
+
+Clock and reset
+===============
+
+The block has one clock, ``clk``, at 390.625 MHz, and one active-low asynchronous reset, ``rst_n``. The reset is released through a two-stage synchronizer, so the block leaves reset two rising edges after ``rst_n`` rises. There is one clock domain, so a reset always resets the whole block. No port accepts a transfer while the block is in reset or while the reset sweep runs (see `Reset and sweep`_).
+
+Ports
+=====
+
+Every stream follows AXI4-Stream rules. Byte ``i`` of a beat is ``tdata[8*i+7:8*i]``, and byte 0 is the first on the wire.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 10 60
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Clock, 390.625 MHz.
+   * - ``rst_n``
+     - in
+     - 1
+     - Asynchronous reset, active low.
+   * - ``s_a_tdata``
+     - in
+     - 64
+     - Line A frame data.
+   * - ``s_a_tkeep``
+     - in
+     - 8
+     - Line A byte enables. All ones except on the last beat, where they are contiguous from bit 0.
+   * - ``s_a_tvalid``
+     - in
+     - 1
+     - Line A beat valid. There is no ``tready``, so every beat is taken.
+   * - ``s_a_tlast``
+     - in
+     - 1
+     - Line A last beat of a frame.
+   * - ``s_a_tuser``
+     - in
+     - 1
+     - Line A bad FCS, valid on the last beat.
+   * - ``s_b_*``
+     - in
+     -
+     - Line B, the same five signals as line A. Absent in the ``SFH_NO_LINEB`` build.
+   * - ``s_r_tdata``
+     - in
+     - 64
+     - Recovery stream data (retransmissions and snapshots from the host).
+   * - ``s_r_tkeep``
+     - in
+     - 8
+     - Recovery stream byte enables, as for line A.
+   * - ``s_r_tvalid``
+     - in
+     - 1
+     - Recovery stream beat valid.
+   * - ``s_r_tready``
+     - out
+     - 1
+     - Recovery stream ready.
+   * - ``s_r_tlast``
+     - in
+     - 1
+     - Recovery stream last beat.
+   * - ``s_r_tuser``
+     - in
+     - 2
+     - Bit 0 is a bad FCS, valid on the last beat. Bit 1 marks a snapshot frame, valid on the first beat.
+   * - ``m_gap_tdata``
+     - out
+     - 160
+     - Gap request (see `Gap requests`_).
+   * - ``m_gap_tvalid``
+     - out
+     - 1
+     - Gap request valid.
+   * - ``m_gap_tready``
+     - in
+     - 1
+     - Gap request ready.
+   * - ``m_rec_tdata``
+     - out
+     - 128
+     - Record (see `Records`_).
+   * - ``m_rec_tvalid``
+     - out
+     - 1
+     - Record valid.
+   * - ``m_rec_tready``
+     - in
+     - 1
+     - Record ready.
+   * - ``m_hdg_tdata``
+     - out
+     - 64
+     - Hedge signal (see `Hedge gate`_).
+   * - ``m_hdg_tvalid``
+     - out
+     - 1
+     - Hedge valid for exactly one cycle. The stream has no ``tready`` and the quote engine must take every hedge.
+   * - ``irq``
+     - out
+     - 1
+     - Interrupt, the OR of ``IRQ_STATUS`` and ``IRQ_ENABLE``.
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1
+     - APB4 control.
+   * - ``paddr``
+     - in
+     - 16
+     - APB4 byte address. Bits 1:0 are ignored.
+   * - ``pwdata``
+     - in
+     - 32
+     - APB4 write data.
+   * - ``pstrb``
+     - in
+     - 4
+     - APB4 write strobes. Every register is written whole, and a write with ``pstrb`` other than all ones is completed with ``pslverr``.
+   * - ``pprot``
+     - in
+     - 3
+     - APB4 protection, ignored.
+   * - ``prdata``
+     - out
+     - 32
+     - APB4 read data.
+   * - ``pready``
+     - out
+     - 1
+     - APB4 ready.
+   * - ``pslverr``
+     - out
+     - 1
+     - APB4 error.
+
+Frames
+======
+
+Framing
+-------
+
+Lines A and B and the recovery stream carry Ethernet frames without preamble and without the FCS bytes. A frame is accepted when it has, in order:
+
+* destination and source MAC addresses (12 bytes, not checked),
+* an optional 802.1Q tag (ethertype 0x8100 and two bytes of tag control), then ethertype 0x0800,
+* an IPv4 header of exactly 20 bytes (version 4, IHL 5), with no fragmentation (MF clear, offset zero), protocol 17, and a correct header checksum,
+* a UDP header whose length equals the IPv4 total length minus 20,
+* a UDP payload of at most 1,472 bytes that starts with the sequenced header.
+
+The UDP checksum is not checked. Bytes after the IPv4 total length (Ethernet padding) are ignored. A frame longer than 1,522 bytes is cut at 1,522 bytes and counted as truncated.
+
+On lines A and B, the destination IPv4 address and UDP destination port must match a valid entry of the group filter (``GROUP_IP`` and ``GROUP_PORT``). The recovery stream is not filtered.
+
+Sequenced header
+----------------
+
+The UDP payload starts with a sequenced header of ``HDR_LEN`` bytes (at most 32). The session is the 8 bytes at ``SESSION_OFF``, the sequence number of the first message is the 8 bytes at ``SEQ_OFF``, and the message count is the 2 bytes at ``COUNT_OFF``. All three are big-endian and must lie inside the header. The reset values describe MoldUDP64, whose 10-byte session is represented by its last 8 bytes.
+
+A header with a message count of zero is a heartbeat. It carries no message and does not move ``expected``.
+
+Messages
+--------
+
+The message area follows the sequenced header and runs to the end of the UDP payload. It holds a sequence of messages, each a 2-byte big-endian length ``L`` followed by ``L`` bytes of body. Message ``i`` (from 0) of a frame has sequence number ``first + i``. The message area must hold exactly ``count`` messages and end exactly at the end of the payload.
+
+Snapshot frames
+---------------
+
+A recovery-stream frame whose first beat has ``s_r_tuser[1]`` set is a snapshot frame. Its header sequence number ``N`` is the point its records are valid as of, and its messages are snapshot records that consume no sequence numbers. Retransmission frames may arrive between the frames of one snapshot.
+
+Drop rules
+----------
+
+Every frame is counted in its line's ``FRAMES`` counter. A frame that fails a check is counted once, in the first matching counter of the table below, and none of its messages has any effect.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 20 45
+
+   * - Failure
+     - Counter
+     - Known
+   * - ethertype, IPv4 version, IHL, fragment or protocol
+     - ``IP_HDR``
+     - in the header, frame never leaves the ingress
+   * - IPv4 header checksum
+     - ``IP_CSUM``
+     - in the header, frame never leaves the ingress
+   * - UDP length not IPv4 total length minus 20, payload over 1,472 bytes or shorter than ``HDR_LEN``
+     - ``UDP_LEN``
+     - in the header, frame never leaves the ingress
+   * - group filter miss (lines A and B)
+     - ``GROUP_MISS``
+     - in the header, frame never leaves the ingress
+   * - bad FCS (``tuser`` on the last beat)
+     - ``BAD_FCS``
+     - at the end of the frame
+   * - frame FIFO full (lines A and B)
+     - ``FIFO_OVF``
+     - at the end of the frame
+   * - frame ends before the IPv4 total length, or is over 1,522 bytes
+     - ``TRUNC``
+     - at the end of the frame
+   * - a message length runs past the end of the payload, or fewer than 2 bytes remain for a length
+     - ``OVERRUN``
+     - at the end of the frame
+   * - message count differs from the header count
+     - ``COUNT``
+     - at the end of the frame
+
+A frame failing a check found at the end of the frame is a bad frame. If it was being forwarded cut-through, its effects are rolled back as described in `Provisional frames`_. Otherwise it is discarded before any message is used.
+
+Within a good frame, a message whose type is unknown or whose locator is not in the locator table is a no-op. It consumes its sequence number, produces no record and is counted in ``UNKNOWN_TYPE`` or ``UNKNOWN_LOC`` of the frame's line.
+
+Line FIFOs
+----------
+
+Lines A and B have no backpressure. Each line's frame FIFO holds 8,192 bytes of message area (512 words of 16 bytes) and 16 frames. When a frame does not fit, the rest of it is discarded and the frame is bad (``FIFO_OVF``). The recovery stream deasserts ``s_r_tready`` instead and loses nothing.
+
+Sequencing
+==========
+
+Session and expected
+--------------------
+
+The block tracks the current session, ``expected`` (one past the highest delivered sequence number), and up to four gaps. Only a good frame can create a gap, change the session or trigger the window limit. The first good frame on line A or B after reset starts the session, and ``expected`` is set to its first sequence number. That frame is delivered whole.
+
+Keep rule and trimming
+----------------------
+
+A message of a frame of the current session is kept if its sequence number lies in an open gap or at or beyond ``expected``. Every other message is a duplicate and is trimmed. A frame whose messages are all duplicates is dropped whole and counted in ``DUPLICATE``. A frame that is half duplicate and half fill delivers only the fill.
+
+A kept message at or beyond ``expected`` moves ``expected`` past it. When the first kept message of a frame lies beyond ``expected`` and no gap entry covers the range, the range from ``expected`` up to that message is a new gap.
+
+Cut-through and verified frames
+-------------------------------
+
+A frame from line A or B whose first kept message is ``expected``, with no real gap open and a session already started, is forwarded cut-through: its messages are applied before the frame's end is checked. Its records are provisional until its verdict. Every other frame is forwarded only after its end checks have passed. Only one cut-through frame is in flight at a time.
+
+Provisional frames
+------------------
+
+A cut-through frame ends with a ``VERDICT`` record. A good verdict commits every provisional record of the frame. A bad verdict discards them: ``expected`` returns to the frame's first sequence number, the committed state of every symbol is unchanged, and one ``CORRECTION`` record carrying the committed fair value goes out for every symbol the frame touched, in the order of their first message in the frame. The frame's sequence numbers are then delivered again from the other line or the recovery stream, and produce records again.
+
+Gaps
+----
+
+A new gap first waits in B-wait for ``BWAIT`` cycles, so that the other line can deliver the missing range in order. Frames beyond the gap are held in their FIFOs during B-wait. Hedging is suppressed from the cycle the gap is detected. If the missing range arrives in order within B-wait, the gap closes without a request.
+
+When B-wait expires the gap becomes real. A gap request (session, first missing sequence number, count) is offered on the gap-request stream, the held frames are forwarded as post-gap frames, and their messages are applied speculatively. If no fill has closed the gap ``REQ_TIMEOUT`` cycles after a request was accepted, the request is sent again with the attempt number increased, up to ``RETRY_LIMIT`` retries. The gap request stream waits on ``m_gap_tready``, and the timeout counts from acceptance.
+
+A gap is filled by messages in its range from any line or the recovery stream. Messages may arrive in any order and any grouping. A fill of part of a gap shrinks it, or splits it when there is a free gap entry. A gap closes when every message in its range has been delivered.
+
+A gap that is still open when its last retry times out is declared lost. A lost gap is treated as filled with nothing, so the commit point passes it. A ``LOST`` record reports the interval, and every symbol becomes stale. Every gap closes or is declared lost within ``REQ_TIMEOUT`` x (``RETRY_LIMIT`` + 1) + 64 cycles of its first request. The last four lost intervals are kept in ``LOST_*`` registers. A later message inside one of them, or a snapshot older than the newest of them, is discarded and counted as late.
+
+Window limit and gap entries
+----------------------------
+
+The replay buffer holds 8,192 rows, one per sequence number modulo 8,192. When a good frame would move ``expected`` past ``C + 8192``, where ``C`` is the commit point, the oldest open gap is declared lost until the frame fits. A walking symbol whose pending row would be overwritten becomes stale and produces a ``STALE`` record.
+
+A frame that would open a fifth gap is dropped and counted in the block counter ``NO_ENTRY``. The highest sequence number of such a frame is remembered, hedging stays suppressed until ``expected`` passes it, and its range is opened as a gap as soon as an entry is free.
+
+Session change
+--------------
+
+Frames of retired sessions are dropped and counted in ``RETIRED`` (on the recovery stream they are also counted as late fills). A good frame on line A or B with a session never seen since reset starts a session change: every open gap is declared lost, the old session is retired, ``expected`` restarts at the frame's first sequence number and the frame is delivered. A session change is always a lost interval, even with no gap open. It produces a ``SESSION`` record and every symbol becomes stale. The block remembers the last four retired sessions. A frame of a session that is neither current nor remembered counts as never seen.
+
+Message normalization
+=====================
+
+Type table
+----------
+
+The message type is the body byte at ``TYPE_OFF``. Each of the 16 type-table entries holds a valid bit, the type code, an action, a byte order, a bid-side code, a condition code and eight field descriptors. The first valid entry whose code matches gives the message's layout. A message that matches no entry, has a body shorter than ``TYPE_OFF + 1`` bytes, or has an enabled field that extends past its body is of unknown type.
+
+A field descriptor gives an enable bit, a byte offset in the body (0 to 63) and a length of 1 to 8 bytes. The value is read big-endian, or little-endian if the entry says so, zero-extended to 64 bits and then cut to the width of its destination.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Field
+     - Name
+     - Use
+   * - 0
+     - locator
+     - Looked up in the locator table to give the symbol. Low 32 bits.
+   * - 1
+     - price
+     - Price in price units, or the bid price of a snapshot record. Low 32 bits, unsigned.
+   * - 2
+     - size
+     - Size, or the bid size of a snapshot record. Low 32 bits, unsigned.
+   * - 3
+     - time
+     - Exchange timestamp. The tick is bits ``TS_SHIFT + 31`` to ``TS_SHIFT`` of the 64-bit value.
+   * - 4
+     - side
+     - For action ``SIDE``, equal to the bid-side code means a bid update, anything else an ask update.
+   * - 5
+     - ask price
+     - Ask price of a snapshot record.
+   * - 6
+     - ask size
+     - Ask size of a snapshot record.
+   * - 7
+     - condition
+     - If enabled and its low byte differs from the entry's condition code, the message is a no-op that consumes its sequence number and is not counted.
+
+A disabled field reads as zero. The actions are ``NOOP`` (0), ``BID`` (1), ``ASK`` (2), ``TRADE`` (3), ``SNAPSHOT`` (4) and ``SIDE`` (5). A ``SNAPSHOT`` type is only meaningful in snapshot frames, and a ``SNAPSHOT`` message in a sequenced frame, or any other type in a snapshot frame, is a no-op.
+
+Normalized message
+------------------
+
+After the type table and the locator lookup every message is carried as the normalized message below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 10 65
+
+   * - Field
+     - Bits
+     - Meaning
+   * - sequence
+     - 64
+     - ``first + i``, or ``N`` for a snapshot record
+   * - line
+     - 2
+     - 0 line A, 1 line B, 2 recovery
+   * - symbol
+     - 12
+     - symbol index from the locator table
+   * - action
+     - 3
+     - ``BID``, ``ASK``, ``TRADE``, ``SNAPSHOT`` or ``NOOP`` (``SIDE`` is resolved)
+   * - price
+     - 32
+     - price, or bid price of a snapshot record
+   * - size
+     - 32
+     - size, or bid size of a snapshot record
+   * - tick
+     - 32
+     - timestamp tick
+   * - ask price, ask size
+     - 32 each
+     - snapshot records only
+
+Replay row
+----------
+
+A message logged in the replay buffer is stored at slot ``sequence mod 8192`` as a 128-bit row.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 15 65
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 31:0
+     - tick
+     - timestamp tick
+   * - 63:32
+     - size
+     - size
+   * - 95:64
+     - price
+     - price
+   * - 98:96
+     - action
+     - ``BID``, ``ASK``, ``TRADE`` or ``NOOP``
+   * - 110:99
+     - symbol
+     - symbol index
+   * - 111
+     - fill
+     - the row was stored by a fill, not appended to a chain
+   * - 127:112
+     - tag
+     - sequence bits 28:13
+
+Snapshot records are never logged. Whether a slot holds a delivered message is known from the sequence state, never from the row, so a row left from before reset is never used.
+
+Symbol lookup
+=============
+
+The locator table holds up to 4,096 locators in two banks of 512 sets of 4 ways, and a fully associative stash of 128 entries. A locator ``k`` may be placed in set ``h0(k)`` of bank 0, set ``h1(k)`` of bank 1, or the stash, where
+
+* ``fold(x) = x[8:0] ^ x[17:9] ^ x[26:18] ^ {4'b0, x[31:27]}``,
+* ``h0(k) = fold(k)``,
+* ``h1(k) = fold({k[15:0], k[31:16]} ^ 32'h5BD1E995)``.
+
+The host places each locator and may move entries between their candidate places. The table must never hold one locator in two valid places. A lookup finds a locator in whichever of its three places holds it.
+
+Fair value
+==========
+
+Each symbol has a state of bid price, bid size, ask price, ask size (32 bits each, unsigned), a fair value ``fv`` (48 bits, unsigned, 16 fraction bits), the last tick, the applied point (the sequence number of the last message applied) and valid bits for ``fv`` and the tick. After the reset sweep every field is zero and both valid bits are clear.
+
+The arithmetic below is exact. ``>>`` truncates toward minus infinity, and all products are exact.
+
+Observation
+-----------
+
+A ``BID`` message sets the bid price and size, an ``ASK`` message the ask price and size. After a book update the observation ``x`` is the microprice if both sizes are nonzero, and there is no observation otherwise. A ``TRADE`` message leaves the book unchanged and its observation is ``x = price << 16``.
+
+Microprice
+----------
+
+With bid ``b``, ask ``a``, bid size ``qb`` and ask size ``qa``:
+
+1. ``S = qb + qa`` (33 bits). ``k`` is the number of leading zeros of ``S`` as a 33-bit value, and ``m = S << k`` (33 bits, bit 32 set).
+2. ``i = m[31:22]``, and ``R = RECIP[i]``, where ``RECIP[i] = floor(2^27 / (2049 + 2i) + 1/2)`` (16 bits).
+3. ``P = m[32:9] * R`` (40 bits), ``e = 2^40 - P``, ``r1 = (R * e) >> 25``.
+4. ``w = min((qb * r1 << k) >> 38, 2^24)``.
+5. ``x = (b << 16) + (((a - b) * w) >> 8)``, where ``a - b`` is signed.
+
+Decay
+-----
+
+If the tick is valid, ``dt = (tick - last_tick) mod 2^32``. The decay factor is zero if the tick is not valid or ``dt >= 2^30``, and otherwise
+
+* ``a01 = (E0[dt[9:0]] * E1[dt[19:10]] + 2^23) >> 24``,
+* ``alpha = (a01 * E2[dt[29:20]] + 2^23) >> 24``,
+
+where ``E0``, ``E1`` and ``E2`` are the host-loaded exp tables of 25-bit entries (value ``2^24`` is 1.0). A host computes ``Ej[n] = round(2^24 * exp(-n * 2^(10j) / tau))``.
+
+Update
+------
+
+When a message has an observation ``x``:
+
+* ``fv = (alpha * fv + (2^24 - alpha) * x + 2^23) >> 24`` if ``fv`` is valid, and ``fv = x`` otherwise,
+* ``fv`` becomes valid, the last tick becomes the message tick and the tick becomes valid.
+
+Every applied message sets the applied point to its sequence number, whether or not it has an observation.
+
+A snapshot record sets the book from its bid and ask fields, sets ``fv`` to the microprice if both sizes are nonzero (``fv`` becomes invalid otherwise), sets the last tick from its tick, and sets the applied point to ``N``.
+
+Per-symbol state and commit
+===========================
+
+Symbol states
+-------------
+
+Each symbol keeps its state in two banks, and a version bit names the bank that holds committed state. The applied point is part of the state. A message at or below its symbol's applied point only consumes its sequence number and produces no record.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - State
+     - Meaning
+   * - clean
+     - The committed bank is current and nothing is pending.
+   * - speculative
+     - The other bank holds committed state plus every pending message of the symbol.
+   * - poisoned
+     - The other bank is invalid. Pending messages wait for the scan and then a walk.
+   * - lagging
+     - Every pending message is linked on the symbol's chain in order, and a walk is due.
+   * - restoring
+     - A snapshot set committed state as of ``N``, and the scan applies the symbol's logged messages above ``N``.
+   * - stale
+     - Not trusted. Its messages are logged but not applied, and it never signals.
+
+After the reset sweep every symbol is clean, or stale if ``CTRL.INIT_STALE`` is set.
+
+Commit point
+------------
+
+The commit point ``C`` is the sequence number below which every delivered message is committed. It advances with in-order fills and with the scan, and it stops at the oldest open gap. With no gap open and no walk pending, ``C`` equals ``expected``.
+
+Message handling
+----------------
+
+The handling of each message depends on how it was delivered and on its symbol's state.
+
+* A message of a cut-through frame is applied provisionally when its symbol is clean. For a symbol in any other state it is logged, and linked when the symbol is poisoned, lagging or restoring.
+* A message of a good frame with no real gap open (a held frame drained after B-wait, or a frame that had to be checked first) is applied to committed state when its symbol is clean, and handled as a cut-through message otherwise.
+* A post-gap message (beyond an open real gap) of a clean or speculative symbol is applied speculatively, and the symbol becomes speculative. For a poisoned, lagging or restoring symbol it is logged and linked. For a stale symbol it is logged.
+* A fill at ``C`` for a clean, speculative or poisoned symbol is applied to committed state, and a speculative symbol becomes poisoned. Any other fill is logged unlinked, and its symbol becomes poisoned unless it is restoring or stale.
+
+When the oldest gap closes and other gaps remain, the scan applies the logged messages of speculative, poisoned and restoring symbols to committed state in sequence order up to the next gap, and ``C`` moves there. When the last gap closes, every speculative symbol becomes clean at once (a flip) and a ``COMMIT`` record goes out. The scan then continues to ``expected``, after which every poisoned symbol becomes lagging and replays its chain (a walk). A walk's messages produce ``REPLAY`` records, and a ``SYM_COMMIT`` record when the symbol becomes clean. A restoring symbol becomes clean when the scan reaches ``C``, or poisoned if a gap is open there.
+
+Untouched symbols resume hedging within 16 cycles of the last missing message passing the block.
+
+Snapshots
+---------
+
+A snapshot record for a stale symbol restores its state as of ``N`` and makes it restoring, and a ``RESTORE`` record goes out. A record is discarded and counted as late (``LATE_SNAPS``) if ``N`` is older than the oldest message the replay buffer still holds or below the last sequence number of the newest lost interval. A record for a symbol that is not stale is ignored and counted in ``LATE_SNAPS`` as well.
+
+Records
+=======
+
+Every applied message, correction, verdict, commit, walk completion, lost interval, stale event, restore and session change produces one 128-bit record.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 15 70
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 63:0
+     - sequence
+     - message sequence number, or as the kind says
+   * - 111:64
+     - value
+     - fair value after the message (16 fraction bits), or as the kind says
+   * - 123:112
+     - symbol
+     - symbol index, or zero
+   * - 127:124
+     - kind
+     - see below
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 72
+
+   * - Kind
+     - Name
+     - Meaning
+   * - 0
+     - ``COMMITTED``
+     - A message applied to committed state. Final.
+   * - 1
+     - ``PROVISIONAL``
+     - A message of a cut-through frame, final once the frame's ``VERDICT`` is good.
+   * - 2
+     - ``SPECULATIVE``
+     - A post-gap message applied speculatively. Final at the next ``COMMIT`` unless a later record for the same sequence number replaces it.
+   * - 3
+     - ``REPLAY``
+     - A message replayed by a walk. Final at its symbol's ``SYM_COMMIT``.
+   * - 4
+     - ``VERDICT``
+     - End of a cut-through frame. Sequence is the frame's first kept sequence number, value bits 15:0 its kept message count, and value bit 47 is set for a good frame.
+   * - 5
+     - ``CORRECTION``
+     - Committed fair value of a symbol touched by a bad frame. Sequence is the symbol's applied point.
+   * - 6
+     - ``COMMIT``
+     - The last gap closed. Sequence is ``expected`` at the flip. Symbol zero.
+   * - 7
+     - ``SYM_COMMIT``
+     - A walk finished and the symbol is clean. Sequence is its applied point, value its fair value.
+   * - 8
+     - ``LOST``
+     - A lost interval. Sequence is its first sequence number, value bits 47:0 its length. Every symbol is stale.
+   * - 9
+     - ``STALE``
+     - One symbol became stale. Sequence is its applied point.
+   * - 10
+     - ``RESTORE``
+     - A snapshot restored the symbol. Sequence is ``N``, value the reseeded fair value.
+   * - 11
+     - ``SESSION``
+     - A session change. Sequence is the new session, value bits 47:0 the new ``expected`` low bits. Every symbol is stale.
+
+The committed value of a sequence number is carried by the last message record (kinds 0 to 3) for it. Per symbol, the committed records are in increasing sequence order. The record stream is backpressured by ``m_rec_tready``. A stalled consumer fills the line FIFOs, which then drop frames that are recovered as ordinary gaps.
+
+Hedge gate
+==========
+
+A hedge is considered for every message record of a clean symbol that becomes final, and for a clean symbol whose suppressed decision is evaluated again. It fires when ``CTRL.HEDGE_EN`` is set, no gap is open or in B-wait, no dropped range is outstanding, and the fair value differs from the symbol's reference by more than its band (``BAND`` table, same scale as ``fv``). The reference then becomes the fair value. A symbol with no reference yet takes the fair value as its reference without a hedge. A provisional decision is held until its frame's verdict. A decision suppressed by a gap or a symbol state sets a pending bit, which is evaluated again when the gate opens for that symbol.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 15 70
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 47:0
+     - value
+     - fair value
+   * - 59:48
+     - symbol
+     - symbol index
+   * - 60
+     - up
+     - set when the fair value rose past the band
+   * - 63:61
+     - reserved
+     - zero
+
+Gap requests
+============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 15 70
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 63:0
+     - session
+     - current session
+   * - 127:64
+     - first
+     - first missing sequence number
+   * - 143:128
+     - count
+     - number of missing messages
+   * - 151:144
+     - attempt
+     - 0 for the first request, then the retry number
+   * - 153:152
+     - gap
+     - gap entry
+   * - 159:154
+     - reserved
+     - zero
+
+Registers
+=========
+
+Registers are 32 bits wide. Reads of undefined bits return zero, writes to read-only registers are ignored, and an access to an unmapped address completes with ``pslverr``. Register accesses complete without wait states. A table write is taken into a one-entry buffer and completes within 16 cycles. A second table write while one is pending waits with ``pready`` low.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 8 12 50
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x0000
+     - ``ID``
+     - RO
+     - 0x53464801
+     - Block identifier.
+   * - 0x0004
+     - ``CTRL``
+     - RW
+     - 0
+     - Bit 0 ``ENABLE`` accepts frames. Bit 1 ``HEDGE_EN`` enables hedges. Bit 2 ``INIT_STALE`` makes every symbol stale at the end of the next sweep.
+   * - 0x0008
+     - ``STATUS``
+     - RO
+     - 0
+     - Bit 0 sweep done, bit 1 gap active (open, in B-wait or dropped range outstanding), bits 4:2 open gaps, bit 5 walks pending, bit 6 table write pending, bit 7 session started.
+   * - 0x000C
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - Bit 0 gap opened, 1 gap lost, 2 session change, 3 late fill, 4 late snapshot, 5 FIFO overflow, 6 symbol stale.
+   * - 0x0010
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - Enables for ``IRQ_STATUS``.
+   * - 0x0014, 0x0018
+     - ``SESSION_LO``, ``_HI``
+     - RO
+     - 0
+     - Current session.
+   * - 0x001C, 0x0020
+     - ``EXPECTED_LO``, ``_HI``
+     - RO
+     - 0
+     - ``expected``.
+   * - 0x0024, 0x0028
+     - ``COMMIT_LO``, ``_HI``
+     - RO
+     - 0
+     - Commit point ``C``.
+   * - 0x0040
+     - ``HDR_LEN``
+     - RW
+     - 20
+     - Sequenced header length in bytes, 8 to 32.
+   * - 0x0044
+     - ``SESSION_OFF``
+     - RW
+     - 2
+     - Session offset in the header.
+   * - 0x0048
+     - ``SEQ_OFF``
+     - RW
+     - 10
+     - Sequence offset in the header.
+   * - 0x004C
+     - ``COUNT_OFF``
+     - RW
+     - 18
+     - Message count offset in the header.
+   * - 0x0050
+     - ``TS_SHIFT``
+     - RW
+     - 0
+     - Timestamp shift for the tick, 0 to 32.
+   * - 0x0054
+     - ``TYPE_OFF``
+     - RW
+     - 0
+     - Offset of the type byte in the body, 0 to 15.
+   * - 0x0058
+     - ``BWAIT``
+     - RW
+     - 470
+     - B-wait in cycles, at most 1,024.
+   * - 0x005C
+     - ``REQ_TIMEOUT``
+     - RW
+     - 20000
+     - Request timeout in cycles (24 bits).
+   * - 0x0060
+     - ``RETRY_LIMIT``
+     - RW
+     - 2
+     - Retries after the first request (4 bits).
+   * - 0x0080 + 8g
+     - ``GROUP_IP[g]``
+     - RW
+     - 0
+     - Group ``g`` (0 to 7) destination IPv4 address.
+   * - 0x0084 + 8g
+     - ``GROUP_PORT[g]``
+     - RW
+     - 0
+     - Bits 15:0 UDP destination port, bit 31 valid.
+   * - 0x0100 + 0x40l + 4c
+     - line counter
+     - RO
+     - 0
+     - Counter ``c`` of line ``l`` (0 A, 1 B, 2 recovery). See `Counters`_.
+   * - 0x0200 + 4c
+     - block counter
+     - RO
+     - 0
+     - Block counter ``c``. See `Counters`_.
+   * - 0x0240 + 16j
+     - ``LOST[j]``
+     - RO
+     - 0
+     - Lost interval ``j`` (0 newest): words first low, first high, last low, last high.
+   * - 0x0300
+     - ``LOC_KEY``
+     - RW
+     - 0
+     - Locator for the next table command.
+   * - 0x0304
+     - ``LOC_DATA``
+     - RW
+     - 0
+     - Bits 11:0 symbol, bit 31 valid.
+   * - 0x0308
+     - ``LOC_INDEX``
+     - RW
+     - 0
+     - Bits 1:0 way, bits 10:2 set, bit 11 bank, bits 22:16 stash entry, bit 23 selects the stash.
+   * - 0x030C
+     - ``LOC_CMD``
+     - WO
+     -
+     - Writing 1 writes ``LOC_KEY`` and ``LOC_DATA`` into the entry at ``LOC_INDEX``. This is a table write.
+   * - 0x0400 + 0x40t
+     - ``TYPE_CTRL[t]``
+     - RW
+     - 0
+     - Type entry ``t`` (0 to 15): bits 7:0 code, 10:8 action, bit 11 little-endian, bits 23:16 bid-side code, bit 31 valid.
+   * - 0x0404 + 0x40t
+     - ``TYPE_COND[t]``
+     - RW
+     - 0
+     - Bits 7:0 condition code.
+   * - 0x0408 + 0x40t + 4f
+     - ``TYPE_FIELD[t][f]``
+     - RW
+     - 0
+     - Field ``f`` (0 to 7): bits 2:0 length minus one, bits 8:3 offset, bit 9 enable.
+   * - 0x1000 + 4n
+     - ``EXP0[n]``
+     - WO
+     - 0
+     - ``E0`` entry ``n`` (bits 24:0). Table write.
+   * - 0x2000 + 4n
+     - ``EXP1[n]``
+     - WO
+     - 0
+     - ``E1`` entry ``n``. Table write.
+   * - 0x3000 + 4n
+     - ``EXP2[n]``
+     - WO
+     - 0
+     - ``E2`` entry ``n``. Table write.
+   * - 0x4000 + 4s
+     - ``BAND[s]``
+     - WO
+     - 0
+     - Hedge band of symbol ``s``, same scale as ``fv`` (32 bits). Table write.
+
+Write-only tables read as zero. Type-table and group-filter registers are flops and take effect in the cycle after the write. A write to the type table while frames are flowing affects messages split after it. Software changes the header offsets and ``HDR_LEN`` only while ``CTRL.ENABLE`` is clear.
+
+Counters
+--------
+
+Counters are 32 bits and wrap. They are cleared by reset only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 72
+
+   * - c
+     - Line counter
+     - Counts
+   * - 0
+     - ``FRAMES``
+     - frames received
+   * - 1
+     - ``BAD_FCS``
+     - bad FCS
+   * - 2
+     - ``IP_HDR``
+     - ethertype, IPv4 version, IHL, fragment or protocol errors
+   * - 3
+     - ``IP_CSUM``
+     - IPv4 checksum errors
+   * - 4
+     - ``UDP_LEN``
+     - UDP and IP length errors
+   * - 5
+     - ``GROUP_MISS``
+     - group filter misses
+   * - 6
+     - ``TRUNC``
+     - truncated or oversized frames
+   * - 7
+     - ``OVERRUN``
+     - message lengths past the payload
+   * - 8
+     - ``COUNT``
+     - message count mismatches
+   * - 9
+     - ``FIFO_OVF``
+     - frames cut by a full FIFO
+   * - 10
+     - ``UNKNOWN_TYPE``
+     - messages of unknown type
+   * - 11
+     - ``UNKNOWN_LOC``
+     - messages with an unknown locator
+   * - 12
+     - ``DUPLICATE``
+     - good frames dropped whole as already delivered
+   * - 13
+     - ``RETIRED``
+     - frames of retired sessions
+   * - 14
+     - ``DROPPED``
+     - good frames dropped for the window limit, a missing gap entry, or as late fills
+   * - 15
+     - ``MESSAGES``
+     - messages kept and passed on
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 72
+
+   * - c
+     - Block counter
+     - Counts
+   * - 0
+     - ``RECORDS``
+     - records sent
+   * - 1
+     - ``HEDGES``
+     - hedges sent
+   * - 2
+     - ``SUPPRESSED``
+     - hedge decisions suppressed
+   * - 3
+     - ``GAPS``
+     - gaps detected
+   * - 4
+     - ``REQUESTS``
+     - gap requests sent, first attempts
+   * - 5
+     - ``RETRIES``
+     - gap requests sent again
+   * - 6
+     - ``LOST``
+     - lost intervals
+   * - 7
+     - ``LATE_FILLS``
+     - late fill messages discarded
+   * - 8
+     - ``LATE_SNAPS``
+     - snapshot records discarded or ignored
+   * - 9
+     - ``REPLAYED``
+     - messages applied by the scan or a walk
+   * - 10
+     - ``CORRECTIONS``
+     - correction records
+   * - 11
+     - ``FLIPS``
+     - commits at a last gap closing
+   * - 12
+     - ``WALKS``
+     - walks finished
+   * - 13
+     - ``WINDOW``
+     - gaps declared lost by the window limit
+   * - 14
+     - ``NO_ENTRY``
+     - frames dropped for want of a gap entry
+   * - 15
+     - ``SESSIONS``
+     - session changes
+
+Reset and sweep
+===============
+
+After reset the block clears the locator table, the symbol state banks, the chain pointers, the hedge state and the exp tables by a sweep of 4,096 cycles. During the sweep, line beats are ignored and not counted, ``s_r_tready`` is low, and table writes wait. Register accesses work. ``STATUS.SWEEP_DONE`` is set when the sweep ends, and frames are accepted from the first cycle after that when ``CTRL.ENABLE`` is set. A frame already in progress when the sweep ends or when ``ENABLE`` is set is ignored up to its last beat.
+
+Where two requests meet
+=======================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Requests
+     - Outcome
+   * - APB locator write and a lookup of the same set
+     - A lookup issued before the write completes sees the old entry, and every later lookup sees the new one. A locator being moved must be written to its new place before its old place is cleared.
+   * - APB exp table or band write and a message of a symbol using it
+     - The write takes one free filter slot. Messages before it use the old value, messages after it the new one.
+   * - APB type-table write and a message being split
+     - The message uses the entry as it was when its type byte was looked up.
+   * - Line A and line B deliver the same sequence number
+     - The first to be forwarded is delivered, the other is trimmed. When both are ready in the same cycle, line A goes first.
+   * - A fill and a live frame both ready
+     - Frames are forwarded one at a time, in the order of this priority: the recovery stream, then line A, then line B, except that a line holding the cut-through continuation of ``expected`` goes first.
+   * - A flip and a message of the same symbol
+     - The flip takes effect at one point of the message stream. Messages before it see the symbol speculative, messages after it see it clean.
+   * - A gap declared lost while a fill for it is being forwarded
+     - The timeout is not checked for a gap while a frame filling it is being forwarded, so the fill completes first.
+   * - Two messages of one symbol in consecutive cycles
+     - The second sees the state written by the first. The block takes one message per cycle at any spacing.

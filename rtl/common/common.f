@@ -1,0 +1,4 @@
+rtl/common/sfh_rst_sync.v
+rtl/common/sfh_ram_sp.v
+rtl/common/sfh_ram_1r1w.v
+rtl/common/sfh_fifo.v
