@@ -1,0 +1,63 @@
+SHELL := /bin/bash
+.DEFAULT_GOAL := all
+
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+
+UNITS := ing arb msx sym spc fv out
+RTL_F := rtl/common/common.f $(foreach u,$(UNITS),rtl/$(u)/$(u).f)
+RTL_TOP := rtl/top/sfh_top.v
+RTL_SRCS := $(shell cat $(RTL_F) 2>/dev/null) $(RTL_TOP)
+RTL_FLAGS := -Irtl/include $(addprefix -f ,$(RTL_F)) $(RTL_TOP)
+LINT_VLT := $(wildcard rtl/*/*.vlt)
+
+# shipped builds and their defines
+BUILDS := default no_lineb
+DEFS_default :=
+DEFS_no_lineb := -DSFH_NO_LINEB
+DEFS_no_spec := -DSFH_NO_SPEC
+
+.PHONY: all lint elab test model clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+
+all: lint test elab
+
+# lint
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	@echo "lint $*: verilator"
+	$(VERILATOR) --lint-only -Wall $(DEFS_$*) $(LINT_VLT) $(RTL_FLAGS) --top-module sfh_top
+	@echo "lint $*: slang"
+	$(SLANG) --quiet -Werror $(DEFS_$*) $(RTL_FLAGS) --top sfh_top
+
+# elaboration checks
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	@mkdir -p build/elab
+	$(YOSYS) -q -l build/elab/$*.log \
+	  -p "read_slang $(DEFS_$*) $(RTL_FLAGS) --top sfh_top" \
+	  -s syn/elab.ys
+	@echo "elab $*: no latch, loop, undriven or multiply driven net"
+
+# simulation
+test: test-top unit-fv model-selftest
+
+include dv/tests.mk
+include dv/unit/fv/fv.mk
+
+MODEL_CC := gcc -std=c11 -O2 -Wall -Wextra
+.PHONY: model-selftest
+model-selftest:
+	@mkdir -p build/model
+	$(MODEL_CC) -o build/model/selftest dv/c/sfh_model_selftest.c dv/c/sfh_model.c dv/c/sfh_venue.c -lm
+	build/model/selftest
+
+# protocol models, run outside CI
+model:
+	dv/proto/run_model.sh dv/proto/sfh_gap_protocol.m build/proto/gap
+	dv/proto/run_model.sh dv/proto/sfh_speculation.m build/proto/speculation
+
+clean:
+	rm -rf build

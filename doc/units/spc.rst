@@ -1,0 +1,101 @@
+Speculation controller (sfh_spc)
+================================
+
+The speculation controller owns the commit point ``C``, the per-symbol states, the version bit ``ver`` and the provisional bit of every symbol, the replay buffer and the per-symbol chains. It turns each item from the locator lookup into at most one fair-value item, resolves the physical banks of that item, and fills every free fair-value slot with scan or walk items. The replay scheme follows the recovery queues of "Architecture of the Atlas Chip-Multiprocessor: Dynamically Parallelizing Irregular Applications", section 3.1.5: messages beyond an unresolved gap run speculatively, the buffer records what was speculated, and when the gap resolves only the dependent symbols are re-executed through producer-consumer links and committed in order.
+
+Storage
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Storage
+     - Size
+     - Kind
+   * - symbol state, ``ver``, provisional bit, chain valid bit
+     - 4,096 x (3 + 1 + 1 + 1)
+     - flops, so bulk changes take one cycle
+   * - replay buffer
+     - 2 banks x 4,096 x 128 (even and odd slots)
+     - ``sfh_ram_sp`` each
+   * - link store (next slot of each linked row)
+     - 8,192 x 13
+     - ``sfh_ram_1r1w``
+   * - chain pointers (head and tail slot)
+     - 4,096 x 26
+     - ``sfh_ram_1r1w``
+   * - touched symbols of the cut-through frame
+     - 512 x 12
+     - ``sfh_ram_1r1w``
+   * - undo log of the cut-through frame (symbol, old tail, old chain valid)
+     - 512 x 27
+     - ``sfh_ram_1r1w``
+   * - sequence mirror (``expected``, four gap entries)
+     - 64 + 4 x (2 + 64 + 16)
+     - flops
+
+A message of sequence ``n`` occupies slot ``n mod 8192``, in the even bank when ``n`` is even. Whether a slot holds a delivered message is decided from the sequence mirror: a slot is valid when ``C <= n < expected`` and ``n`` lies in no open gap. Every message, including a no-op, writes its row, so a valid slot never holds an older message.
+
+State-bit stage
+---------------
+
+Every item is decided in one stage that reads the state flops of its symbol. Bulk operations (verdict flips, the last-gap flip, lost intervals and session changes) act on every symbol's flops in the cycle their marker reaches this stage, so items before the marker see the old states and items after it the new ones. Items already issued carry their physical banks, and the fair-value pipeline forwards on symbol and physical bank, so a flip never redirects an item in flight.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Symbol state
+     - Action
+   * - PROV
+     - clean
+     - ``APPLY`` reading the other bank if the provisional bit is set and the committed bank otherwise, writing the other bank, kind ``PROVISIONAL``, hedge class 2. Set the provisional bit and push the symbol on the touched list on its first message.
+   * - PROV
+     - poisoned, lagging, restoring
+     - Row linked on the chain, old tail pushed on the undo log. No fair-value item.
+   * - PROV, LIVE, POST, FILL
+     - stale
+     - Row written only.
+   * - LIVE
+     - clean
+     - ``APPLY`` on the committed bank in place, kind ``COMMITTED``, hedge class 1.
+   * - LIVE
+     - poisoned, lagging, restoring
+     - Row linked on the chain.
+   * - POST
+     - clean
+     - ``APPLY`` reading the committed bank and writing the other bank, kind ``SPECULATIVE``, hedge class 3. Row linked, symbol speculative.
+   * - POST
+     - speculative
+     - ``APPLY`` on the other bank, kind ``SPECULATIVE``, hedge class 3. Row linked.
+   * - POST
+     - poisoned, lagging, restoring
+     - Row linked on the chain.
+   * - FILL at ``C``
+     - clean, speculative, poisoned
+     - ``APPLY`` on the committed bank in place, kind ``COMMITTED``, hedge class 3. A speculative symbol becomes poisoned. ``C`` advances.
+   * - FILL otherwise
+     - any but stale
+     - Row stored unlinked with its fill bit. The symbol becomes poisoned unless it is restoring.
+
+Markers
+-------
+
+``FRAME_END`` updates the mirror of ``expected``. For a good cut-through frame every provisional symbol flips ``ver`` and the provisional bits clear in one cycle, and a ``VERDICT`` record goes out. For a bad one the provisional bits clear, a ``VERDICT`` record goes out, the touched list is read back to issue one ``READ`` of the committed bank per symbol (kind ``CORRECTION``), and the undo log is unwound in reverse order to restore the chain tails. Input is held until both are done.
+
+``GAP_SET`` updates the gap mirror. When the last open gap closes, every speculative symbol flips ``ver``, becomes clean and drops its chain in one cycle, and a ``COMMIT`` record goes out. A lost gap sends a ``LOST`` record and makes every symbol stale in one cycle. ``SESSION`` sends a ``SESSION`` record and makes every symbol stale.
+
+Scan
+----
+
+The scan reads one row per cycle from slot ``C`` while ``C`` is below the scan limit, which is the start of the oldest open gap, or the last stored fill row after the last gap has closed. For a row of a speculative, poisoned or restoring symbol it issues an ``APPLY`` on the committed bank (kind ``COMMITTED``, hedge class 3) and pops the chain head when the row is linked. Other rows are skipped without using a fair-value slot. When the scan reaches its limit with no gap open, every poisoned symbol becomes lagging, every restoring symbol becomes clean, and ``C`` moves to ``expected``.
+
+Walks
+-----
+
+Each lagging symbol replays its chain from the head through the speculative path: the first row reads the committed bank and writes the other bank, later rows read and write the other bank (kind ``REPLAY``, hedge class 3). When the walk applies the tail it flips ``ver``, the symbol becomes clean, and a ``READ`` of the new committed bank goes out with kind ``SYM_COMMIT`` and hedge class 1. Four walk contexts run interleaved, so the two-cycle chase of a next pointer is hidden and a walk row can issue every cycle. A walk never passes a row at or above ``expected`` (a row of the cut-through frame in flight). Lagging symbols are picked for a free context by a pipelined priority pick over their state bits.
+
+Slot scheduler
+--------------
+
+A live item takes the fair-value slot when one is ready. Every other slot goes to the scan or a walk, except that one slot is left empty for each host table write request. The replay buffer banks are single-port, so a scan or walk read waits when the live row write of the same cycle uses its bank. Issue stops while ``out_accept`` is low.

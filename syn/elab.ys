@@ -1,0 +1,6 @@
+hierarchy -check -top sfh_top
+proc
+flatten
+opt_clean
+select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$sr
+check -assert
