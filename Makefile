@@ -9,8 +9,8 @@ UNITS := ing arb msx sym spc fv out
 RTL_F := rtl/common/common.f $(foreach u,$(UNITS),rtl/$(u)/$(u).f)
 RTL_TOP := rtl/top/sfh_top.v
 RTL_SRCS := $(shell cat $(RTL_F) 2>/dev/null) $(RTL_TOP)
+LINT_VLT_ALL := $(wildcard rtl/*/*.vlt)
 RTL_FLAGS := -Irtl/include $(addprefix -f ,$(RTL_F)) $(RTL_TOP)
-LINT_VLT := $(wildcard rtl/*/*.vlt)
 
 # shipped builds and their defines
 BUILDS := default no_lineb
@@ -25,20 +25,19 @@ all: lint test elab
 # lint
 lint: $(addprefix lint-,$(BUILDS))
 
-lint-%:
+$(addprefix lint-,$(BUILDS)): lint-%:
 	@echo "lint $*: verilator"
-	$(VERILATOR) --lint-only -Wall $(DEFS_$*) $(LINT_VLT) $(RTL_FLAGS) --top-module sfh_top
+	$(VERILATOR) --lint-only -Wall $(DEFS_$*) $(LINT_VLT_ALL) $(RTL_FLAGS) --top-module sfh_top
 	@echo "lint $*: slang"
 	$(SLANG) --quiet -Werror $(DEFS_$*) $(RTL_FLAGS) --top sfh_top
 
 # elaboration checks
 elab: $(addprefix elab-,$(BUILDS))
 
-elab-%:
+$(addprefix elab-,$(BUILDS)): elab-%:
 	@mkdir -p build/elab
-	$(YOSYS) -q -l build/elab/$*.log \
-	  -p "read_slang $(DEFS_$*) $(RTL_FLAGS) --top sfh_top" \
-	  -s syn/elab.ys
+	$(YOSYS) -l build/elab/$*.log \
+	  -p "read_slang --unroll-limit 100000 $(DEFS_$*) -Irtl/include $(RTL_SRCS) --top sfh_top; script syn/elab.ys" > /dev/null || { grep -E -i "error|warning" build/elab/$*.log | head -40; exit 1; }
 	@echo "elab $*: no latch, loop, undriven or multiply driven net"
 
 # simulation

@@ -224,6 +224,8 @@ Every frame is counted in its line's ``FRAMES`` counter. A frame that fails a ch
      - ``COUNT``
      - at the end of the frame
 
+A frame that ends inside its headers is counted in ``TRUNC`` (or ``BAD_FCS``, which takes precedence). A message area that ends cleanly after fewer messages than the header count is a ``COUNT`` failure, not an ``OVERRUN``.
+
 A frame failing a check found at the end of the frame is a bad frame. If it was being forwarded cut-through, its effects are rolled back as described in `Provisional frames`_. Otherwise it is discarded before any message is used.
 
 Within a good frame, a message whose type is unknown or whose locator is not in the locator table is a no-op. It consumes its sequence number, produces no record and is counted in ``UNKNOWN_TYPE`` or ``UNKNOWN_LOC`` of the frame's line.
@@ -289,7 +291,7 @@ Type table
 
 The message type is the body byte at ``TYPE_OFF``. Each of the 16 type-table entries holds a valid bit, the type code, an action, a byte order, a bid-side code, a condition code and eight field descriptors. The first valid entry whose code matches gives the message's layout. A message that matches no entry, has a body shorter than ``TYPE_OFF + 1`` bytes, or has an enabled field that extends past its body is of unknown type.
 
-A field descriptor gives an enable bit, a byte offset in the body (0 to 63) and a length of 1 to 8 bytes. The value is read big-endian, or little-endian if the entry says so, zero-extended to 64 bits and then cut to the width of its destination.
+A field descriptor gives an enable bit, a byte offset in the body and a length of 1 to 8 bytes. An enabled field must end within the first 64 bytes of the body, and a message of a type with an enabled field that does not is of unknown type. The value is read big-endian, or little-endian if the entry says so, zero-extended to 64 bits and then cut to the width of its destination.
 
 .. list-table::
    :header-rows: 1
@@ -321,7 +323,7 @@ A field descriptor gives an enable bit, a byte offset in the body (0 to 63) and 
      - Ask size of a snapshot record.
    * - 7
      - condition
-     - If enabled and its low byte differs from the entry's condition code, the message is a no-op that consumes its sequence number and is not counted.
+     - If enabled and its low byte differs from the entry's condition code, the message is a no-op that consumes its sequence number. It is counted nowhere, and its locator is not looked up.
 
 A disabled field reads as zero. The actions are ``NOOP`` (0), ``BID`` (1), ``ASK`` (2), ``TRADE`` (3), ``SNAPSHOT`` (4) and ``SIDE`` (5). A ``SNAPSHOT`` type is only meaningful in snapshot frames, and a ``SNAPSHOT`` message in a sequenced frame, or any other type in a snapshot frame, is a no-op.
 
@@ -440,7 +442,7 @@ If the tick is valid, ``dt = (tick - last_tick) mod 2^32``. The decay factor is 
 * ``a01 = (E0[dt[9:0]] * E1[dt[19:10]] + 2^23) >> 24``,
 * ``alpha = (a01 * E2[dt[29:20]] + 2^23) >> 24``,
 
-where ``E0``, ``E1`` and ``E2`` are the host-loaded exp tables of 25-bit entries (value ``2^24`` is 1.0). A host computes ``Ej[n] = round(2^24 * exp(-n * 2^(10j) / tau))``.
+where ``E0``, ``E1`` and ``E2`` are the host-loaded exp tables of 25-bit entries (value ``2^24`` is 1.0). A host computes ``Ej[n] = round(2^24 * exp(-n * 2^(10j) / tau))``. Entries must not exceed ``2^24``, and the fair value is undefined if one does.
 
 Update
 ------
@@ -450,7 +452,7 @@ When a message has an observation ``x``:
 * ``fv = (alpha * fv + (2^24 - alpha) * x + 2^23) >> 24`` if ``fv`` is valid, and ``fv = x`` otherwise,
 * ``fv`` becomes valid, the last tick becomes the message tick and the tick becomes valid.
 
-Every applied message sets the applied point to its sequence number, whether or not it has an observation.
+Every applied message sets the applied point to its sequence number, whether or not it has an observation. The applied point is zero after the sweep, so a message with sequence number zero is never applied.
 
 A snapshot record sets the book from its bid and ask fields, sets ``fv`` to the microprice if both sizes are nonzero (``fv`` becomes invalid otherwise), sets the last tick from its tick, and sets the applied point to ``N``.
 
@@ -481,7 +483,7 @@ Each symbol keeps its state in two banks, and a version bit names the bank that 
    * - stale
      - Not trusted. Its messages are logged but not applied, and it never signals.
 
-After the reset sweep every symbol is clean, or stale if ``CTRL.INIT_STALE`` is set.
+After the reset sweep every symbol is clean. If ``CTRL.INIT_STALE`` is set when the first frame after reset is delivered, every symbol is stale instead.
 
 Commit point
 ------------
@@ -655,7 +657,7 @@ Registers are 32 bits wide. Reads of undefined bits return zero, writes to read-
      - ``CTRL``
      - RW
      - 0
-     - Bit 0 ``ENABLE`` accepts frames. Bit 1 ``HEDGE_EN`` enables hedges. Bit 2 ``INIT_STALE`` makes every symbol stale at the end of the next sweep.
+     - Bit 0 ``ENABLE`` accepts frames. Bit 1 ``HEDGE_EN`` enables hedges. Bit 2 ``INIT_STALE`` makes every symbol stale when the first frame after reset is delivered.
    * - 0x0008
      - ``STATUS``
      - RO

@@ -1,0 +1,160 @@
+Arbiter (sfh_arb)
+=================
+
+The arbiter picks one ingress head frame at a time, decides which of its messages are kept, and moves the frame onto the 128-bit message path together with the in-band markers. It owns the sequence state: the session and the last four retired sessions, ``expected``, the four-entry gap table, the dropped range, and the last four lost intervals. It is split into three modules.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``sfh_arb``
+     - Frame decision, sequence state, frame reader, marker issue, output queue, counter events
+   * - ``sfh_arb_sel``
+     - Two-stage select and classify pipeline over the three heads
+   * - ``sfh_arb_gaps``
+     - Gap entries, B-wait timer, request channel, timeouts and retries, gap reports, lost intervals
+
+Pipeline
+========
+
+Cycle numbers count from the cycle in which a head descriptor is first seen.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Stage
+     - Work
+   * - 0
+     - pre-stage
+     - The frame end (first sequence number plus count) of every head is registered.
+   * - 1
+     - S1
+     - For each line, 64-bit compares of the head against ``expected`` and the current and retired sessions. The line is marked as a cut-through continuation, or as actionable (its end status is known and it is not held behind a gap in B-wait).
+   * - 2
+     - S2
+     - One line is picked: a continuation on A, then on B, then the recovery stream, then A, then B. The picked head is placed against every gap entry, the window limits and the lost intervals, each result reduced to a sign, a "beyond 16 bits" flag and 16 low bits.
+   * - 3
+     - decide
+     - Keep intervals are formed by 16-bit clamps, and the frame is dispatched, popped, held, or opens a gap.
+   * - 4 on
+     - read
+     - One FIFO word is read per cycle. Read data returns one cycle later and is written into a four-entry output queue, which drives ``frm_*``.
+
+Every change of the sequence state, the gap table or a head (any pop) invalidates both pipeline stages, so a decision is only ever taken on results computed from the current state. A frame of N words therefore costs N + 4 cycles on the message path: the decision, the words, ``FRAME_END`` and two cycles to refill the pipeline. A cut-through word is read in the cycle in which ``hd_avail`` shows it, and appears on ``frm_*`` two cycles later.
+
+Frame decisions
+===============
+
+A decision is taken in the idle state on the picked head only. The rules below are applied in order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Head
+     - Action
+   * - end status known and bad
+     - popped, no count (the ingress counted it)
+   * - message count zero
+     - popped when its end status is known, no count
+   * - current session, snapshot
+     - sent whole with one ``SNAP`` interval once good
+   * - current session, first sequence number beyond ``expected``
+     - once good: opens a gap in B-wait ``[expected, first)`` and stays at its head, or with no free entry is popped and counted in ``DROPPED`` and ``NO_ENTRY``, and its frame end becomes the dropped range
+   * - current session, cut-through continuation
+     - dispatched at once with class ``PROV``, ``expected`` moves to the frame end
+   * - current session, anything else
+     - once good: popped if nothing is kept, otherwise dispatched with ``FILL`` intervals for every open real gap it covers and a ``LIVE`` or ``POST`` interval from ``expected`` on
+   * - retired session
+     - popped once good, ``RETIRED``, and ``LATE_FILLS`` on the recovery stream
+   * - never-seen session on line A or B
+     - once good: session start or change, and the frame is sent whole as ``LIVE``
+   * - never-seen session on the recovery stream
+     - popped once good, ``DROPPED``, and ``LATE_FILLS`` unless it is a snapshot
+
+A popped frame with nothing kept is counted in ``DUPLICATE``, except on the recovery stream when it overlaps a kept lost interval (``DROPPED`` and ``LATE_FILLS``), and except when its only kept part was the middle of a gap with no free entry to split it (``DROPPED`` and ``NO_ENTRY``).
+
+A continuation is a line A or B head of the current session whose range contains ``expected``, with no real gap open, a started session, and no forced verification for that line. It is forwarded cut-through whether or not its end status is already known, so the class depends on the frame and not on its timing. A frame whose head needed the window limit is marked for verification and is never sent cut-through.
+
+Keep intervals
+--------------
+
+Intervals 0 to 3 hold the fills in sequence order. The order of the gap entries is kept as a 4 x 4 "below" matrix that is written when an entry is allocated, so the rank of each entry is known without a compare. Interval 4 holds the part at and beyond ``expected``. Unused intervals are all zero.
+
+Frame in flight
+---------------
+
+Words are read from ``hd_start`` and wrap at 512. A cut-through frame reads only words below ``hd_avail``. When its end status turns bad, reading stops at once and ``FRAME_END`` is sent with the good bit clear and ``expected`` rolled back to its first kept sequence number. A frame cut by a full line FIFO never writes all its words, which is why the rest is not read. ``FRAME_END`` of a cut-through frame waits for ``hd_done``. The head is popped in the cycle ``FRAME_END`` is issued, and the gap entries that the frame filled are updated in the same cycle.
+
+A new frame is dispatched only once the output queue holds no word of the previous one, because ``frm_line``, ``frm_first_seq``, ``frm_count`` and ``frm_keep`` are driven from one frame context.
+
+Markers
+=======
+
+The issue slot takes, in this order: a pending gap report, a pending ``SESSION`` marker, ``FRAME_END``, and the next frame word. A marker can therefore go between two words of a frame. A gap report is one ``GAP_SET`` for the current state of its entry. An entry reported lost is freed and recorded as the newest lost interval in the cycle its report is issued. The new upper entry of a split is reported after its parent.
+
+Gap table
+=========
+
+Each entry holds its state, its first and end (one past the last) sequence numbers, the first plus 8,192 (registered one cycle later), a report flag, the request flags, the attempt number and a 24-bit timer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Effect
+   * - gap opened
+     - lowest free entry, state held, B-wait timer loaded with ``BWAIT``, counted in ``GAPS``
+   * - ``expected`` reaches the end of the held entry, no cut-through frame in flight
+     - entry freed without a report
+   * - B-wait timer at zero, mover idle
+     - state real, first set to ``expected``, ``expected`` moves to the end, report, request pending
+   * - request accepted
+     - timer loaded with ``REQ_TIMEOUT``, counted in ``REQUESTS`` or ``RETRIES``
+   * - timer at zero, entry not filled by the frame in flight
+     - attempt below ``RETRY_LIMIT``: request again with the next attempt number, otherwise state lost and report
+   * - fill covering the front, the back or both
+     - first or end moved, or freed, and reported after ``FRAME_END``
+   * - fill of the middle
+     - parent keeps the lower part, the lowest free entry takes the upper part with the parent's request state
+   * - window limit
+     - oldest real entry lost, counted in ``WINDOW``
+   * - session change
+     - every real entry lost, a held entry freed without a report
+
+Only one B-wait timer exists, because a frame beyond ``expected`` is held while a gap is in B-wait, so no second gap can open. The held entry always starts at ``expected``.
+
+The request channel is a single output register. The lowest real entry with a request pending is loaded when the register is empty. An entry split while its request is offered passes the offer on, so both parts start their timers at acceptance.
+
+Window limit
+============
+
+For a good frame that would move ``expected`` to its frame end ``E``, the limit is checked in two steps. If any real entry has first + 8,192 below ``E``, the oldest real entry is declared lost and the frame is decided again. Otherwise, if ``E`` is above min(``spc_commit``, ``spc_walk_low``) + 8,192, the frame is popped and counted in ``DROPPED``. The first step uses the gap table itself, so several gaps are not declared lost while the commit point is still catching up. The base of the second step is registered twice and so lags the speculation controller by two cycles.
+
+Dropped range and sessions
+==========================
+
+The dropped range is the highest frame end of the frames dropped for want of an entry. It keeps ``gap_active`` high until ``expected`` reaches it, and it is opened as a held gap at ``expected`` as soon as an entry is free and no gap is in B-wait.
+
+On a session change the old session is pushed onto the retired list, the gap entries are declared lost, the dropped range is cleared, and ``SESSION`` follows the lost reports. Its ``expected`` field is the first sequence number of the new session. The interval from 0 to one below that number is recorded as a lost interval when the ``SESSION`` marker is issued, and counted in ``LOST``. The first session after reset sends no marker.
+
+Status and counters
+===================
+
+``gap_active`` is registered and is high while an entry is held or real or a dropped range is outstanding. ``arb_open_gaps`` counts held and real entries. Every counter event is registered, so it is seen one cycle after its cause.
+
+Reset
+=====
+
+Every control flop, the sequence state, the gap table and the lost intervals are reset by ``rst_n``. Frame context and pipeline data flops have no reset and are qualified by the idle state and the pipeline valid bits, which are reset. Decisions wait for ``sweep_done``. ``cfg_enable`` and ``spc_walks_pending`` are not used: frames are enabled at the ingress, and a gap in B-wait becomes real on time whether or not walks are pending.
+
+Timing
+======
+
+S1 holds one 64-bit compare or subtract per result, followed by a few gates. S2 holds the line pick, a three-way multiplexer and one 64-bit subtract or compare per result. The decision cycle holds 16-bit compares and the interval multiplexers. Each 64-bit compare is a single carry chain. Whether that fits 2.56 ns at the slow corner has not been measured.
+
+Checks
+======
+
+The bound checker ``sfh_arb_chk`` asserts the ``frm_*`` and ``m_gap_*`` handshakes, the ingress port rules (pop and read only with a valid head, one read at a time), that the output queue never overflows, word byte counts and marker kinds. It also asserts that at most one cut-through frame is in flight, that keep intervals are disjoint and ascending, that ``expected`` moves back only on a bad verdict or a session change, that every real entry lies below ``expected``, that the session changes only at a verified frame, and that a cut-through frame changes no gap entry except to report it lost. Each ordering property is also written as a clocked ``assert property`` of one expression. The stability of a head descriptor is an assumption on the ingress.

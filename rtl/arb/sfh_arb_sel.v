@@ -1,0 +1,228 @@
+module sfh_arb_sel (
+    input wire clk,
+    input wire rst_n,
+    input wire invalidate,
+    input wire [2:0] pop,
+
+    input wire [  2:0] hd_valid,
+    input wire [  2:0] hd_snapshot,
+    input wire [191:0] hd_session,
+    input wire [191:0] hd_first,
+    input wire [ 47:0] hd_count,
+    input wire [ 32:0] hd_bytes,
+    input wire [ 26:0] hd_start,
+    input wire [  2:0] hd_done,
+    input wire [  2:0] hd_good,
+
+    input wire [ 63:0] expected,
+    input wire [ 63:0] session,
+    input wire         session_valid,
+    input wire [255:0] retired,
+    input wire [  3:0] retired_valid,
+    input wire         real_open,
+    input wire         held_open,
+    input wire [  2:0] force_verified,
+    input wire [255:0] gap_first,
+    input wire [255:0] gap_end,
+    input wire [255:0] gap_lim,
+    input wire [255:0] lost_first,
+    input wire [255:0] lost_last,
+    input wire [  3:0] lost_valid,
+    input wire [ 63:0] spc_lim,
+    input wire [ 63:0] dropped_end,
+
+    output reg        sel_valid,
+    output reg [ 1:0] sel_line,
+    output reg        sel_snapshot,
+    output reg [63:0] sel_session,
+    output reg [63:0] sel_first,
+    output reg [15:0] sel_count,
+    output reg [63:0] sel_fend,
+    output reg [ 6:0] sel_words,
+    output reg [ 4:0] sel_last_bytes,
+    output reg [ 8:0] sel_start,
+    output reg        sel_done,
+    output reg        sel_good,
+    output reg        sel_sess_cur,
+    output reg        sel_sess_ret,
+    output reg        sel_cont,
+    output reg        sel_f_gt_e,
+    output reg        sel_e_big,
+    output reg [15:0] sel_e_lo,
+    output reg [ 3:0] sel_gf_neg,
+    output reg [ 3:0] sel_gf_big,
+    output reg [63:0] sel_gf_lo,
+    output reg [ 3:0] sel_ge_neg,
+    output reg [ 3:0] sel_ge_big,
+    output reg [63:0] sel_ge_lo,
+    output reg [ 3:0] sel_over_lim,
+    output reg        sel_over_spc,
+    output reg        sel_dropped_gt,
+    output reg        sel_lost_hit
+);
+
+  `include "sfh_params.vh"
+
+  localparam integer SEQ_HI_W = SFH_SEQ_W - SFH_MSG_INDEX_W;
+
+  integer l;
+
+  // frame end per line, one cycle behind the descriptor
+  reg [SFH_SEQ_W-1:0] fend_q[0:SFH_NUM_LINES-1];
+  reg [SFH_NUM_LINES-1:0] fresh_q;
+
+  always @(posedge clk) begin
+    for (l = 0; l < SFH_NUM_LINES; l = l + 1) begin
+      fend_q[l] <= hd_first[l*SFH_SEQ_W+:SFH_SEQ_W] +
+          {{SEQ_HI_W{1'b0}}, hd_count[l*SFH_COUNT_W+:SFH_COUNT_W]};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fresh_q <= {SFH_NUM_LINES{1'b0}};
+    end else begin
+      fresh_q <= hd_valid & ~pop;
+    end
+  end
+
+  // stage 1, per line compares against expected and the sessions
+  reg s1_valid;
+  reg [SFH_NUM_LINES-1:0] s1_cont;
+  reg [SFH_NUM_LINES-1:0] s1_act;
+  reg [SFH_NUM_LINES-1:0] s1_cur;
+  reg [SFH_NUM_LINES-1:0] s1_ret;
+  reg [SFH_NUM_LINES-1:0] s1_f_gt_e;
+  reg [SFH_NUM_LINES-1:0] s1_e_big;
+  reg [SFH_MSG_INDEX_W-1:0] s1_e_lo[0:SFH_NUM_LINES-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid <= 1'b0;
+    end else begin
+      s1_valid <= !invalidate;
+    end
+  end
+
+  genvar gl;
+  genvar gr;
+  generate
+    for (gl = 0; gl < SFH_NUM_LINES; gl = gl + 1) begin : g_line
+      wire [SFH_SESSION_W-1:0] line_session = hd_session[gl*SFH_SESSION_W+:SFH_SESSION_W];
+      wire [SFH_SEQ_W-1:0] line_first = hd_first[gl*SFH_SEQ_W+:SFH_SEQ_W];
+      wire line_messages = hd_count[gl*SFH_COUNT_W+:SFH_COUNT_W] != {SFH_COUNT_W{1'b0}};
+      wire [SFH_SEQ_W-1:0] e_diff = expected - line_first;
+      wire line_cur = session_valid && (line_session == session);
+      wire [SFH_NUM_LOST_KEPT-1:0] ret_hit;
+      for (gr = 0; gr < SFH_NUM_LOST_KEPT; gr = gr + 1) begin : g_ret
+        assign ret_hit[gr] = retired_valid[gr] &&
+            (retired[gr*SFH_SESSION_W+:SFH_SESSION_W] == line_session);
+      end
+      wire line_f_gt_e = line_first > expected;
+      wire line_e_lt_fend = expected < fend_q[gl];
+      wire line_live = hd_valid[gl] && fresh_q[gl];
+      wire line_cont = line_live && (gl != SFH_LINE_R) && line_cur && !hd_snapshot[gl] &&
+          line_messages && !line_f_gt_e && line_e_lt_fend && !real_open && !force_verified[gl];
+      wire line_held = line_cur && !hd_snapshot[gl] && line_messages && line_f_gt_e &&
+          held_open && !(hd_done[gl] && !hd_good[gl]);
+
+      always @(posedge clk) begin
+        s1_cont[gl] <= line_cont;
+        s1_act[gl] <= line_live && (line_cont || hd_done[gl]) && !line_held;
+        s1_cur[gl] <= line_cur;
+        s1_ret[gl] <= |ret_hit;
+        s1_f_gt_e[gl] <= line_f_gt_e;
+        s1_e_big[gl] <= |e_diff[SFH_SEQ_W-1:SFH_MSG_INDEX_W];
+        s1_e_lo[gl] <= e_diff[SFH_MSG_INDEX_W-1:0];
+      end
+    end
+  endgenerate
+
+  // stage 2, pick one line and place the gap table around it
+  reg [1:0] pick;
+  reg pick_any;
+  reg [SFH_SEQ_W-1:0] pick_first;
+  reg [SFH_SEQ_W-1:0] pick_fend;
+  reg [SFH_COUNT_W-1:0] pick_count;
+  reg [SFH_PAYLOAD_LEN_W-1:0] pick_bytes;
+  wire [SFH_NUM_LOST_KEPT-1:0] lost_hit;
+
+  always @(*) begin
+    pick_any = 1'b1;
+    if (s1_cont[SFH_LINE_A]) begin
+      pick = SFH_LINE_A;
+    end else if (s1_cont[SFH_LINE_B]) begin
+      pick = SFH_LINE_B;
+    end else if (s1_act[SFH_LINE_R]) begin
+      pick = SFH_LINE_R;
+    end else if (s1_act[SFH_LINE_A]) begin
+      pick = SFH_LINE_A;
+    end else if (s1_act[SFH_LINE_B]) begin
+      pick = SFH_LINE_B;
+    end else begin
+      pick = SFH_LINE_A;
+      pick_any = 1'b0;
+    end
+    pick_first = hd_first[pick*SFH_SEQ_W+:SFH_SEQ_W];
+    pick_fend  = fend_q[pick];
+    pick_count = hd_count[pick*SFH_COUNT_W+:SFH_COUNT_W];
+    pick_bytes = hd_bytes[pick*SFH_PAYLOAD_LEN_W+:SFH_PAYLOAD_LEN_W];
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sel_valid <= 1'b0;
+    end else begin
+      sel_valid <= s1_valid && !invalidate && pick_any;
+    end
+  end
+
+  always @(posedge clk) begin
+    sel_line <= pick;
+    sel_snapshot <= hd_snapshot[pick];
+    sel_session <= hd_session[pick*SFH_SESSION_W+:SFH_SESSION_W];
+    sel_first <= pick_first;
+    sel_count <= pick_count;
+    sel_fend <= pick_fend;
+    sel_words <= pick_bytes[SFH_PAYLOAD_LEN_W-1:4] + {6'd0, |pick_bytes[3:0]};
+    sel_last_bytes <= (pick_bytes[3:0] == 4'd0) ? SFH_WORD_BYTES[4:0] : {1'b0, pick_bytes[3:0]};
+    sel_start <= hd_start[pick*SFH_FIFO_ADDR_W+:SFH_FIFO_ADDR_W];
+    sel_done <= hd_done[pick];
+    sel_good <= hd_good[pick];
+    sel_sess_cur <= s1_cur[pick];
+    sel_sess_ret <= s1_ret[pick];
+    sel_cont <= s1_cont[pick];
+    sel_f_gt_e <= s1_f_gt_e[pick];
+    sel_e_big <= s1_e_big[pick];
+    sel_e_lo <= s1_e_lo[pick];
+    sel_over_spc <= pick_fend > spc_lim;
+    sel_dropped_gt <= pick_fend > dropped_end;
+    sel_lost_hit <= |lost_hit;
+  end
+
+  genvar gg;
+  generate
+    for (gg = 0; gg < SFH_NUM_GAPS; gg = gg + 1) begin : g_gap
+      wire [SFH_SEQ_W-1:0] first_of = gap_first[gg*SFH_SEQ_W+:SFH_SEQ_W];
+      wire [SFH_SEQ_W-1:0] end_of = gap_end[gg*SFH_SEQ_W+:SFH_SEQ_W];
+      wire [SFH_SEQ_W-1:0] first_diff = first_of - pick_first;
+      wire [SFH_SEQ_W-1:0] end_diff = end_of - pick_first;
+
+      always @(posedge clk) begin
+        sel_gf_neg[gg] <= first_of < pick_first;
+        sel_gf_big[gg] <= |first_diff[SFH_SEQ_W-1:SFH_MSG_INDEX_W];
+        sel_gf_lo[gg*SFH_MSG_INDEX_W+:SFH_MSG_INDEX_W] <= first_diff[SFH_MSG_INDEX_W-1:0];
+        sel_ge_neg[gg] <= end_of < pick_first;
+        sel_ge_big[gg] <= |end_diff[SFH_SEQ_W-1:SFH_MSG_INDEX_W];
+        sel_ge_lo[gg*SFH_MSG_INDEX_W+:SFH_MSG_INDEX_W] <= end_diff[SFH_MSG_INDEX_W-1:0];
+        sel_over_lim[gg] <= pick_fend > gap_lim[gg*SFH_SEQ_W+:SFH_SEQ_W];
+      end
+    end
+
+    for (gg = 0; gg < SFH_NUM_LOST_KEPT; gg = gg + 1) begin : g_lost
+      assign lost_hit[gg] = lost_valid[gg] && (lost_first[gg*SFH_SEQ_W+:SFH_SEQ_W] < pick_fend) &&
+          (lost_last[gg*SFH_SEQ_W+:SFH_SEQ_W] >= pick_first);
+    end
+  endgenerate
+
+endmodule
