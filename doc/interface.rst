@@ -265,11 +265,11 @@ Gaps
 
 A new gap first waits in B-wait for ``BWAIT`` cycles, so that the other line can deliver the missing range in order. Frames beyond the gap are held in their FIFOs during B-wait. Hedging is suppressed from the cycle the gap is detected. If the missing range arrives in order within B-wait, the gap closes without a request.
 
-When B-wait expires the gap becomes real. A gap request (session, first missing sequence number, count) is offered on the gap-request stream, the held frames are forwarded as post-gap frames, and their messages are applied speculatively. If no fill has closed the gap ``REQ_TIMEOUT`` cycles after a request was accepted, the request is sent again with the attempt number increased, up to ``RETRY_LIMIT`` retries. The gap request stream waits on ``m_gap_tready``, and the timeout counts from acceptance.
+When B-wait expires the gap becomes real. A gap request (session, first missing sequence number, count) is offered on the gap-request stream, the held frames are forwarded as post-gap frames, and their messages are applied speculatively. If no fill has closed the gap ``REQ_TIMEOUT`` cycles after a request was accepted, the request is sent again with the attempt number increased, up to ``RETRY_LIMIT`` retries. Every request carries the gap's current first missing sequence number and count, so a retry after a partial answer asks only for what is still missing. The gap request stream waits on ``m_gap_tready``, and the timeout counts from acceptance.
 
 A gap is filled by messages in its range from any line or the recovery stream. Messages may arrive in any order and any grouping. A fill of part of a gap shrinks it, or splits it when there is a free gap entry. A gap closes when every message in its range has been delivered.
 
-A gap that is still open when its last retry times out is declared lost. A lost gap is treated as filled with nothing, so the commit point passes it. A ``LOST`` record reports the interval, and every symbol becomes stale. Every gap closes or is declared lost within ``REQ_TIMEOUT`` x (``RETRY_LIMIT`` + 1) + 64 cycles of its first request. The last four lost intervals are kept in ``LOST_*`` registers. A later message inside one of them, or a snapshot older than the newest of them, is discarded and counted as late.
+A gap that is still open when its last retry times out is declared lost. A lost gap is treated as filled with nothing, so the commit point passes it. A ``LOST`` record reports the interval, and every symbol becomes stale. Every gap closes or is declared lost within ``REQ_TIMEOUT`` x (``RETRY_LIMIT`` + 1) + 64 cycles of its first request. The last four lost intervals are kept in ``LOST_*`` registers. A later message inside one of them is discarded and counted as a late fill.
 
 Window limit and gap entries
 ----------------------------
@@ -281,7 +281,7 @@ A frame that would open a fifth gap is dropped and counted in the block counter 
 Session change
 --------------
 
-Frames of retired sessions are dropped and counted in ``RETIRED`` (on the recovery stream they are also counted as late fills). A good frame on line A or B with a session never seen since reset starts a session change: every open gap is declared lost, the old session is retired, ``expected`` restarts at the frame's first sequence number and the frame is delivered. A session change is always a lost interval, even with no gap open. It produces a ``SESSION`` record and every symbol becomes stale. The block remembers the last four retired sessions. A frame of a session that is neither current nor remembered counts as never seen.
+Frames of retired sessions are dropped and counted in ``RETIRED`` (on the recovery stream they are also counted as late fills). A good frame on line A or B with a session never seen since reset starts a session change: every open gap is declared lost, the old session is retired, ``expected`` restarts at the frame's first sequence number and the frame is delivered. A session change is always a lost interval, even with no gap open. The interval covers every undelivered sequence number of the old session and the new session's numbers below its first frame. It produces a ``SESSION`` record and every symbol becomes stale. The first session after reset is no session change. A heartbeat never starts or changes a session. The block remembers the last four retired sessions. A frame of a session that is neither current nor remembered counts as never seen.
 
 Message normalization
 =====================
@@ -507,7 +507,7 @@ Untouched symbols resume hedging within 16 cycles of the last missing message pa
 Snapshots
 ---------
 
-A snapshot record for a stale symbol restores its state as of ``N`` and makes it restoring, and a ``RESTORE`` record goes out. A record is discarded and counted as late (``LATE_SNAPS``) if ``N`` is older than the oldest message the replay buffer still holds or below the last sequence number of the newest lost interval. A record for a symbol that is not stale is ignored and counted in ``LATE_SNAPS`` as well.
+A snapshot record for a stale symbol restores its state as of ``N`` and makes it restoring, and a ``RESTORE`` record goes out. A record is discarded and counted as late (``LATE_SNAPS``) if ``N`` is older than the oldest message the replay buffer still holds, or below the highest last sequence number of any lost interval of the current session. The highest, not the one reported last, is compared because gaps can be declared lost out of order. A snapshot with ``N`` at or beyond ``expected`` is accepted, and later messages of the symbol at or below ``N`` only consume their sequence numbers. A record for a symbol that is not stale is ignored and counted in ``LATE_SNAPS`` as well.
 
 Records
 =======

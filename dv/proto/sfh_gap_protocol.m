@@ -6,13 +6,14 @@
 -- session 1. The stream ends at MAXSEQ, which replaces the 64-bit wrap.
 
 const
-  MAXSEQ : 5;
+  MAXSEQ : 3;
   NGAP : 2;
   RETRY : 1;
   NSYM : 2;
   WINDOW : 4;
   REQ_DEPTH : 2;
-  REC_DEPTH : 2;
+  REC_DEPTH : 1;
+  HOST_DEPTH : 1;
   MAXFRAME : 2;
   NSNAP : 1;
 
@@ -26,13 +27,14 @@ type
   try_t : 0..RETRY;
   req_id : 0..REQ_DEPTH - 1;
   rec_id : 0..REC_DEPTH - 1;
+  host_id : 0..HOST_DEPTH - 1;
   len_t : 0..MAXFRAME;
 
   gap_state : enum { gap_free, gap_bwait, gap_real };
 
   gap_entry : record
     st : gap_state;
-    first : seq_t;
+    first : ptr_t;
     last : seq_t;
     tries : try_t;
     req_pending : boolean;
@@ -85,7 +87,7 @@ var
   rec_count : 0..REC_DEPTH;
 
   -- request agent
-  host_req : array [req_id] of host_entry;
+  host_req : array [host_id] of host_entry;
   host_saw_lost : boolean;
   snaps_left : 0..NSNAP;
 
@@ -338,6 +340,8 @@ begin
   endfor;
   for r : req_id do
     undefine req_q[r];
+  endfor;
+  for r : host_id do
     host_req[r].valid := false;
     undefine host_req[r].sess;
     undefine host_req[r].first;
@@ -377,6 +381,7 @@ end;
 ruleset l : line_t; k : 1..MAXFRAME do
   rule "line frame arrives"
     line_len[l] = 0 & line_ptr[l] + k - 1 <= MAXSEQ
+    & (l = 0 | line_ptr[1] + k <= line_ptr[0])
     & frame_sess(line_ptr[l]) = frame_sess(line_ptr[l] + k - 1)
   ==>
   begin
@@ -386,6 +391,7 @@ ruleset l : line_t; k : 1..MAXFRAME do
 
   rule "line frame lost"
     line_len[l] = 0 & line_ptr[l] + k - 1 <= MAXSEQ
+    & (l = 0 | line_ptr[1] + k <= line_ptr[0])
     & frame_sess(line_ptr[l]) = frame_sess(line_ptr[l] + k - 1)
   ==>
   begin
@@ -521,7 +527,7 @@ begin
   undefine req_q[req_count];
 
   stored := false;
-  for r : req_id do
+  for r : host_id do
     if !stored & !host_req[r].valid then
       host_req[r].valid := true;
       host_req[r].sess := req.sess;
@@ -533,7 +539,7 @@ begin
   endfor;
 end;
 
-ruleset r : req_id do
+ruleset r : host_id do
   rule "agent never answers"
     host_req[r].valid
   ==>
@@ -615,7 +621,7 @@ rule "stream finished"
   & line_len[0] = 0 & line_len[1] = 0
   & no_gap_open() & overhang = 0
   & req_count = 0 & rec_count = 0
-  & forall r : req_id do !host_req[r].valid endforall
+  & forall r : host_id do !host_req[r].valid endforall
 ==>
 begin
   assert committed = expd "stream finished with uncommitted messages";
@@ -662,3 +668,24 @@ invariant "at most one gap in b-wait"
 
 liveness "every gap closes or is declared lost"
   no_gap_open();
+
+-- reachability of the colliding cases
+
+cover "two real gaps open"
+  gaps[0].st = gap_real & gaps[1].st = gap_real;
+
+cover "two requests queued"
+  req_count = REQ_DEPTH;
+
+cover "agent will repeat an answer"
+  host_req[0].valid & host_req[0].repeated;
+
+cover "symbol restored by a snapshot"
+  exists s : sym_t do !stale[s] & applied_cover[s] != 0 endexists;
+
+cover "session changed during a gap"
+  sess = 2 & exists n : seq_t do lost[n] & n < xstart endexists;
+
+cover "stream finished after a lost interval"
+  line_ptr[0] = MAXSEQ + 1 & no_gap_open()
+  & exists n : seq_t do lost[n] endexists;

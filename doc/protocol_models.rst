@@ -1,0 +1,299 @@
+Protocol models
+===============
+
+Two Murphi models check the recovery protocol and the speculation pipeline
+before their RTL is written. Both are explicit-state models for rumur and run
+with ``make model``, which calls ``dv/proto/run_model.sh`` once per model. A
+model passes only when its verifier completes the whole state space and
+reports no error. An invariant, an assertion, a deadlock, a cover point that
+is never reached, a crash or a run past 300 seconds fails it.
+
+Gap protocol model
+------------------
+
+``dv/proto/sfh_gap_protocol.m`` contains the exchange, lines A and B, the
+arbiter side of the block and the host's request agent.
+
+The exchange numbers its messages 0 to 3 and may restart its session once.
+Both sessions share one numbering in the model, so the first number of the
+new session is simply the next one the exchange sends. Each line carries
+frames of one or two messages, loses any frame, and may cut the stream at
+different frame boundaries from the other line, which gives partly
+overlapping frames. Line B is never ahead of line A. A frame with a bad FCS
+is dropped before use, so the model treats it as a lost frame.
+
+The arbiter holds ``expected``, a two-entry gap table, the overhang of
+decision 4 and the highest lost sequence number. A gap opens in B-wait and
+holds the frame that revealed it. B-wait expiry makes it real, moves
+``expected`` past it and offers a request. A timeout retries the request
+once (retry limit 1) and the next timeout declares the gap lost. A lost gap,
+a session change or the window limit makes every symbol stale. Requests go
+to the agent through a two-entry channel. The agent keeps one request, and
+answers it in full, in full twice (a duplicate), partially from its first
+number, late, or never. Once it has seen a lost interval it may send one
+snapshot record for either symbol as of any number it has published. The
+recovery stream holds one item and is backpressured.
+
+The following are checked in every state or at the step where they can fail.
+
+=============================================  ====================================================
+Check                                          Form
+=============================================  ====================================================
+No number is delivered twice                   assertion at delivery
+No late fill is delivered                      assertion at delivery, inside a lost interval
+Commit is in order and complete                every number below the commit point is delivered or
+                                               lost, checked as the commit point advances
+No trusted symbol misses a message             a symbol that is not stale has no lost message above
+                                               the point its last snapshot covers
+Gap table consistency                          gaps are disjoint, real gaps lie below ``expected``,
+                                               at most one gap is in B-wait
+Progress                                       liveness: from every state a state with no open gap
+                                               is reachable, and each gap sees at most two timeouts
+Deadlock                                       every state has a successor, the only end state is
+                                               the finished stream with nothing outstanding
+=============================================  ====================================================
+
+Cover points confirm that the model reaches two real gaps at once, a full
+request channel, a repeated answer, a restore by snapshot, a session change
+with a gap open, and the end of the stream after a lost interval.
+
+Speculation model
+-----------------
+
+``dv/proto/sfh_speculation.m`` models sfh_spc and the bank accesses of sfh_fv
+one cycle per firing of a clock rule. The arbiter side feeds one item at a
+time: a cut-through frame of one or two provisional messages followed by its
+verdict, a gap marker, post-gap messages, fills, a lost marker or a snapshot
+record. A frame whose verdict will be bad may carry a wrong symbol in any
+message, which covers a corrupted locator. Messages are numbered 0 to 3 for
+two symbols, and up to two gaps of one message each are open at once.
+
+The block side holds, for each symbol, its state (clean, speculative,
+poisoned, lagging, restoring, stale), ``ver``, the provisional bit, a bit
+telling that the other bank has been rebuilt by a walk, the chain head and
+tail, the walk position and the one-frame undo entry. The replay buffer has
+one row per sequence number with its symbol, link and linked bit. The scan
+pointer, its target and the commit point follow the architecture. The
+fair-value pipeline has a read stage and a write stage with forwarding on
+symbol and physical bank. Live items have priority, then the scan, then the
+walks, and the choice between walks is free.
+
+A bank holds the number of the last message applied to it. Each write
+carries the value its message expects to find, which is the in-order
+predecessor of that symbol for the committed bank and the last message of
+that symbol to have arrived for the other bank. The write stage skips a row
+at or below the applied point and otherwise asserts that the value read
+equals the expected one. A write that is out of order, repeated, or skips a
+message therefore fails at the cycle it happens.
+
+=============================================  ====================================================
+Check                                          Form
+=============================================  ====================================================
+Order, once, nothing skipped                   assertion at every bank write
+Committed data                                 invariant: a clean symbol's committed bank equals the
+                                               in-order reference whenever the pipeline is empty,
+                                               and at the end of the stream every symbol that is
+                                               not stale is clean and equal to it
+Speculative data                               invariant: a speculative symbol's other bank holds
+                                               every message of it that has arrived
+Ownership                                      a provisional write never meets a speculative
+                                               symbol, a post-gap write never meets a walking one,
+                                               and the same bank is never written back to back by
+                                               a committed path (fill, scan, snapshot) and a
+                                               speculative path (provisional, post-gap, walk)
+Provisional bit                                no provisional bit is set while a gap is open
+Chains                                         appended in increasing order, head never past tail,
+                                               the scan only pops a chain head
+Deadlock                                       every state has a successor
+=============================================  ====================================================
+
+Cover points confirm two open gaps with a speculative symbol, a stored fill
+waiting for the scan, a walk in progress, a restoring symbol under scan, a
+provisional frame appending to a walking symbol, and a same-symbol write
+forwarded to the read stage.
+
+Results
+-------
+
+Both models were run with ``dv/proto/run_model.sh``, the script behind
+``make model`` (rumur 2025.02.02, two verifier threads, ``gcc -O2 -mcx16``).
+The times are the verifier's wall-clock times on the project build machine,
+without translation and compilation. The speculation model needs about
+1.2 GB of memory.
+
+=========================  ============  ================  ========  ======
+Model                      States        Rules fired       Time      Result
+=========================  ============  ================  ========  ======
+sfh_gap_protocol           1,594,391     8,687,591         35 s      pass
+sfh_speculation            17,089,857    32,316,832        129 s     pass
+=========================  ============  ================  ========  ======
+
+The gap model with numbers 0 to 4 did not finish within 300 seconds (more
+than 18 million states explored), so the model uses 0 to 3. The speculation
+model first ran past 300 seconds as well (more than 38 million states). It
+now clears every bank that nothing reads after each cycle, which brought it
+to the figure above without removing any behaviour.
+
+What the models leave out
+-------------------------
+
+The gap model is untimed. B-wait expiry, timeouts and answers can happen in
+any order, which covers every timed order but not the bound of
+timeout × (retries+1) + 64 cycles. That bound belongs to the top-level
+tests. With four numbers and two gap entries, no frame is ever dropped for
+want of a gap entry and the window limit (``expected`` past the commit point
+plus four) is never reached, so decision 4 and the window limit are not
+checked here. The agent remembers one request at a time and sends one
+snapshot. The symbol of a message is fixed by its number.
+
+The speculation model has one-message gaps, no B-wait and no line B, so it
+never opens a gap while a walk is pending, and decision 6 is not checked.
+The replay buffer does not wrap and has no window limit. The pipeline has
+two stages instead of the full depth of sfh_fv, so only the forwarding
+between adjacent stages is checked. Snapshot records reach sfh_spc only when
+the arbiter accepts them, and the hedge gate and records are not modelled.
+
+Rules of the block settled by the models
+----------------------------------------
+
+The following rules were needed for the models to pass or were left open by
+the plan. They belong in the specification.
+
+#. A snapshot record is late if its sequence number N is below the highest
+   last sequence number of any lost interval of the current session, or
+   below the oldest row the replay buffer still holds. The comparison is
+   with the highest lost number, not with the interval reported last,
+   because gaps can be declared lost out of order (see the first test
+   case below).
+#. A snapshot with N at or above ``expected`` is accepted. Later messages of
+   that symbol at or below N only consume their sequence numbers.
+#. In the gap model a gap is filled only from its first missing sequence
+   number upward, and messages inside a gap that do not continue the filled
+   part come again with the answer to the next request. This is a
+   restriction of the model, not of the block, which also stores fills
+   beyond the start of a gap and splits a gap filled in the middle.
+#. A request carries the gap's current first number and count, so a retry
+   after a partial answer asks only for what is still missing. A gap is
+   declared lost after the last timeout whether or not the agent accepted
+   the request.
+#. At a session change the lost-interval record covers every undelivered
+   number of the old session and the new session's numbers below its first
+   frame. ``expected`` restarts at that frame, which is never held by a
+   B-wait of the old session.
+#. The first speculative write of a symbol (its first post-gap message, or
+   the first row of a walk) reads the committed bank. Later writes read the
+   other bank. A per-symbol bit records this, as the provisional bit does
+   for the cut-through frame.
+#. When the write stage skips a row at or below the applied point, the
+   forwarding path carries the value left in the bank, not the value the
+   row would have written. Otherwise the next message of the same symbol
+   reads a value that was never stored (see the third test case).
+#. A restore moves the scan pointer back to N+1 when the pointer is above
+   it. The scan pointer is kept apart from the commit point for this,
+   because the rows a stale symbol logged between N and the commit point
+   would otherwise never be applied. Rescanning is harmless, since rows at
+   or below a symbol's applied point are skipped.
+#. After the last gap closes, the scan runs through the highest stored fill
+   row and the highest logged row of every restoring symbol. At its end a
+   poisoned or restoring symbol with rows on its chain becomes lagging and
+   walks, and one with an empty chain becomes clean.
+#. On a bad verdict, a chain whose saved old tail has been popped by the
+   scan in the meantime is emptied, because every row left on it belongs to
+   the rejected frame (see the second test case). A walk left with nothing
+   to replay completes at once: it flips ``ver`` if it had rebuilt the other
+   bank and otherwise makes the symbol clean.
+#. The scan and the walks never read a row of the cut-through frame in
+   flight, and the rows of a rejected frame are never read before the
+   retransmission rewrites them.
+
+Test cases from the counterexamples
+-----------------------------------
+
+Each case lists the situation, the stimulus and the expected outcome. The
+sequence numbers are those of the model. Symbol X and symbol Y are any two
+distinct symbols.
+
+Snapshot after gaps lost out of order
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The gap model found this with the decision as first worded ("below the last
+sequence number of the newest lost interval", read as the interval reported
+last). Its trace had 17 steps and ended with a trusted symbol missing
+message 2.
+
+=================  ========================================================
+Situation          Session 1, ``expected`` 0, no gap open. Messages 0 and 2
+                   are for symbol X, messages 1 and 3 for symbol Y.
+Stimulus           Drop message 0 on both lines and deliver 1, so gap G1
+                   (0) becomes real. Drop 2 on both lines and deliver 3,
+                   so gap G2 (2) becomes real. Leave both requests
+                   unanswered and let G2 be declared lost before G1 (for
+                   instance by holding G1's first request back until G2
+                   has timed out). Then let G1 be declared lost. Send a
+                   snapshot record for X as of N = 0 on the recovery
+                   stream.
+Expected outcome   The record is discarded and counted as late. X stays
+                   stale and emits no hedge. A later snapshot for X with
+                   N at or above 2 restores it.
+=================  ========================================================
+
+Bad verdict after the scan popped the saved tail
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The speculation model found this with the undo log as the plan describes it
+(restore the saved old tail). Its trace ended with a chain whose head was
+the rejected row and whose tail was a row no longer on it.
+
+=================  ========================================================
+Situation          No gap open. Message 0 is for symbol Y, messages 1, 2
+                   and 3 for symbol X.
+Stimulus           Gap G1 (0) becomes real. Message 1 arrives post-gap, so
+                   X is speculative with row 1 on its chain. Gap G2 (2)
+                   becomes real. The fill for G2 arrives first, is stored,
+                   and X becomes poisoned. The fill for G1 arrives, the
+                   last gap closes and the scan starts. While the scan has
+                   not yet reached row 1, line A delivers message 3 for X
+                   cut-through with a bad FCS. The scan pops row 1 before
+                   the verdict. Message 3 is then delivered again with a
+                   good FCS.
+Expected outcome   After the bad verdict X's chain is empty. X becomes
+                   lagging and then clean, or clean directly, and its
+                   committed state equals the reference model with 1, 2
+                   and 3 applied once each in order. No walk hangs and no
+                   row is applied twice.
+=================  ========================================================
+
+Skipped write forwarded to the next message
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The speculation model found this when the write stage forwarded the value a
+skipped row would have written. The committed bank of the restored symbol
+went back from message 3 to message 2.
+
+=================  ========================================================
+Situation          Message 0 is for symbol Y, messages 1, 2 and 3 for
+                   symbol X.
+Stimulus           Gap G1 (0) becomes real and message 1 arrives post-gap.
+                   G1 is declared lost and every symbol becomes stale. Gap
+                   G2 (2) becomes real. A snapshot for X as of N = 1
+                   arrives and X is restoring. Gap G3 (3) becomes real.
+                   The fill for G2 arrives and is stored. G3 is declared
+                   lost and X is stale again. A snapshot for X as of N = 3
+                   arrives, and the scan then reaches rows 1 and 2 of X in
+                   consecutive cycles.
+Expected outcome   Rows 1 and 2 are skipped because they lie at or below
+                   the applied point, and X's committed state stays the
+                   snapshot's. No message of X is applied twice or after a
+                   later one.
+=================  ========================================================
+
+Running the models
+------------------
+
+``make model`` is not part of CI. It needs the Debian package ``rumur`` and
+gcc. Each model is translated to C with two verifier threads, unpacked
+states (faster, at the cost of memory) and rumur's ``stuck`` deadlock
+detection, in which only the finished stream may idle. It
+is compiled with ``-O2 -mcx16`` and run with a limit of 300 seconds
+(``MODEL_TIMEOUT`` changes it). The generated C
+and the verifier log stay in ``build/proto``.
