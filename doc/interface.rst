@@ -583,7 +583,7 @@ The committed value of a sequence number is carried by the last message record (
 Hedge gate
 ==========
 
-A hedge is considered for every message record of a clean symbol that becomes final, and for a clean symbol whose suppressed decision is evaluated again. It fires when ``CTRL.HEDGE_EN`` is set, no gap is open or in B-wait, no dropped range is outstanding, and the fair value differs from the symbol's reference by more than its band (``BAND`` table, same scale as ``fv``). The reference then becomes the fair value. A symbol with no reference yet takes the fair value as its reference without a hedge. A provisional decision is held until its frame's verdict. A decision suppressed by a gap or a symbol state sets a pending bit, which is evaluated again when the gate opens for that symbol.
+A hedge is considered for every message record of a clean symbol that becomes final, and for a clean symbol whose suppressed decision is evaluated again. It fires when ``CTRL.HEDGE_EN`` is set, no gap is open or in B-wait, no dropped range is outstanding, and the fair value differs from the symbol's reference by more than its band (``BAND`` table, same scale as ``fv``). The reference then becomes the fair value. A symbol with no reference yet takes the fair value as its reference without a hedge. A provisional decision is held until its frame's verdict. A decision suppressed by a gap or a symbol state sets a pending bit, which is evaluated again when the gate opens for that symbol. A pending decision is evaluated against the fair value of the symbol's last record, and a newer decision for the symbol replaces it. While ``CTRL.HEDGE_EN`` is clear, hedge decisions are dropped: no reference is taken, no pending bit is set and ``SUPPRESSED`` is not counted. A hedge leaves one cycle after its decision.
 
 .. list-table::
    :header-rows: 1
@@ -637,7 +637,7 @@ Gap requests
 Registers
 =========
 
-Registers are 32 bits wide. Reads of undefined bits return zero, writes to read-only registers are ignored, and an access to an unmapped address completes with ``pslverr``. Register accesses complete without wait states. A table write is taken into a one-entry buffer and completes within 16 cycles. A second table write while one is pending waits with ``pready`` low.
+Registers are 32 bits wide. Reads of undefined bits return zero, writes to read-only registers are ignored, and an access to an unmapped address completes with ``pslverr``. Register accesses complete without wait states. A table write is taken into a one-entry buffer and completes within 64 cycles, because exp table and band writes wait for an empty slot to cross the fair-value pipeline. A second table write while one is pending waits with ``pready`` low.
 
 .. list-table::
    :header-rows: 1
@@ -777,7 +777,7 @@ Registers are 32 bits wide. Reads of undefined bits return zero, writes to read-
      - ``LOC_CMD``
      - WO
      -
-     - Writing 1 writes ``LOC_KEY`` and ``LOC_DATA`` into the entry at ``LOC_INDEX``. This is a table write.
+     - Writing a value with bit 0 set writes ``LOC_KEY`` and ``LOC_DATA`` into the entry at ``LOC_INDEX``. This is a table write.
    * - 0x0400 + 0x40t
      - ``TYPE_CTRL[t]``
      - RW
@@ -886,7 +886,7 @@ Counters are 32 bits and wrap. They are cleared by reset only.
      - Counts
    * - 0
      - ``RECORDS``
-     - records sent
+     - records accepted on the record stream
    * - 1
      - ``HEDGES``
      - hedges sent
@@ -916,7 +916,7 @@ Counters are 32 bits and wrap. They are cleared by reset only.
      - messages applied by the scan or a walk
    * - 10
      - ``CORRECTIONS``
-     - correction records
+     - correction records accepted on the record stream
    * - 11
      - ``FLIPS``
      - commits at a last gap closing

@@ -203,6 +203,13 @@ localparam integer SFH_REC_FV_LSB = 64;
 localparam integer SFH_REC_SYM_LSB = 112;
 localparam integer SFH_REC_KIND_LSB = 124;
 
+// hedge classes carried with each record item
+localparam [1:0] SFH_HEDGE_NONE = 2'd0;
+localparam [1:0] SFH_HEDGE_NOW = 2'd1;
+localparam [1:0] SFH_HEDGE_HOLD = 2'd2;
+localparam [1:0] SFH_HEDGE_SUPPRESS = 2'd3;
+localparam integer SFH_BAND_W = 32;
+
 // hedge stream
 localparam integer SFH_HDG_FV_LSB = 0;
 localparam integer SFH_HDG_SYM_LSB = 48;

@@ -52,7 +52,6 @@ module sfh_top (
 
   // configuration
   wire                                                     cfg_enable;
-  wire                                                     cfg_hedge_en;
   wire                                                     cfg_init_stale;
   wire [                                              5:0] cfg_hdr_len;
   wire [                                              4:0] cfg_session_off;
@@ -581,7 +580,6 @@ module sfh_top (
       .arb_block_evt    (arb_block_evt),
       .spc_block_evt    (spc_block_evt),
       .cfg_enable       (cfg_enable),
-      .cfg_hedge_en     (cfg_hedge_en),
       .cfg_init_stale   (cfg_init_stale),
       .cfg_hdr_len      (cfg_hdr_len),
       .cfg_session_off  (cfg_session_off),

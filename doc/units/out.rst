@@ -1,0 +1,243 @@
+=====================
+Output unit (sfh_out)
+=====================
+
+``sfh_out`` turns the record items of ``sfh_fv`` into the record stream, runs the hedge gate, holds the APB4 register block and the counters, and drives the reset sweep. It is built from six modules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Module
+     - Contents
+   * - ``sfh_out``
+     - Record stage, record queue, ``out_accept``, reset sweep, counter and interrupt events.
+   * - ``sfh_out_queue``
+     - Queue on an ``sfh_ram_1r1w`` with a two-entry flop skid at its head. A word pushed into an empty queue goes straight to the skid.
+   * - ``sfh_out_gate``
+     - Decision queue, verdict outcomes, hysteresis table, gate pipeline, band writes, hedge output.
+   * - ``sfh_out_walk``
+     - Pending and walk bits of every symbol in flops, with the priority pick.
+   * - ``sfh_out_regs``
+     - APB4 slave, configuration registers, table-write buffer, status and interrupts.
+   * - ``sfh_out_cnt``
+     - The 48 line counters and 16 block counters.
+
+Record path
+===========
+
+The ``rec_*`` item is registered in cycle 1 (``rec_*_s1``) and pushed into the record queue in the same cycle. With the queue empty the word enters the skid and ``m_rec_tvalid`` is asserted in cycle 2, one cycle inside the budget of three. The record word is ``{kind, symbol, value, sequence}`` in the ``SFH_REC_*`` layout, and ``m_rec_tdata`` is held while ``m_rec_tready`` is low.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Value
+   * - Record queue
+     - 64 words of 128 bits in ``sfh_ram_1r1w`` plus 2 in the skid, 66 in all
+   * - ``out_accept`` rule
+     - High in the cycle after the sweep has ended, fewer than 32 records are held (queue plus the ``_s1`` word) and the decision queue has room
+   * - Largest in-flight path
+     - 33 cycles from the cycle in which ``sfh_spc`` samples ``out_accept`` high to the matching ``rec_valid``
+
+``out_accept`` is a flop. When it is sampled low, at most 32 records are held, and every item still in flight arrives at one per cycle, so the queue needs 32 + 1 + the in-flight path, which is 66 words for a path of 33 cycles. The fair-value pipeline takes about 18 cycles and ``sfh_spc`` a few more, which leaves a margin of about ten items. The bound checker asserts that the queue never overflows.
+
+Hedge gate
+==========
+
+Decision queue
+--------------
+
+Every record that matters to the gate enters a decision queue of 1,024 entries, in stream order, one cycle after ``rec_valid``. The gate drains it at one entry per cycle. The queue lets provisional decisions wait for their verdict without a queue after the gate.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Record
+     - Operation
+     - Held for the verdict
+   * - hedge class 1
+     - evaluate
+     - if kind ``PROVISIONAL``
+   * - hedge class 2
+     - evaluate
+     - yes
+   * - hedge class 3
+     - suppress
+     - if kind ``PROVISIONAL``
+   * - hedge class 0
+     - last value
+     - if kind ``PROVISIONAL``
+   * - ``VERDICT``
+     - verdict
+     - no
+   * - ``COMMIT``
+     - none
+     - no
+
+The first four rows apply to the records that carry a fair value of their symbol (kinds 0 to 3, ``CORRECTION``, ``SYM_COMMIT`` and ``RESTORE``), and every one of them also writes the last value of its symbol. The ``SYM_COMMIT``, ``RESTORE`` and ``COMMIT`` entries also start a walk when they reach the decision stage. ``LOST``, ``STALE`` and ``SESSION`` records do not enter the queue.
+
+The good bit of each ``VERDICT`` record (value bit 47) is pushed into a 64-entry outcome FIFO when the record arrives. A held entry at the head of the queue waits until the outcome FIFO is not empty, and then runs as written on a good outcome or as a no-op on a bad one. The ``VERDICT`` entry itself pops the outcome. Because one cut-through frame is in flight at a time, the head outcome always belongs to the held entries at the head.
+
+The decision queue accepts records while it holds fewer than 992 entries and the outcome FIFO fewer than 32, and both limits feed ``out_accept``. A held frame adds at most 512 messages plus the items issued during its own verdict latency, so the limit is never reached while the head waits for a verdict.
+
+Hysteresis table
+----------------
+
+One ``sfh_ram_1r1w`` of 4,096 entries of 129 bits holds the per-symbol state. The sweep writes zeros to every entry.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 15 65
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 47:0
+     - last
+     - Fair value of the last record of the symbol, used by the walk
+   * - 95:48
+     - ref
+     - Reference fair value
+   * - 96
+     - ref valid
+     - A reference has been taken
+   * - 128:97
+     - band
+     - Hysteresis band (``BAND[s]``)
+
+The pending bit and the walk bit of each symbol are flops in ``sfh_out_walk``.
+
+Gate pipeline
+-------------
+
+Cycles are counted from ``rec_valid`` with the decision queue empty.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 10 78
+
+   * - Stage
+     - Cycle
+     - Work
+   * - ``_s1``
+     - 1
+     - Classify the record and push it into the decision queue.
+   * - G0
+     - 2
+     - Pick the walk item or the queue head, and read the hysteresis table.
+   * - G1
+     - 3
+     - Take the read data, forwarded from the write of the previous operation when the symbol matches.
+   * - G2
+     - 4
+     - Forward again from the write of the operation one ahead, compare, decide, write the table and the pending bit.
+   * - G3
+     - 5
+     - ``m_hdg_tvalid`` for one cycle.
+
+At G2 the comparison is made as two 50-bit subtractions, ``fv - ref - band - 1`` and ``ref - fv - band - 1``. A result that is not negative means the fair value left the band, and the first one sets the ``up`` bit. The outcome of an evaluation is as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Condition
+     - Outcome
+   * - ``CTRL.HEDGE_EN`` clear
+     - Only the last value is written.
+   * - ``gap_active`` high
+     - Pending bit set, ``SUPPRESSED`` counted.
+   * - no reference
+     - Reference taken, pending bit cleared, no hedge.
+   * - outside the band
+     - Hedge, reference set to the fair value, pending bit cleared.
+   * - inside the band
+     - Pending bit cleared.
+
+A suppress operation sets the pending bit and counts ``SUPPRESSED`` while ``CTRL.HEDGE_EN`` is set.
+
+Pending walk
+------------
+
+A walk sets the walk bit of every pending symbol. It is started by a ``COMMIT``, ``SYM_COMMIT`` or ``RESTORE`` entry at G2, and when ``gap_active`` has stayed low for 32 cycles. The delay lets the records issued before the gap closed reach the table, so a flipped symbol is evaluated against its final speculative value.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Stage
+     - Work
+   * - W0
+     - Pick the lowest walk bit (a 64-group OR, then the first group and the first bit in it) and clear it.
+   * - W1
+     - ``clean_query_sym`` from the W0 flop.
+   * - W2
+     - ``clean_query_clean`` arrives. A clean symbol is issued at G0 ahead of the queue head and is evaluated against its last value if still pending at G2.
+
+A pick is made only while ``CTRL.HEDGE_EN`` is set, the gap has been closed for 32 cycles, the sweep is over, and the queue head cannot issue, so walks use idle gate cycles. A symbol that is not clean keeps its pending bit and waits for the next walk.
+
+Band writes
+-----------
+
+A ``BAND[s]`` write leaves the register buffer as an internal request. The gate pulses ``host_slot_req`` once, and then inserts a band entry into the decision queue in the first cycle in which no record is pushed. ``sfh_spc`` leaves one issue slot empty within 8 cycles of the pulse, and that slot reaches ``_s1`` one in-flight path later, so the insertion takes at most 1 + 8 + 33 cycles. The write takes effect at G2 in stream order, so decisions from records before the insertion point use the old band and later ones the new band. The table write completes at the insertion.
+
+Hazards
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Hazard
+     - Resolution
+   * - Two operations on one symbol in consecutive cycles
+     - The table read of the second misses the write of the first, so G1 and G2 forward from the registered last write.
+   * - A pending bit set and cleared in one cycle
+     - The set wins.
+   * - A walk bit picked while a walk starts
+     - The picked bit is set again and the symbol is visited twice, which changes nothing.
+   * - A new evaluation of a pending symbol
+     - The evaluation clears the pending bit, since the walk would compare the same last value against the same reference.
+   * - ``gap_active`` rising in the cycle after a decision
+     - The hedge decided at G2 leaves from the G3 register one cycle later. No hedge is decided while ``gap_active`` is high.
+
+Registers
+=========
+
+The decode, the read data and ``pslverr`` are registered in the setup phase, and writes take effect in the access phase. ``pslverr`` is returned for an unmapped address and for a write with ``pstrb`` other than ``4'hF``, and such a write has no effect. ``LOC_CMD``, ``EXP*`` and ``BAND`` writes go into a one-entry buffer that also captures ``LOC_KEY``, ``LOC_DATA`` and ``LOC_INDEX``, so those registers can be written again while the command is pending. A table write that finds the buffer busy is held with ``pready`` low. The buffer issues nothing before ``sweep_done``, and it frees on ``loc_wr_done``, ``exp_wr_done`` or the band insertion. ``LOC_CMD`` starts a write only when bit 0 of the written value is set.
+
+``IRQ_STATUS`` bits are set by the events below and cleared by writing 1. A set and a clear in the same cycle leave the bit set. ``irq`` is the OR of ``IRQ_STATUS`` and ``IRQ_ENABLE``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Bit
+     - Event
+   * - 0
+     - block event ``GAPS`` of ``sfh_arb``
+   * - 1
+     - block event ``LOST`` of ``sfh_arb``
+   * - 2
+     - block event ``SESSIONS`` of ``sfh_arb``
+   * - 3
+     - block event ``LATE_FILLS`` of ``sfh_arb``
+   * - 4
+     - block event ``LATE_SNAPS`` of ``sfh_spc``
+   * - 5
+     - ``FIFO_OVF`` of any line
+   * - 6
+     - a ``STALE`` record accepted on ``m_rec``
+
+Counters
+========
+
+Each counter is the OR of the event pulses for its index, registered once, so a counter moves one cycle after its event. ``RECORDS``, ``CORRECTIONS`` and the stale interrupt count records as they are accepted on ``m_rec``. ``HEDGES`` counts ``m_hdg_tvalid`` and ``SUPPRESSED`` the suppressions at G2. The counters reset to zero and are read through a 64-way multiplexer.
+
+Reset
+=====
+
+Every control flop is reset by ``rst_n``. The sweep starts with reset, drives ``sweep_active`` with ``sweep_addr`` counting from 0 to 4,095, and then keeps ``sweep_done`` high. During the sweep the hysteresis table is written with zeros through its write port, and ``out_accept`` is low. The queue pointers, the outcome FIFO and the pending and walk bits are flops cleared by reset, so no RAM content is trusted after reset.

@@ -1,0 +1,226 @@
+module sfh_out_chk (
+    input logic clk,
+    input logic rst_n,
+
+    input logic        psel,
+    input logic        penable,
+    input logic        pwrite,
+    input logic [15:0] paddr,
+    input logic [31:0] pwdata,
+    input logic [ 3:0] pstrb,
+    input logic        pready,
+    input logic        pslverr,
+
+    input logic         rec_valid,
+    input logic         out_accept,
+    input logic [127:0] m_rec_tdata,
+    input logic         m_rec_tvalid,
+    input logic         m_rec_tready,
+    input logic         m_hdg_tvalid,
+    input logic         gap_active,
+    input logic         cfg_hedge_en,
+
+    input logic        loc_wr_valid,
+    input logic [31:0] loc_wr_key,
+    input logic [31:0] loc_wr_data,
+    input logic [31:0] loc_wr_index,
+    input logic        loc_wr_done,
+    input logic        exp_wr_valid,
+    input logic [ 1:0] exp_wr_table,
+    input logic [ 9:0] exp_wr_addr,
+    input logic [24:0] exp_wr_data,
+    input logic        exp_wr_done,
+    input logic        host_slot_req,
+    input logic        sweep_active,
+    input logic [11:0] sweep_addr,
+    input logic        sweep_done,
+
+    // record queue
+    input logic rec_queue_push,
+    input logic rec_queue_overflow,
+    input logic rec_skid_push,
+    input logic rec_skid_full,
+
+    // decision queue and verdict outcomes
+    input logic dq_push,
+    input logic dq_overflow,
+    input logic dq_pop,
+    input logic dq_head_valid,
+    input logic dq_skid_push,
+    input logic dq_skid_full,
+    input logic outcome_push,
+    input logic outcome_full,
+    input logic outcome_pop,
+    input logic outcome_empty,
+
+    // gate decisions
+    input logic       g0_valid,
+    input logic       g0_drain,
+    input logic [2:0] g0_op,
+    input logic       g0_head_held,
+    input logic       g0_outcome_good,
+    input logic       rec_enqueue,
+    input logic [2:0] rec_op,
+    input logic [3:0] rec_kind_s1,
+    input logic [1:0] rec_hedge_s1,
+    input logic       g2_valid,
+    input logic [2:0] g2_op,
+    input logic       g2_fire,
+
+    input logic [64*32-1:0] counters
+);
+
+  localparam int unsigned NumCounters = 64;
+  localparam logic [2:0] OpEval = 3'd2;
+  localparam logic [2:0] OpPending = 3'd6;
+  localparam logic [2:0] OpNop = 3'd0;
+  localparam logic [3:0] KindVerdict = 4'd4;
+  localparam logic [3:0] KindProvisional = 4'd1;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // apb4 protocol
+  apb_enable_needs_select :
+  assert property (penable |-> psel);
+
+  apb_setup_then_access :
+  assert property (psel && !penable |=> psel && penable);
+
+  apb_stable_while_waiting :
+  assert property (psel && penable && !pready |=> psel && penable && $stable(
+      paddr
+  ) && $stable(
+      pwrite
+  ) && $stable(
+      pwdata
+  ) && $stable(
+      pstrb
+  ));
+
+  apb_error_only_when_ready :
+  assert property (psel && penable && pslverr |-> pready);
+
+  // only a table write may wait, so a read always completes at once
+  apb_read_no_wait :
+  assert property (psel && penable && !pwrite |-> pready);
+
+  // record stream
+  rec_hold_while_stalled :
+  assert property (m_rec_tvalid && !m_rec_tready |=> m_rec_tvalid && $stable(m_rec_tdata));
+
+  rec_queue_never_overflows :
+  assert property (!rec_queue_overflow);
+
+  rec_skid_never_overflows :
+  assert property (!(rec_skid_push && rec_skid_full));
+
+  rec_after_sweep :
+  assert property (rec_valid |-> sweep_done);
+
+  // decision queue
+  dq_never_overflows :
+  assert property (!dq_overflow);
+
+  dq_skid_never_overflows :
+  assert property (!(dq_skid_push && dq_skid_full));
+
+  dq_no_pop_when_empty :
+  assert property (dq_pop |-> dq_head_valid);
+
+  outcome_no_push_when_full :
+  assert property (!(outcome_push && outcome_full));
+
+  outcome_no_pop_when_empty :
+  assert property (!(outcome_pop && outcome_empty));
+
+  // classification of decisions
+  eval_only_from_class_one_or_two :
+  assert property (rec_enqueue && rec_op == OpEval |->
+      rec_kind_s1 != KindVerdict && (rec_hedge_s1 == 2'd1 || rec_hedge_s1 == 2'd2));
+
+  provisional_always_held :
+  assert property (rec_enqueue && rec_kind_s1 == KindProvisional |-> rec_hedge_s1 != 2'd1);
+
+  held_waits_for_verdict :
+  assert property (g0_drain && g0_head_held |-> !outcome_empty);
+
+  discarded_hold_never_evaluates :
+  assert property (g0_drain && g0_head_held && !g0_outcome_good |-> g0_op == OpNop);
+
+  // hedges
+  hedge_from_evaluation :
+  assert property (m_hdg_tvalid |-> $past(
+      g2_valid && g2_fire && (g2_op == OpEval || g2_op == OpPending)
+  ));
+
+  hedge_not_during_gap :
+  assert property (m_hdg_tvalid |-> !$past(gap_active));
+
+  hedge_only_when_enabled :
+  assert property (m_hdg_tvalid |-> $past(cfg_hedge_en));
+
+  hedge_one_cycle_per_decision :
+  assert property (m_hdg_tvalid && $past(
+      m_hdg_tvalid
+  ) |-> $past(
+      g2_valid, 1
+  ) && $past(
+      g2_valid, 2
+  ));
+
+  // table writes and the sweep
+  loc_write_held :
+  assert property (loc_wr_valid && !loc_wr_done |=> loc_wr_valid && $stable(
+      loc_wr_key
+  ) && $stable(
+      loc_wr_data
+  ) && $stable(
+      loc_wr_index
+  ));
+
+  exp_write_held :
+  assert property (exp_wr_valid && !exp_wr_done |=> exp_wr_valid && $stable(
+      exp_wr_table
+  ) && $stable(
+      exp_wr_addr
+  ) && $stable(
+      exp_wr_data
+  ));
+
+  table_writes_after_sweep :
+  assert property (loc_wr_valid || exp_wr_valid |-> sweep_done);
+
+  slot_request_is_a_pulse :
+  assert property (host_slot_req |=> !host_slot_req);
+
+  sweep_counts_up :
+  assert property (sweep_active && sweep_addr != 12'hFFF |=> sweep_active && sweep_addr == $past(
+      sweep_addr
+  ) + 12'd1);
+
+  sweep_ends_once :
+  assert property (sweep_active && sweep_addr == 12'hFFF |=> !sweep_active && sweep_done);
+
+  sweep_done_stays :
+  assert property (sweep_done |=> sweep_done && !sweep_active);
+
+  sweep_exclusive :
+  assert property (sweep_active != sweep_done);
+
+  no_accept_during_sweep :
+  assert property (out_accept |-> sweep_done);
+
+  // counters
+  for (genvar c = 0; c < NumCounters; c++) begin : gen_counter
+    counter_steps_by_one :
+    assert property (counters[c*32+:32] == $past(
+        counters[c*32+:32]
+    ) || counters[c*32+:32] == $past(
+        counters[c*32+:32]
+    ) + 32'd1);
+  end
+
+endmodule
