@@ -224,7 +224,7 @@ Every frame is counted in its line's ``FRAMES`` counter. A frame that fails a ch
      - ``COUNT``
      - at the end of the frame
 
-A frame that ends inside its headers is counted in ``TRUNC`` (or ``BAD_FCS``, which takes precedence). A message area that ends cleanly after fewer messages than the header count is a ``COUNT`` failure, not an ``OVERRUN``.
+A header check fails only on bytes that were received. A frame that ends before its sequenced header is complete, and fails no earlier check, is counted in ``TRUNC`` (or ``BAD_FCS``, which takes precedence). A message area that ends cleanly after fewer messages than the header count is a ``COUNT`` failure, not an ``OVERRUN``.
 
 A frame failing a check found at the end of the frame is a bad frame. If it was being forwarded cut-through, its effects are rolled back as described in `Provisional frames`_. Otherwise it is discarded before any message is used.
 
@@ -233,7 +233,7 @@ Within a good frame, a message whose type is unknown or whose locator is not in 
 Line FIFOs
 ----------
 
-Lines A and B have no backpressure. Each line's frame FIFO holds 8,192 bytes of message area (512 words of 16 bytes) and 16 frames. When a frame does not fit, the rest of it is discarded and the frame is bad (``FIFO_OVF``). The recovery stream deasserts ``s_r_tready`` instead and loses nothing.
+Lines A and B have no backpressure. Each line's frame FIFO holds 8,192 bytes of message area (512 words of 16 bytes) and 16 frames. On lines A and B, a frame whose message area or descriptor does not fit when its sequenced header has been parsed is discarded whole. None of its bytes is written, and it is counted in ``FIFO_OVF`` at its end unless its FCS is bad. The recovery stream deasserts ``s_r_tready`` instead and loses nothing.
 
 Sequencing
 ==========
@@ -866,7 +866,7 @@ Counters are 32 bits and wrap. They are cleared by reset only.
      - messages with an unknown locator
    * - 12
      - ``DUPLICATE``
-     - good frames dropped whole as already delivered
+     - frames dropped whole as already delivered (an end-time failure of such a frame is still counted by its ingress)
    * - 13
      - ``RETIRED``
      - frames of retired sessions
@@ -936,7 +936,7 @@ Counters are 32 bits and wrap. They are cleared by reset only.
 Reset and sweep
 ===============
 
-After reset the block clears the locator table, the symbol state banks, the chain pointers, the hedge state and the exp tables by a sweep of 4,096 cycles. During the sweep, line beats are ignored and not counted, ``s_r_tready`` is low, and table writes wait. Register accesses work. ``STATUS.SWEEP_DONE`` is set when the sweep ends, and frames are accepted from the first cycle after that when ``CTRL.ENABLE`` is set. A frame already in progress when the sweep ends or when ``ENABLE`` is set is ignored up to its last beat.
+After reset the block clears the locator table, the symbol state banks, the chain pointers, the hedge state and the exp tables by a sweep of 4,096 cycles. During the sweep, line beats are ignored and not counted, ``s_r_tready`` is low, and table writes wait. Register accesses work. ``STATUS.SWEEP_DONE`` is set when the sweep ends, and frames are accepted from the first cycle after that when ``CTRL.ENABLE`` is set. A frame already in progress when the sweep ends or when ``ENABLE`` is set is ignored up to its last beat. A frame whose first beat is accepted is received to its last beat even if ``ENABLE`` is cleared meanwhile. While ``ENABLE`` is clear after the sweep, ``s_r_tready`` is high and recovery frames are ignored and not counted.
 
 Where two requests meet
 =======================

@@ -132,6 +132,8 @@ Each ``sfh_ing`` writes the message area of an accepted frame (the UDP payload a
      - 128
      - Read data, one cycle after ``rd_en``.
 
+The end status of a frame is visible three cycles after its last beat, one cycle after its last word is counted in ``hd_avail``. Each frame FIFO is two 512 x 64 banks, with even 8-byte groups in the low bank and odd groups in the high bank, because the beat that ends a frame can complete groups of two different words.
+
 A heartbeat (count zero) and a frame whose message area is empty still produce a descriptor. ``hd_first`` of an empty frame is its header sequence number.
 
 Arbiter to splitter
