@@ -442,7 +442,7 @@ If the tick is valid, ``dt = (tick - last_tick) mod 2^32``. The decay factor is 
 * ``a01 = (E0[dt[9:0]] * E1[dt[19:10]] + 2^23) >> 24``,
 * ``alpha = (a01 * E2[dt[29:20]] + 2^23) >> 24``,
 
-where ``E0``, ``E1`` and ``E2`` are the host-loaded exp tables of 25-bit entries (value ``2^24`` is 1.0). A host computes ``Ej[n] = round(2^24 * exp(-n * 2^(10j) / tau))``. Entries must not exceed ``2^24``, and the fair value is undefined if one does.
+where ``E0``, ``E1`` and ``E2`` are the host-loaded exp tables of 25-bit entries (value ``2^24`` is 1.0). A host computes ``Ej[n] = round(2^24 * exp(-n * 2^(10j) / tau))``. Entries above ``2^24`` are out of range, and a decay factor above ``2^24`` is taken as ``2^24``.
 
 Update
 ------
@@ -454,7 +454,7 @@ When a message has an observation ``x``:
 
 Every applied message sets the applied point to its sequence number, whether or not it has an observation. The applied point is zero after the sweep, so a message with sequence number zero is never applied.
 
-A snapshot record sets the book from its bid and ask fields, sets ``fv`` to the microprice if both sizes are nonzero (``fv`` becomes invalid otherwise), sets the last tick from its tick, and sets the applied point to ``N``.
+A snapshot record sets the book from its bid and ask fields, sets ``fv`` to the microprice if both sizes are nonzero (``fv`` becomes invalid and zero otherwise), sets the last tick from its tick and makes it valid, and sets the applied point to ``N``. While ``fv`` is invalid its stored value is zero, so every record that carries it shows zero.
 
 Per-symbol state and commit
 ===========================

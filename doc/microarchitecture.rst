@@ -238,7 +238,9 @@ Speculation controller to fair value
 
 ``sfh_fv`` forwards on symbol and physical bank, so two items of one symbol in consecutive cycles are exact. It passes one record item per input item (none for a suppressed ``APPLY``) to ``sfh_out`` in order, as ``rec_valid``, ``rec_kind``, ``rec_sym``, ``rec_seq``, ``rec_value`` (48) and ``rec_hedge`` (2).
 
-Host table writes to the exp tables (in ``sfh_fv``) and the band table (in ``sfh_out``) need a free slot. The owner raises ``host_slot_req`` for one cycle per write, and ``sfh_spc`` leaves one issue slot empty within 8 cycles of each request. The owner performs its write when the empty slot reaches its table's stage.
+``fvi_op`` values 4 to 7 are not used. The ``fvi_*`` signals are driven from flops, because ``sfh_fv`` uses them for its bank read and forwarding compare in the same cycle.
+
+Host table writes to the exp tables (in ``sfh_fv``) and the band table (in ``sfh_out``) need a free slot. The owner raises ``host_slot_req`` for one cycle per write, and ``sfh_spc`` leaves one issue slot empty within 8 cycles of each request. The owner performs its write when the empty slot reaches its table's stage. An owner may use an earlier empty slot that reaches its table's stage, and the slot left for its request then passes unused.
 
 Direct signals
 ==============

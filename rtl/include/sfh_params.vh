@@ -203,6 +203,13 @@ localparam integer SFH_REC_FV_LSB = 64;
 localparam integer SFH_REC_SYM_LSB = 112;
 localparam integer SFH_REC_KIND_LSB = 124;
 
+// fair-value item operations
+localparam integer SFH_FVOP_W = 3;
+localparam [2:0] SFH_FVOP_APPLY = 3'd0;
+localparam [2:0] SFH_FVOP_READ = 3'd1;
+localparam [2:0] SFH_FVOP_SNAP = 3'd2;
+localparam [2:0] SFH_FVOP_MARK = 3'd3;
+
 // hedge classes carried with each record item
 localparam [1:0] SFH_HEDGE_NONE = 2'd0;
 localparam [1:0] SFH_HEDGE_NOW = 2'd1;
