@@ -177,7 +177,7 @@ A header with a message count of zero is a heartbeat. It carries no message and 
 Messages
 --------
 
-The message area follows the sequenced header and runs to the end of the UDP payload. It holds a sequence of messages, each a 2-byte big-endian length ``L`` followed by ``L`` bytes of body. Message ``i`` (from 0) of a frame has sequence number ``first + i``. The message area must hold exactly ``count`` messages and end exactly at the end of the payload.
+The message area follows the sequenced header and runs to the end of the UDP payload. It holds a sequence of messages, each a 2-byte big-endian length ``L`` followed by ``L`` bytes of body. Message ``i`` (from 0) of a frame has sequence number ``first + i``. The message area must hold exactly ``count`` messages and end exactly at the end of the payload. A message whose index is at or beyond the header count is never kept.
 
 Snapshot frames
 ---------------
@@ -314,7 +314,7 @@ A field descriptor gives an enable bit, a byte offset in the body and a length o
      - Exchange timestamp. The tick is bits ``TS_SHIFT + 31`` to ``TS_SHIFT`` of the 64-bit value.
    * - 4
      - side
-     - For action ``SIDE``, equal to the bid-side code means a bid update, anything else an ask update.
+     - For action ``SIDE``, a value (zero-extended) equal to the bid-side code means a bid update, anything else an ask update.
    * - 5
      - ask price
      - Ask price of a snapshot record.
@@ -409,7 +409,7 @@ The locator table holds up to 4,096 locators in two banks of 512 sets of 4 ways,
 * ``h0(k) = fold(k)``,
 * ``h1(k) = fold({k[15:0], k[31:16]} ^ 32'h5BD1E995)``.
 
-The host places each locator and may move entries between their candidate places. The table must never hold one locator in two valid places. A lookup finds a locator in whichever of its three places holds it.
+The host places each locator and may move entries between their candidate places. During a move a locator may be valid in two places with the same symbol. Two valid places with different symbols are a software error. A lookup finds a locator in whichever of its three places holds it.
 
 Fair value
 ==========

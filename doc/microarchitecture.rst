@@ -177,7 +177,7 @@ The arbiter sends frame words and markers on one stream with ``frm_valid`` and `
 
 Keep interval ``j`` occupies ``frm_keep[37*j +: 37]`` with fields ``lo`` (bits 15:0), ``hi`` (31:16), ``class`` (34:32) and ``gap`` (36:35). Message index ``i`` is kept when ``lo <= i < hi`` for some interval, and then carries that interval's class and gap. Intervals are disjoint. An interval with ``lo == hi`` is empty. A snapshot frame has one interval covering every record with class ``SNAP``.
 
-A frame with no kept message is never sent. Markers are sent between frames, or between words of a frame, and then apply after every message that ended in earlier words.
+A frame with no kept message is never sent. Markers are sent between frames, or between words of a frame. A message item is placed by the word holding the message's last byte. A marker follows every message that ended in earlier words and precedes every message that ends in its word or later. The splitter budget counts from that word. Field extraction reads the first 71 bytes of the body, because a field may start at offset 63 and run for 8 bytes.
 
 .. list-table::
    :header-rows: 1
@@ -198,7 +198,7 @@ A frame with no kept message is never sent. Markers are sent between frames, or 
 Items after the splitter
 ========================
 
-``sfh_msx``, ``sfh_sym`` and ``sfh_spc`` pass items on ``it_valid``, ``it_ready`` and ``it_data`` (``SFH_ITEM_W`` bits, ``SFH_ITEM_*`` layout). An item is a message (kind bit 0) or a marker (kind bit 1, payload in the marker field). ``sfh_msx`` fills every field but the symbol, ``sfh_sym`` fills the symbol and the unknown-locator flag. A message with an unknown type or locator is still passed on as action ``NOOP``, because it consumes its sequence number.
+``sfh_msx``, ``sfh_sym`` and ``sfh_spc`` pass items on ``it_valid``, ``it_ready`` and ``it_data`` (``SFH_ITEM_W`` bits, ``SFH_ITEM_*`` layout). An item is a message (kind bit 0) or a marker (kind bit 1, payload in the marker field). ``loc_wr_valid`` stays high in the cycle ``loc_wr_done`` pulses and is low in the next cycle unless a new write follows. ``sfh_msx`` fills every field but the symbol, ``sfh_sym`` fills the symbol and the unknown-locator flag. A message with an unknown type or locator is still passed on as action ``NOOP``, because it consumes its sequence number.
 
 Speculation controller to fair value
 ====================================

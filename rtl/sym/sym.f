@@ -1,0 +1,3 @@
+rtl/sym/sfh_sym_hash.v
+rtl/sym/sfh_sym_stash.v
+rtl/sym/sfh_sym.v
