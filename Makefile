@@ -18,12 +18,16 @@ DEFS_default :=
 DEFS_no_lineb := -DSFH_NO_LINEB
 DEFS_no_spec := -DSFH_NO_SPEC
 
-.PHONY: all lint elab test model clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all lint lint-regs elab test model clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint test elab
 
 # lint
-lint: $(addprefix lint-,$(BUILDS))
+lint: $(addprefix lint-,$(BUILDS)) lint-regs
+
+# the register header must match the register map
+lint-regs:
+	python3 sw/gen_regs_header.py --check
 
 $(addprefix lint-,$(BUILDS)): lint-%:
 	@echo "lint $*: verilator"
