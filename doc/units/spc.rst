@@ -12,8 +12,8 @@ Storage
    * - Storage
      - Size
      - Kind
-   * - symbol state, ``ver``, provisional bit, chain valid bit
-     - 4,096 x (3 + 1 + 1 + 1)
+   * - symbol state, ``ver``, provisional bit, chain valid bit, walking bit
+     - 4,096 x (3 + 1 + 1 + 1 + 1)
      - flops, so bulk changes take one cycle
    * - replay buffer
      - 2 banks x 4,096 x 128 (even and odd slots)
@@ -22,24 +22,24 @@ Storage
      - 8,192 x 13
      - ``sfh_ram_1r1w``
    * - chain pointers (head and tail slot)
-     - 4,096 x 26
-     - ``sfh_ram_1r1w``
+     - 2 copies x 4,096 x 26
+     - ``sfh_ram_1r1w`` each, written together
    * - touched symbols of the cut-through frame
      - 512 x 12
      - ``sfh_ram_1r1w``
    * - undo log of the cut-through frame (symbol, old tail, old chain valid)
-     - 512 x 27
+     - 512 x 26
      - ``sfh_ram_1r1w``
    * - sequence mirror (``expected``, four gap entries)
      - 64 + 4 x (2 + 64 + 16)
      - flops
 
-A message of sequence ``n`` occupies slot ``n mod 8192``, in the even bank when ``n`` is even. Whether a slot holds a delivered message is decided from the sequence mirror: a slot is valid when ``C <= n < expected`` and ``n`` lies in no open gap. Every message, including a no-op, writes its row, so a valid slot never holds an older message.
+A message of sequence ``n`` occupies slot ``n mod 8192``, in the even bank when ``n`` is even. The fill bit of a row is set for every message of class ``FILL``. One copy of the chain pointers is read for the input item and the other for the replay candidate, so both are exact in the cycle they are decided. Each read is made in the cycle before the decision with the address of the item that will be decided, and the write of that cycle is forwarded. The link store is read the same way for the replay candidate. Whether a slot holds a delivered message is decided from the sequence mirror: a slot is valid when ``C <= n < expected`` and ``n`` lies in no open gap. Every message, including a no-op, writes its row, so a valid slot never holds an older message.
 
 State-bit stage
 ---------------
 
-Every item is decided in one stage that reads the state flops of its symbol. Bulk operations (verdict flips, the last-gap flip, lost intervals and session changes) act on every symbol's flops in the cycle their marker reaches this stage, so items before the marker see the old states and items after it the new ones. Items already issued carry their physical banks, and the fair-value pipeline forwards on symbol and physical bank, so a flip never redirects an item in flight.
+Every item is decided in one stage that reads the state flops of its symbol. The stage decides at most one candidate a cycle, in this order: a correction or undo entry while a bad verdict is unwound, the input item, the replay candidate, and the end of the scan. An input item is registered on arrival and decided in the next cycle, so its fair-value item leaves two cycles after ``in_valid``. Bulk operations (verdict flips, the last-gap flip, lost intervals and session changes) act on every symbol's flops in the cycle their marker reaches this stage, so items before the marker see the old states and items after it the new ones. Items already issued carry their physical banks, and the fair-value pipeline forwards on symbol and physical bank, so a flip never redirects an item in flight.
 
 .. list-table::
    :header-rows: 1
@@ -77,13 +77,19 @@ Every item is decided in one stage that reads the state flops of its symbol. Bul
    * - FILL otherwise
      - any but stale
      - Row stored unlinked with its fill bit. The symbol becomes poisoned unless it is restoring.
+   * - FILL
+     - lagging
+     - Held at the input until the symbol's walk has flipped or stopped at the oldest gap.
+   * - any class, no-op
+     - any
+     - Row written only. A no-op fill at ``C`` advances ``C``.
 
 Markers
 -------
 
-``FRAME_END`` updates the mirror of ``expected``. For a good cut-through frame every provisional symbol flips ``ver`` and the provisional bits clear in one cycle, and a ``VERDICT`` record goes out. For a bad one the provisional bits clear, a ``VERDICT`` record goes out, the touched list is read back to issue one ``READ`` of the committed bank per symbol (kind ``CORRECTION``), and the undo log is unwound in reverse order to restore the chain tails. Input is held until both are done.
+``FRAME_END`` updates the mirror of ``expected``. The ``VERDICT`` record is a ``MARK`` with the sequence set to ``expected`` before the frame, the kept count in ``fvi_price`` and the good flag in bit 15 of ``fvi_size``. For a good cut-through frame every provisional symbol flips ``ver`` and the provisional bits clear in one cycle, and a ``VERDICT`` record goes out. For a bad one the provisional bits clear, a ``VERDICT`` record goes out, the touched list is read back to issue one ``READ`` of the committed bank per symbol (kind ``CORRECTION``), and the undo log is unwound in reverse order to restore the chain tails. Input is held until both are done. The undo log holds one entry per append. An entry restores the tail and leaves the chain empty when the chain was empty before the frame, when a bulk change has dropped it since, or when its head now lies in the rejected frame because the scan popped every older row. A walk waiting on a row of the rejected frame goes to its finish step.
 
-``GAP_SET`` updates the gap mirror. When the last open gap closes, every speculative symbol flips ``ver``, becomes clean and drops its chain in one cycle, and a ``COMMIT`` record goes out. A lost gap sends a ``LOST`` record and makes every symbol stale in one cycle. ``SESSION`` sends a ``SESSION`` record and makes every symbol stale.
+``GAP_SET`` updates the gap mirror. When the last open gap closes, every speculative symbol flips ``ver``, becomes clean and drops its chain in one cycle, and a ``COMMIT`` record goes out. A lost gap sends a ``LOST`` record (sequence the first lost number, value the count) and makes every symbol stale in one cycle. When the lost interval starts at or below ``C``, ``C`` moves to its end. Every walk context is freed and the replay candidates are dropped. ``SESSION`` sends a ``SESSION`` record and makes every symbol stale.
 
 Scan
 ----
@@ -93,9 +99,20 @@ The scan reads one row per cycle from slot ``C`` while ``C`` is below the scan l
 Walks
 -----
 
-Each lagging symbol replays its chain from the head through the speculative path: the first row reads the committed bank and writes the other bank, later rows read and write the other bank (kind ``REPLAY``, hedge class 3). When the walk applies the tail it flips ``ver``, the symbol becomes clean, and a ``READ`` of the new committed bank goes out with kind ``SYM_COMMIT`` and hedge class 1. Four walk contexts run interleaved, so the two-cycle chase of a next pointer is hidden and a walk row can issue every cycle. A walk never passes a row at or above ``expected`` (a row of the cut-through frame in flight). Lagging symbols are picked for a free context by a pipelined priority pick over their state bits.
+A walk context runs a start step, which reads the head pointer, then one step per row, then a finish step. Each lagging symbol replays its chain from the head through the speculative path: the first row reads the committed bank and writes the other bank, later rows read and write the other bank (kind ``REPLAY``, hedge class 3). When the walk has applied the tail, its finish step checks the tail again and then flips ``ver``, the symbol becomes clean, and a ``READ`` of the new committed bank goes out with kind ``SYM_COMMIT`` and hedge class 1. If a row was appended meanwhile, the walk follows it instead. Four walk contexts run interleaved, so the two-cycle chase of a next pointer is hidden and a walk row can issue every cycle. A walk never passes a row at or above ``expected`` (a row of the cut-through frame in flight). Lagging symbols are picked for a free context by a pipelined priority pick over their state bits.
+
+Walks keep running while a real gap is open. A walk that reaches a row at or beyond the start of the oldest real gap flips its symbol there if it has built anything, so every row below the gap is committed. The symbol then becomes poisoned with that row as its chain head, and the scan and a later walk apply the rest once the gap fills. A context issues the next row of its chain only after the current one is decided, and the next sequence number is formed from the slot difference over two cycles, so one context issues a row about every five cycles and four contexts are interleaved.
+
+``spc_walk_low`` is a lower bound. It is ``C`` at the end of the scan that made the oldest pending walks lagging, or the last row applied by a running walk when that is lower, and it is ``spc_commit`` when no walk is pending.
 
 Slot scheduler
 --------------
 
 A live item takes the fair-value slot when one is ready. Every other slot goes to the scan or a walk, except that one slot is left empty for each host table write request. The replay buffer banks are single-port, so a scan or walk read waits when the live row write of the same cycle uses its bank. Issue stops while ``out_accept`` is low.
+
+Scan rows are read ahead of ``C`` into a queue of up to five candidates. A scan candidate whose sequence number is no longer ``C`` when it is decided is dropped.
+
+Limitations
+-----------
+
+Snapshot restores are not built. Every snapshot record is counted in ``LATE_SNAPS`` and changes nothing, so a stale symbol stays stale until reset. The restoring state is handled wherever it appears in the tables above. The walk rule for a new gap makes the symbol poisoned rather than speculative for the rest of its chain, which commits the same values later and sends ``COMMITTED`` records for those rows instead of ``SPECULATIVE`` ones.

@@ -1,0 +1,117 @@
+module sfh_spc_chk (
+    clk,
+    rst_n,
+    in_valid,
+    in_ready,
+    in_data,
+    fvi_valid,
+    fvi_op,
+    fvi_seq,
+    fvi_kind,
+    out_accept,
+    fv_host_slot_req,
+    out_host_slot_req,
+    run,
+    spc_commit,
+    expected,
+    any_gap,
+    prov_any,
+    spec_any,
+    session,
+    issue_slot,
+    takes,
+    append,
+    append_linked,
+    append_slot,
+    append_tail
+);
+
+  `include "sfh_params.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic in_valid;
+  input logic in_ready;
+  input logic [SFH_ITEM_W-1:0] in_data;
+  input logic fvi_valid;
+  input logic [2:0] fvi_op;
+  input logic [SFH_SEQ_W-1:0] fvi_seq;
+  input logic [SFH_RK_W-1:0] fvi_kind;
+  input logic out_accept;
+  input logic fv_host_slot_req;
+  input logic out_host_slot_req;
+  input logic run;
+  input logic [SFH_SEQ_W-1:0] spc_commit;
+  input logic [SFH_SEQ_W-1:0] expected;
+  input logic any_gap;
+  input logic prov_any;
+  input logic spec_any;
+  input logic session;
+  input logic issue_slot;
+  input logic [3:0] takes;
+  input logic append;
+  input logic append_linked;
+  input logic [SFH_SLOT_W-1:0] append_slot;
+  input logic [SFH_SLOT_W-1:0] append_tail;
+
+  localparam int HOST_SLOT_LIMIT = 8;
+
+  // input handshake
+  assert property (@(posedge clk) disable iff (!rst_n) !run |-> !in_ready)
+  else $error("sfh_spc: input accepted before the sweep ended");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    in_valid && !in_ready |=> in_valid && $stable(
+      in_data
+  ))
+  else $error("sfh_spc: input item changed or withdrawn before it was taken");
+
+  // fair-value items: at most one decision a cycle, none while out_accept is low
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(takes))
+  else $error("sfh_spc: two candidates decided in one cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n) fvi_valid |-> $past(out_accept))
+  else $error("sfh_spc: item issued while out_accept was low");
+
+  assert property (@(posedge clk) disable iff (!rst_n) fvi_valid |-> $past(issue_slot))
+  else $error("sfh_spc: item issued without a decision");
+
+  // every host table write gets an empty issue slot
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fv_host_slot_req |-> ##[1:HOST_SLOT_LIMIT] !fvi_valid)
+  else $error("sfh_spc: no empty slot for a fair-value table write");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_host_slot_req |-> ##[1:HOST_SLOT_LIMIT] !fvi_valid)
+  else $error("sfh_spc: no empty slot for a band table write");
+
+  // speculation states against the gap mirror
+  assert property (@(posedge clk) disable iff (!rst_n) !(prov_any && any_gap))
+  else $error("sfh_spc: provisional bit set while a real gap is open");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(spec_any && !any_gap))
+  else $error("sfh_spc: speculative symbol with no real gap open");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fvi_valid && fvi_op == 3'd0 && fvi_kind == SFH_RK_MSG_REPLAY |-> fvi_seq < expected)
+  else $error("sfh_spc: walk issued a row at or above expected");
+
+  // commit point
+  assert property (@(posedge clk) disable iff (!rst_n) spc_commit <= expected)
+  else $error("sfh_spc: commit point above expected");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      session
+  ) |-> spc_commit >= $past(
+      spc_commit
+  ))
+  else $error("sfh_spc: commit point moved backward");
+
+  // chains grow in sequence order, compared within half the replay window
+  wire [SFH_SLOT_W-1:0] append_step = append_slot - append_tail;
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    append && append_linked |-> append_step != '0 && !append_step[SFH_SLOT_W-1])
+  else $error("sfh_spc: chain append out of sequence order");
+
+endmodule

@@ -1,0 +1,516 @@
+module sfh_spc_replay (
+    clk,
+    rst_n,
+    row_we,
+    row_slot,
+    row_data,
+    link_we,
+    link_slot,
+    link_next,
+    scan_on,
+    scan_limit,
+    commit,
+    expected,
+    pick_valid,
+    pick_sym,
+    wk_set,
+    wk_set_sym,
+    d_pop,
+    d_op,
+    d_slot,
+    flush,
+    kill,
+    rollback,
+    rollback_seq,
+    rp_valid,
+    rp_src,
+    rp_slot,
+    rp_seq,
+    rp_sym,
+    rp_row,
+    rp_built,
+    rp_link,
+    next_sym,
+    ctx_busy,
+    scan_busy,
+    ctx_low
+);
+
+  `include "sfh_params.vh"
+
+  // walk contexts and candidate sources, shared with sfh_spc
+  localparam integer NUM_CTX = 4;
+  localparam integer CTX_W = 2;
+  localparam integer CST_W = 2;
+  localparam [1:0] CST_FREE = 2'd0;
+  localparam [1:0] CST_START = 2'd1;
+  localparam [1:0] CST_ROW = 2'd2;
+  localparam [1:0] CST_FIN = 2'd3;
+  localparam integer SRC_W = 2;
+  localparam [1:0] SRC_SCAN = 2'd0;
+  localparam [1:0] SRC_ROW = 2'd1;
+  localparam [1:0] SRC_START = 2'd2;
+  localparam [1:0] SRC_FIN = 2'd3;
+  localparam integer CTX_OP_W = 3;
+  localparam [2:0] CTX_KEEP = 3'd0;
+  localparam [2:0] CTX_FREE = 3'd1;
+  localparam [2:0] CTX_NEXT = 3'd2;
+  localparam [2:0] CTX_FIN = 3'd3;
+  localparam [2:0] CTX_FOLLOW = 3'd4;
+  localparam [2:0] CTX_HEAD = 3'd5;
+
+  input wire clk;
+  input wire rst_n;
+  input wire row_we;
+  input wire [SFH_SLOT_W-1:0] row_slot;
+  input wire [SFH_ROW_W-1:0] row_data;
+  input wire link_we;
+  input wire [SFH_SLOT_W-1:0] link_slot;
+  input wire [SFH_SLOT_W-1:0] link_next;
+  input wire scan_on;
+  input wire [SFH_SEQ_W-1:0] scan_limit;
+  input wire [SFH_SEQ_W-1:0] commit;
+  input wire [SFH_SEQ_W-1:0] expected;
+  input wire pick_valid;
+  input wire [SFH_SYM_W-1:0] pick_sym;
+  output wire wk_set;
+  output wire [SFH_SYM_W-1:0] wk_set_sym;
+  input wire d_pop;
+  input wire [CTX_OP_W-1:0] d_op;
+  input wire [SFH_SLOT_W-1:0] d_slot;
+  input wire flush;
+  input wire kill;
+  input wire rollback;
+  input wire [SFH_SEQ_W-1:0] rollback_seq;
+  output reg rp_valid;
+  output reg [SRC_W-1:0] rp_src;
+  reg [CTX_W-1:0] rp_ctx;
+  output reg [SFH_SLOT_W-1:0] rp_slot;
+  output reg [SFH_SEQ_W-1:0] rp_seq;
+  output reg [SFH_SYM_W-1:0] rp_sym;
+  output reg [SFH_ROW_W-1:0] rp_row;
+  output wire rp_built;
+  output wire [SFH_SLOT_W-1:0] rp_link;
+  output wire [SFH_SYM_W-1:0] next_sym;
+  output wire ctx_busy;
+  output wire scan_busy;
+  output reg [SFH_SEQ_W-1:0] ctx_low;
+
+  localparam integer BANK_ADDR_W = SFH_SLOT_W - 1;
+  localparam integer BANK_DEPTH = SFH_REPLAY_DEPTH / 2;
+  localparam integer ENTRY_W = SRC_W + CTX_W + SFH_SLOT_W + SFH_SEQ_W + SFH_SYM_W + SFH_ROW_W;
+  localparam integer QUEUE_DEPTH = 4;
+  localparam integer QUEUE_ADDR_W = 2;
+  localparam [SFH_SEQ_W-1:0] ONE = 1;
+
+  integer c;
+
+  // walk contexts
+  reg [CST_W-1:0] cst_q[0:NUM_CTX-1];
+  reg [SFH_SYM_W-1:0] csym_q[0:NUM_CTX-1];
+  reg [SFH_SLOT_W-1:0] cslot_q[0:NUM_CTX-1];
+  reg [SFH_SEQ_W-1:0] cseq_q[0:NUM_CTX-1];
+  reg [SFH_SLOT_W-1:0] clast_slot_q[0:NUM_CTX-1];
+  reg [SFH_SEQ_W-1:0] clast_seq_q[0:NUM_CTX-1];
+  reg [NUM_CTX-1:0] cbuilt_q;
+  reg [NUM_CTX-1:0] cfly_q;
+  reg [1:0] cpend_q[0:NUM_CTX-1];
+  reg [NUM_CTX-1:0] csub_q;
+  reg [SFH_SEQ_W-1:0] cbase_q[0:NUM_CTX-1];
+  reg [SFH_SLOT_W:0] cdelta_q[0:NUM_CTX-1];
+  reg [NUM_CTX-1:0] crb_q;
+  reg [SFH_SEQ_W-1:0] rb_seq_q;
+
+  // scan read pointer
+  reg [SFH_SEQ_W-1:0] scan_rd_q;
+  reg resync_q;
+  reg [2:0] scan_fly_q;
+
+  // read request stage
+  reg p1_valid_q;
+  reg [SRC_W-1:0] p1_src_q;
+  reg [CTX_W-1:0] p1_ctx_q;
+  reg [SFH_SLOT_W-1:0] p1_slot_q;
+  reg [SFH_SEQ_W-1:0] p1_seq_q;
+
+  // candidate queue behind rp
+  reg [ENTRY_W-1:0] queue_q[0:QUEUE_DEPTH-1];
+  reg [QUEUE_ADDR_W-1:0] q_wr_q;
+  reg [QUEUE_ADDR_W-1:0] q_rd_q;
+  reg [QUEUE_ADDR_W:0] q_cnt_q;
+
+  wire row_bank = row_slot[0];
+
+  // request choice, the scan first
+  reg scan_req;
+  reg walk_req;
+  reg [CTX_W-1:0] walk_ctx;
+  reg [NUM_CTX-1:0] ctx_ok;
+  reg [CTX_W-1:0] rr_q;
+  reg [CTX_W-1:0] cand;
+  wire room = (q_cnt_q + {{QUEUE_ADDR_W{1'b0}}, p1_valid_q}) <= 3'd2;
+
+  always @(*) begin
+    for (c = 0; c < NUM_CTX; c = c + 1) begin
+      case (cst_q[c])
+        CST_ROW:
+        ctx_ok[c] = !cfly_q[c] && cpend_q[c] == 2'd0 && !crb_q[c] && (cseq_q[c] < expected) &&
+            !(row_we && row_bank == cslot_q[c][0]);
+        CST_START, CST_FIN: ctx_ok[c] = !cfly_q[c];
+        default: ctx_ok[c] = 1'b0;
+      endcase
+    end
+    scan_req = scan_on && !resync_q && room && !flush && (scan_rd_q < scan_limit) &&
+        !(row_we && row_bank == scan_rd_q[0]);
+    walk_req = 1'b0;
+    walk_ctx = {CTX_W{1'b0}};
+    for (c = NUM_CTX - 1; c >= 0; c = c - 1) begin
+      cand = rr_q + c[CTX_W-1:0];
+      if (ctx_ok[cand]) begin
+        walk_req = room && !flush && !scan_req;
+        walk_ctx = cand;
+      end
+    end
+  end
+
+  wire [SRC_W-1:0] walk_src = (cst_q[walk_ctx] == CST_ROW) ? SRC_ROW :
+      (cst_q[walk_ctx] == CST_START) ? SRC_START : SRC_FIN;
+  wire [SFH_SLOT_W-1:0] walk_slot = (cst_q[walk_ctx] == CST_FIN) ? clast_slot_q[walk_ctx] :
+      cslot_q[walk_ctx];
+  wire [SFH_SEQ_W-1:0] walk_seq = (cst_q[walk_ctx] == CST_FIN) ? clast_seq_q[walk_ctx] :
+      cseq_q[walk_ctx];
+  wire issue = scan_req || walk_req;
+  wire issue_row = scan_req || (walk_req && walk_src == SRC_ROW);
+  wire [SFH_SLOT_W-1:0] issue_slot = scan_req ? scan_rd_q[SFH_SLOT_W-1:0] : walk_slot;
+
+  // replay buffer banks, even and odd slots
+  wire [SFH_ROW_W-1:0] rd_even;
+  wire [SFH_ROW_W-1:0] rd_odd;
+  wire we_even = row_we && !row_bank;
+  wire we_odd = row_we && row_bank;
+  wire re_even = issue_row && !issue_slot[0];
+  wire re_odd = issue_row && issue_slot[0];
+
+  sfh_ram_sp #(
+      .DEPTH (BANK_DEPTH),
+      .WIDTH (SFH_ROW_W),
+      .ADDR_W(BANK_ADDR_W)
+  ) u_bank_even (
+      .clk  (clk),
+      .en   (we_even || re_even),
+      .we   (we_even),
+      .addr (we_even ? row_slot[SFH_SLOT_W-1:1] : issue_slot[SFH_SLOT_W-1:1]),
+      .wdata(row_data),
+      .rdata(rd_even)
+  );
+
+  sfh_ram_sp #(
+      .DEPTH (BANK_DEPTH),
+      .WIDTH (SFH_ROW_W),
+      .ADDR_W(BANK_ADDR_W)
+  ) u_bank_odd (
+      .clk  (clk),
+      .en   (we_odd || re_odd),
+      .we   (we_odd),
+      .addr (we_odd ? row_slot[SFH_SLOT_W-1:1] : issue_slot[SFH_SLOT_W-1:1]),
+      .wdata(row_data),
+      .rdata(rd_odd)
+  );
+
+  // entry arriving from the banks
+  wire [SFH_ROW_W-1:0] p1_row = p1_slot_q[0] ? rd_odd : rd_even;
+  wire [SFH_SYM_W-1:0] p1_sym = (p1_src_q == SRC_SCAN) ? p1_row[SFH_ROW_SYM_LSB+:SFH_SYM_W] :
+      csym_q[p1_ctx_q];
+  wire [ENTRY_W-1:0] p1_entry = {p1_src_q, p1_ctx_q, p1_slot_q, p1_seq_q, p1_sym, p1_row};
+  wire p1_take = p1_valid_q && !flush;
+
+  wire [ENTRY_W-1:0] q_head = queue_q[q_rd_q];
+  wire q_empty = q_cnt_q == {(QUEUE_ADDR_W + 1) {1'b0}};
+  wire rp_free = !rp_valid || d_pop;
+  wire rp_from_queue = rp_free && !q_empty;
+  wire rp_from_p1 = rp_free && q_empty && p1_take;
+  wire q_push = p1_take && !rp_from_p1;
+
+  // the entry that rp holds next cycle addresses the link and pointer reads
+  wire [ENTRY_W-1:0] next_entry = rp_from_queue ? q_head : p1_entry;
+  wire [SFH_SLOT_W-1:0] next_slot = (rp_from_queue || rp_from_p1) ?
+      next_entry[SFH_SEQ_W+SFH_SYM_W+SFH_ROW_W+:SFH_SLOT_W] : rp_slot;
+  assign next_sym = (rp_from_queue || rp_from_p1) ? next_entry[SFH_ROW_W+:SFH_SYM_W] : rp_sym;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rp_valid <= 1'b0;
+      q_wr_q   <= {QUEUE_ADDR_W{1'b0}};
+      q_rd_q   <= {QUEUE_ADDR_W{1'b0}};
+      q_cnt_q  <= {(QUEUE_ADDR_W + 1) {1'b0}};
+    end else if (flush) begin
+      rp_valid <= 1'b0;
+      q_wr_q   <= {QUEUE_ADDR_W{1'b0}};
+      q_rd_q   <= {QUEUE_ADDR_W{1'b0}};
+      q_cnt_q  <= {(QUEUE_ADDR_W + 1) {1'b0}};
+    end else begin
+      if (rp_free) begin
+        rp_valid <= rp_from_queue || rp_from_p1;
+      end
+      if (q_push) begin
+        q_wr_q <= q_wr_q + 1'b1;
+      end
+      if (rp_from_queue) begin
+        q_rd_q <= q_rd_q + 1'b1;
+      end
+      q_cnt_q <= q_cnt_q + {{QUEUE_ADDR_W{1'b0}}, q_push} - {{QUEUE_ADDR_W{1'b0}}, rp_from_queue};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (q_push) begin
+      queue_q[q_wr_q] <= p1_entry;
+    end
+    if (rp_from_queue || rp_from_p1) begin
+      {rp_src, rp_ctx, rp_slot, rp_seq, rp_sym, rp_row} <= next_entry;
+    end
+  end
+
+  assign rp_built = cbuilt_q[rp_ctx];
+
+  // link store with the last write forwarded
+  wire [SFH_SLOT_W-1:0] link_rdata;
+  reg link_fwd_q;
+  reg [SFH_SLOT_W-1:0] link_fwd_slot_q;
+  reg [SFH_SLOT_W-1:0] link_fwd_next_q;
+
+  sfh_ram_1r1w #(
+      .DEPTH (SFH_REPLAY_DEPTH),
+      .WIDTH (SFH_SLOT_W),
+      .ADDR_W(SFH_SLOT_W)
+  ) u_link (
+      .clk  (clk),
+      .re   (1'b1),
+      .raddr(next_slot),
+      .rdata(link_rdata),
+      .we   (link_we),
+      .waddr(link_slot),
+      .wdata(link_next)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_fwd_q <= 1'b0;
+      link_fwd_slot_q <= {SFH_SLOT_W{1'b0}};
+      link_fwd_next_q <= {SFH_SLOT_W{1'b0}};
+    end else begin
+      link_fwd_q <= link_we;
+      link_fwd_slot_q <= link_slot;
+      link_fwd_next_q <= link_next;
+    end
+  end
+
+  assign rp_link = (link_fwd_q && link_fwd_slot_q == rp_slot) ? link_fwd_next_q : link_rdata;
+
+  // read request stage and scan pointer
+  wire scan_done_one = d_pop && rp_src == SRC_SCAN;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p1_valid_q <= 1'b0;
+      p1_src_q <= SRC_SCAN;
+      p1_ctx_q <= {CTX_W{1'b0}};
+      p1_slot_q <= {SFH_SLOT_W{1'b0}};
+      p1_seq_q <= {SFH_SEQ_W{1'b0}};
+      scan_rd_q <= {SFH_SEQ_W{1'b0}};
+      resync_q <= 1'b1;
+      scan_fly_q <= 3'd0;
+      rr_q <= {CTX_W{1'b0}};
+    end else begin
+      p1_valid_q <= issue;
+      p1_src_q   <= scan_req ? SRC_SCAN : walk_src;
+      p1_ctx_q   <= walk_ctx;
+      p1_slot_q  <= issue_slot;
+      p1_seq_q   <= scan_req ? scan_rd_q : walk_seq;
+      if (walk_req) begin
+        rr_q <= walk_ctx + 1'b1;
+      end
+      if (flush) begin
+        resync_q   <= 1'b1;
+        scan_fly_q <= 3'd0;
+      end else begin
+        if (resync_q || scan_rd_q < commit) begin
+          scan_rd_q <= commit;
+          resync_q  <= 1'b0;
+        end else if (scan_req) begin
+          scan_rd_q <= scan_rd_q + ONE;
+        end
+        scan_fly_q <= scan_fly_q + {2'd0, scan_req} - {2'd0, scan_done_one};
+      end
+    end
+  end
+
+  assign scan_busy = scan_fly_q != 3'd0;
+
+  // context assignment
+  reg pick_dup;
+  reg free_any;
+  reg [CTX_W-1:0] free_ctx;
+
+  always @(*) begin
+    pick_dup = 1'b0;
+    free_any = 1'b0;
+    free_ctx = {CTX_W{1'b0}};
+    for (c = NUM_CTX - 1; c >= 0; c = c - 1) begin
+      if (cst_q[c] != CST_FREE && csym_q[c] == pick_sym) begin
+        pick_dup = 1'b1;
+      end
+      if (cst_q[c] == CST_FREE) begin
+        free_any = 1'b1;
+        free_ctx = c[CTX_W-1:0];
+      end
+    end
+  end
+
+  wire assign_ctx = pick_valid && free_any && !pick_dup && !kill && !flush;
+  assign wk_set = assign_ctx;
+  assign wk_set_sym = pick_sym;
+
+  // context updates
+  wire d_walk = d_pop && rp_src != SRC_SCAN;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (c = 0; c < NUM_CTX; c = c + 1) begin
+        cst_q[c] <= CST_FREE;
+        csym_q[c] <= {SFH_SYM_W{1'b0}};
+        cslot_q[c] <= {SFH_SLOT_W{1'b0}};
+        cseq_q[c] <= {SFH_SEQ_W{1'b0}};
+        clast_slot_q[c] <= {SFH_SLOT_W{1'b0}};
+        clast_seq_q[c] <= {SFH_SEQ_W{1'b0}};
+        cpend_q[c] <= 2'd0;
+        cbase_q[c] <= {SFH_SEQ_W{1'b0}};
+        cdelta_q[c] <= {(SFH_SLOT_W + 1) {1'b0}};
+      end
+      cbuilt_q <= {NUM_CTX{1'b0}};
+      cfly_q <= {NUM_CTX{1'b0}};
+      csub_q <= {NUM_CTX{1'b0}};
+      crb_q <= {NUM_CTX{1'b0}};
+      rb_seq_q <= {SFH_SEQ_W{1'b0}};
+    end else begin
+      if (rollback) begin
+        rb_seq_q <= rollback_seq;
+      end
+      for (c = 0; c < NUM_CTX; c = c + 1) begin
+        // next sequence number, a slot difference and then one add
+        if (cpend_q[c] == 2'd1) begin
+          cpend_q[c] <= 2'd2;
+          if (csub_q[c]) begin
+            cdelta_q[c] <= {
+              (cbase_q[c][SFH_SLOT_W-1:0] == cslot_q[c]), cbase_q[c][SFH_SLOT_W-1:0] - cslot_q[c]
+            };
+          end else begin
+            cdelta_q[c] <= {1'b0, cslot_q[c] - clast_slot_q[c]};
+          end
+        end else if (cpend_q[c] == 2'd2) begin
+          cpend_q[c] <= 2'd0;
+          if (csub_q[c]) begin
+            cseq_q[c] <= cbase_q[c] - {{(SFH_SEQ_W - SFH_SLOT_W - 1) {1'b0}}, cdelta_q[c]};
+          end else begin
+            cseq_q[c] <= clast_seq_q[c] + {{(SFH_SEQ_W - SFH_SLOT_W - 1) {1'b0}}, cdelta_q[c]};
+          end
+        end
+
+        // rows of a rejected frame are gone, so a walk waiting on one ends at its last row
+        if (rollback && cst_q[c] == CST_ROW) begin
+          if (cpend_q[c] != 2'd0) begin
+            crb_q[c] <= 1'b1;
+          end else if (cseq_q[c] >= rollback_seq) begin
+            cst_q[c] <= CST_FIN;
+          end
+        end
+        if (crb_q[c] && cpend_q[c] == 2'd0) begin
+          crb_q[c] <= 1'b0;
+          if (cseq_q[c] >= rb_seq_q) begin
+            cst_q[c] <= CST_FIN;
+          end
+        end
+
+        if (walk_req && walk_ctx == c[CTX_W-1:0]) begin
+          cfly_q[c] <= 1'b1;
+        end
+        if (d_walk && rp_ctx == c[CTX_W-1:0]) begin
+          cfly_q[c] <= 1'b0;
+          case (d_op)
+            CTX_FREE: cst_q[c] <= CST_FREE;
+            CTX_NEXT, CTX_FIN: begin
+              clast_slot_q[c] <= rp_slot;
+              clast_seq_q[c] <= rp_seq;
+              cbuilt_q[c] <= 1'b1;
+              if (d_op == CTX_NEXT) begin
+                cst_q[c]   <= CST_ROW;
+                cslot_q[c] <= d_slot;
+                cpend_q[c] <= 2'd1;
+                csub_q[c]  <= 1'b0;
+              end else begin
+                cst_q[c] <= CST_FIN;
+              end
+            end
+            CTX_FOLLOW: begin
+              cst_q[c]   <= CST_ROW;
+              cslot_q[c] <= d_slot;
+              cpend_q[c] <= 2'd1;
+              csub_q[c]  <= 1'b0;
+            end
+            CTX_HEAD: begin
+              cst_q[c] <= CST_ROW;
+              cslot_q[c] <= d_slot;
+              cpend_q[c] <= 2'd1;
+              csub_q[c] <= 1'b1;
+              cbase_q[c] <= expected;
+              cbuilt_q[c] <= 1'b0;
+            end
+            CTX_KEEP: ;
+            default:  ;
+          endcase
+        end
+
+        if (assign_ctx && free_ctx == c[CTX_W-1:0]) begin
+          cst_q[c]  <= CST_START;
+          csym_q[c] <= pick_sym;
+          cfly_q[c] <= 1'b0;
+          crb_q[c]  <= 1'b0;
+        end
+        if (flush) begin
+          cfly_q[c] <= 1'b0;
+        end
+        if (kill) begin
+          cst_q[c]   <= CST_FREE;
+          cpend_q[c] <= 2'd0;
+          crb_q[c]   <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign ctx_busy = (cst_q[0] != CST_FREE) || (cst_q[1] != CST_FREE) || (cst_q[2] != CST_FREE) ||
+      (cst_q[3] != CST_FREE);
+
+  // lowest row a running walk may still read, registered
+  reg [SFH_SEQ_W-1:0] low_c;
+
+  always @(*) begin
+    low_c = expected;
+    for (c = 0; c < NUM_CTX; c = c + 1) begin
+      if (cst_q[c] == CST_ROW || cst_q[c] == CST_FIN) begin
+        if (clast_seq_q[c] < low_c && cbuilt_q[c]) begin
+          low_c = clast_seq_q[c];
+        end
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_low <= {SFH_SEQ_W{1'b0}};
+    end else begin
+      ctx_low <= low_c;
+    end
+  end
+
+endmodule

@@ -1,0 +1,161 @@
+module sfh_spc_state (
+    clk,
+    rst_n,
+    l_sym,
+    l_st,
+    l_ver,
+    l_prov,
+    l_cv,
+    r_sym,
+    r_st,
+    r_ver,
+    r_cv,
+    query_sym,
+    query_clean,
+    wr_en,
+    wr_sym,
+    wr_st,
+    wr_ver,
+    wr_prov,
+    wr_cv,
+    wk_set,
+    wk_set_sym,
+    wk_clr,
+    wk_clr_sym,
+    verdict_good,
+    prov_clear,
+    flip_spec,
+    make_stale,
+    scan_end,
+    lag_vec,
+    spec_any,
+    prov_any,
+    lag_any
+);
+
+  `include "sfh_params.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [SFH_SYM_W-1:0] l_sym;
+  output wire [SFH_SST_W-1:0] l_st;
+  output wire l_ver;
+  output wire l_prov;
+  output wire l_cv;
+  input wire [SFH_SYM_W-1:0] r_sym;
+  output wire [SFH_SST_W-1:0] r_st;
+  output wire r_ver;
+  output wire r_cv;
+  input wire [SFH_SYM_W-1:0] query_sym;
+  output reg query_clean;
+  input wire wr_en;
+  input wire [SFH_SYM_W-1:0] wr_sym;
+  input wire [SFH_SST_W-1:0] wr_st;
+  input wire wr_ver;
+  input wire wr_prov;
+  input wire wr_cv;
+  input wire wk_set;
+  input wire [SFH_SYM_W-1:0] wk_set_sym;
+  input wire wk_clr;
+  input wire [SFH_SYM_W-1:0] wk_clr_sym;
+  input wire verdict_good;
+  input wire prov_clear;
+  input wire flip_spec;
+  input wire make_stale;
+  input wire scan_end;
+  output wire [SFH_NUM_SYMBOLS-1:0] lag_vec;
+  output wire spec_any;
+  output wire prov_any;
+  output reg lag_any;
+
+  reg [SFH_SST_W-1:0] st_q[0:SFH_NUM_SYMBOLS-1];
+  reg [SFH_NUM_SYMBOLS-1:0] ver_q;
+  reg [SFH_NUM_SYMBOLS-1:0] prov_q;
+  reg [SFH_NUM_SYMBOLS-1:0] cv_q;
+  reg [SFH_NUM_SYMBOLS-1:0] wk_q;
+  reg [SFH_NUM_SYMBOLS-1:0] spec_vec;
+  reg [SFH_NUM_SYMBOLS-1:0] lag_all;
+
+  integer s;
+
+  // bulk changes act on every symbol, the single write on one
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (s = 0; s < SFH_NUM_SYMBOLS; s = s + 1) begin
+        st_q[s] <= SFH_SST_CLEAN;
+      end
+      ver_q  <= {SFH_NUM_SYMBOLS{1'b0}};
+      prov_q <= {SFH_NUM_SYMBOLS{1'b0}};
+      cv_q   <= {SFH_NUM_SYMBOLS{1'b0}};
+      wk_q   <= {SFH_NUM_SYMBOLS{1'b0}};
+    end else begin
+      for (s = 0; s < SFH_NUM_SYMBOLS; s = s + 1) begin
+        if (make_stale) begin
+          st_q[s]   <= SFH_SST_STALE;
+          prov_q[s] <= 1'b0;
+          cv_q[s]   <= 1'b0;
+          wk_q[s]   <= 1'b0;
+        end else if (wr_en && wr_sym == s[SFH_SYM_W-1:0]) begin
+          st_q[s]   <= wr_st;
+          ver_q[s]  <= wr_ver;
+          prov_q[s] <= wr_prov;
+          cv_q[s]   <= wr_cv;
+        end else begin
+          if (verdict_good && prov_q[s]) begin
+            ver_q[s] <= !ver_q[s];
+          end
+          if (verdict_good || prov_clear) begin
+            prov_q[s] <= 1'b0;
+          end
+          if (flip_spec && st_q[s] == SFH_SST_SPEC) begin
+            st_q[s]  <= SFH_SST_CLEAN;
+            ver_q[s] <= !ver_q[s];
+            cv_q[s]  <= 1'b0;
+          end
+          if (scan_end && (st_q[s] == SFH_SST_POISONED || st_q[s] == SFH_SST_RESTORING)) begin
+            st_q[s] <= cv_q[s] ? SFH_SST_LAGGING : SFH_SST_CLEAN;
+          end
+        end
+        if (!make_stale) begin
+          if (wk_clr && wk_clr_sym == s[SFH_SYM_W-1:0]) begin
+            wk_q[s] <= 1'b0;
+          end else if (wk_set && wk_set_sym == s[SFH_SYM_W-1:0]) begin
+            wk_q[s] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // read ports
+  assign l_st   = st_q[l_sym];
+  assign l_ver  = ver_q[l_sym];
+  assign l_prov = prov_q[l_sym];
+  assign l_cv   = cv_q[l_sym];
+  assign r_st   = st_q[r_sym];
+  assign r_ver  = ver_q[r_sym];
+  assign r_cv   = cv_q[r_sym];
+
+  always @(*) begin
+    for (s = 0; s < SFH_NUM_SYMBOLS; s = s + 1) begin
+      spec_vec[s] = st_q[s] == SFH_SST_SPEC;
+      lag_all[s]  = st_q[s] == SFH_SST_LAGGING;
+    end
+  end
+
+  assign lag_vec  = lag_all & ~wk_q;
+  assign spec_any = |spec_vec;
+  assign prov_any = |prov_q;
+
+  // query and walk summary
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      query_clean <= 1'b0;
+      lag_any <= 1'b0;
+    end else begin
+      query_clean <= st_q[query_sym] == SFH_SST_CLEAN;
+      lag_any <= |lag_all;
+    end
+  end
+
+endmodule

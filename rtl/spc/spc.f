@@ -1,0 +1,5 @@
+rtl/spc/sfh_spc_state.v
+rtl/spc/sfh_spc_pick.v
+rtl/spc/sfh_spc_replay.v
+rtl/spc/sfh_spc_frame.v
+rtl/spc/sfh_spc.v
