@@ -42,6 +42,7 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	@mkdir -p build/elab
 	$(YOSYS) -l build/elab/$*.log \
 	  -p "read_slang --unroll-limit 100000 $(DEFS_$*) -Irtl/include $(RTL_SRCS) --top sfh_top; script syn/elab.ys" > /dev/null || { grep -E -i "error|warning" build/elab/$*.log | head -40; exit 1; }
+	@! grep -E "warning:|Warning:" build/elab/$*.log || { echo "elab $*: warnings in the log"; exit 1; }
 	@echo "elab $*: no latch, loop, undriven or multiply driven net"
 
 # simulation

@@ -204,7 +204,9 @@ module sfh_arb_gaps (
         run_q[g] <= 1'b0;
         tries_q[g] <= {TRIES_W{1'b0}};
         timer_q[g] <= {TIMER_W{1'b0}};
-        below_q[g] <= {N{1'b0}};
+        for (j = 0; j < N; j = j + 1) begin
+          below_q[g][j] <= 1'b0;
+        end
       end
       bwait_q <= 16'd0;
     end else begin

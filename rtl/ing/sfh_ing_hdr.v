@@ -196,7 +196,9 @@ module sfh_ing_hdr #(
   // header capture
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cap_q   <= {CAP_W{1'b0}};
+      for (b = 0; b < CAP_BEATS; b = b + 1) begin
+        cap_q[b*SFH_AXIS_W+:SFH_AXIS_W] <= {SFH_AXIS_W{1'b0}};
+      end
       rx_m1_q <= {POS_W{1'b0}};
     end else if (s1_valid) begin
       for (b = 0; b < CAP_BEATS; b = b + 1) begin

@@ -68,80 +68,82 @@ module sfh_spc_state (
   output wire prov_any;
   output reg lag_any;
 
-  reg [SFH_SST_W-1:0] st_q[0:SFH_NUM_SYMBOLS-1];
+  reg [SFH_SST_W*SFH_NUM_SYMBOLS-1:0] st_q;
   reg [SFH_NUM_SYMBOLS-1:0] ver_q;
   reg [SFH_NUM_SYMBOLS-1:0] prov_q;
   reg [SFH_NUM_SYMBOLS-1:0] cv_q;
   reg [SFH_NUM_SYMBOLS-1:0] wk_q;
-  reg [SFH_NUM_SYMBOLS-1:0] spec_vec;
-  reg [SFH_NUM_SYMBOLS-1:0] lag_all;
+  wire [SFH_NUM_SYMBOLS-1:0] spec_vec;
+  wire [SFH_NUM_SYMBOLS-1:0] lag_all;
+  wire [SFH_NUM_SYMBOLS-1:0] clean_vec;
 
-  integer s;
+  // one process per symbol keeps the bulk changes cheap to elaborate
+  genvar s;
+  generate
+    for (s = 0; s < SFH_NUM_SYMBOLS; s = s + 1) begin : g_symbol
+      wire [SFH_SST_W-1:0] st = st_q[s*SFH_SST_W+:SFH_SST_W];
+      wire write_here = wr_en && (wr_sym == s);
+      wire poisoned_or_restoring = (st == SFH_SST_POISONED) || (st == SFH_SST_RESTORING);
 
-  // bulk changes act on every symbol, the single write on one
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (s = 0; s < SFH_NUM_SYMBOLS; s = s + 1) begin
-        st_q[s] <= SFH_SST_CLEAN;
-      end
-      ver_q  <= {SFH_NUM_SYMBOLS{1'b0}};
-      prov_q <= {SFH_NUM_SYMBOLS{1'b0}};
-      cv_q   <= {SFH_NUM_SYMBOLS{1'b0}};
-      wk_q   <= {SFH_NUM_SYMBOLS{1'b0}};
-    end else begin
-      for (s = 0; s < SFH_NUM_SYMBOLS; s = s + 1) begin
-        if (make_stale) begin
-          st_q[s]   <= SFH_SST_STALE;
+      // bulk changes act on every symbol, the single write on one
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          st_q[s*SFH_SST_W+:SFH_SST_W] <= SFH_SST_CLEAN;
+          ver_q[s] <= 1'b0;
           prov_q[s] <= 1'b0;
-          cv_q[s]   <= 1'b0;
-          wk_q[s]   <= 1'b0;
-        end else if (wr_en && wr_sym == s[SFH_SYM_W-1:0]) begin
-          st_q[s]   <= wr_st;
-          ver_q[s]  <= wr_ver;
-          prov_q[s] <= wr_prov;
-          cv_q[s]   <= wr_cv;
+          cv_q[s] <= 1'b0;
+          wk_q[s] <= 1'b0;
         end else begin
-          if (verdict_good && prov_q[s]) begin
-            ver_q[s] <= !ver_q[s];
-          end
-          if (verdict_good || prov_clear) begin
+          if (make_stale) begin
+            st_q[s*SFH_SST_W+:SFH_SST_W] <= SFH_SST_STALE;
             prov_q[s] <= 1'b0;
-          end
-          if (flip_spec && st_q[s] == SFH_SST_SPEC) begin
-            st_q[s]  <= SFH_SST_CLEAN;
-            ver_q[s] <= !ver_q[s];
-            cv_q[s]  <= 1'b0;
-          end
-          if (scan_end && (st_q[s] == SFH_SST_POISONED || st_q[s] == SFH_SST_RESTORING)) begin
-            st_q[s] <= cv_q[s] ? SFH_SST_LAGGING : SFH_SST_CLEAN;
-          end
-        end
-        if (!make_stale) begin
-          if (wk_clr && wk_clr_sym == s[SFH_SYM_W-1:0]) begin
+            cv_q[s] <= 1'b0;
             wk_q[s] <= 1'b0;
-          end else if (wk_set && wk_set_sym == s[SFH_SYM_W-1:0]) begin
-            wk_q[s] <= 1'b1;
+          end else begin
+            if (write_here) begin
+              st_q[s*SFH_SST_W+:SFH_SST_W] <= wr_st;
+              ver_q[s] <= wr_ver;
+              prov_q[s] <= wr_prov;
+              cv_q[s] <= wr_cv;
+            end else begin
+              if (verdict_good && prov_q[s]) begin
+                ver_q[s] <= !ver_q[s];
+              end
+              if (verdict_good || prov_clear) begin
+                prov_q[s] <= 1'b0;
+              end
+              if (flip_spec && st == SFH_SST_SPEC) begin
+                st_q[s*SFH_SST_W+:SFH_SST_W] <= SFH_SST_CLEAN;
+                ver_q[s] <= !ver_q[s];
+                cv_q[s] <= 1'b0;
+              end
+              if (scan_end && poisoned_or_restoring) begin
+                st_q[s*SFH_SST_W+:SFH_SST_W] <= cv_q[s] ? SFH_SST_LAGGING : SFH_SST_CLEAN;
+              end
+            end
+            if (wk_clr && wk_clr_sym == s) begin
+              wk_q[s] <= 1'b0;
+            end else if (wk_set && wk_set_sym == s) begin
+              wk_q[s] <= 1'b1;
+            end
           end
         end
       end
+
+      assign spec_vec[s]  = st == SFH_SST_SPEC;
+      assign lag_all[s]   = st == SFH_SST_LAGGING;
+      assign clean_vec[s] = st == SFH_SST_CLEAN;
     end
-  end
+  endgenerate
 
   // read ports
-  assign l_st   = st_q[l_sym];
-  assign l_ver  = ver_q[l_sym];
-  assign l_prov = prov_q[l_sym];
-  assign l_cv   = cv_q[l_sym];
-  assign r_st   = st_q[r_sym];
-  assign r_ver  = ver_q[r_sym];
-  assign r_cv   = cv_q[r_sym];
-
-  always @(*) begin
-    for (s = 0; s < SFH_NUM_SYMBOLS; s = s + 1) begin
-      spec_vec[s] = st_q[s] == SFH_SST_SPEC;
-      lag_all[s]  = st_q[s] == SFH_SST_LAGGING;
-    end
-  end
+  assign l_st     = st_q[l_sym*SFH_SST_W+:SFH_SST_W];
+  assign l_ver    = ver_q[l_sym];
+  assign l_prov   = prov_q[l_sym];
+  assign l_cv     = cv_q[l_sym];
+  assign r_st     = st_q[r_sym*SFH_SST_W+:SFH_SST_W];
+  assign r_ver    = ver_q[r_sym];
+  assign r_cv     = cv_q[r_sym];
 
   assign lag_vec  = lag_all & ~wk_q;
   assign spec_any = |spec_vec;
@@ -153,7 +155,7 @@ module sfh_spc_state (
       query_clean <= 1'b0;
       lag_any <= 1'b0;
     end else begin
-      query_clean <= st_q[query_sym] == SFH_SST_CLEAN;
+      query_clean <= clean_vec[query_sym];
       lag_any <= |lag_all;
     end
   end

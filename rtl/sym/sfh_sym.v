@@ -297,7 +297,9 @@ module sfh_sym (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      line_evt <= {EVT_W{1'b0}};
+      for (l = 0; l < SFH_NUM_LINES; l = l + 1) begin
+        line_evt[l*SFH_LINE_CNT+:SFH_LINE_CNT] <= {SFH_LINE_CNT{1'b0}};
+      end
     end else begin
       for (l = 0; l < SFH_NUM_LINES; l = l + 1) begin
         line_evt[l*SFH_LINE_CNT+:SFH_LINE_CNT] <= {SFH_LINE_CNT{1'b0}};
