@@ -291,7 +291,7 @@ Type table
 
 The message type is the body byte at ``TYPE_OFF``. Each of the 16 type-table entries holds a valid bit, the type code, an action, a byte order, a bid-side code, a condition code and eight field descriptors. The first valid entry whose code matches gives the message's layout. A message that matches no entry, has a body shorter than ``TYPE_OFF + 1`` bytes, or has an enabled field that extends past its body is of unknown type.
 
-A field descriptor gives an enable bit, a byte offset in the body and a length of 1 to 8 bytes. An enabled field must end within the first 64 bytes of the body, and a message of a type with an enabled field that does not is of unknown type. The value is read big-endian, or little-endian if the entry says so, zero-extended to 64 bits and then cut to the width of its destination.
+A field descriptor gives an enable bit, a byte offset in the body (0 to 63) and a length of 1 to 8 bytes, so a field may reach byte 70 of the body. The value is read big-endian, or little-endian if the entry says so, zero-extended to 64 bits and then cut to the width of its destination.
 
 .. list-table::
    :header-rows: 1
@@ -907,7 +907,7 @@ Counters are 32 bits and wrap. They are cleared by reset only.
      - lost intervals
    * - 7
      - ``LATE_FILLS``
-     - late fill messages discarded
+     - recovery-stream frames dropped as late fills (inside a lost interval, of a retired session, or of a session never seen)
    * - 8
      - ``LATE_SNAPS``
      - snapshot records discarded or ignored
