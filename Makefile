@@ -46,10 +46,12 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	@echo "elab $*: no latch, loop, undriven or multiply driven net"
 
 # simulation
-test: test-top unit-fv model-selftest
+test: test-top unit-fv unit-spc model-selftest
 
 include dv/tests.mk
 include dv/unit/fv/fv.mk
+include dv/unit/spc/spc.mk
+include dv/formal/formal.mk
 
 MODEL_CC := gcc -std=c11 -O2 -Wall -Wextra
 .PHONY: model-selftest

@@ -286,4 +286,47 @@ module sfh_arb_chk (
       gap_state_prev_q, gap_state, gap_first_prev_q, gap_first, gap_end_prev_q, gap_end
   ));
 
+  // in-order frames, one cycle after their decision
+  localparam int BEYOND_LSB = (SFH_KEEP_INTERVALS - 1) * SFH_KEEP_IV_W;
+  logic frame_new_q, frame_session_q, last_valid_q, undo_valid_q;
+  logic [63:0] expected_before_q, last_first_q, undo_first_q;
+  wire [15:0] beyond_lo = frm_keep[BEYOND_LSB+SFH_KIV_LO_LSB+:16];
+  wire [15:0] beyond_hi = frm_keep[BEYOND_LSB+SFH_KIV_HI_LSB+:16];
+  wire [2:0] beyond_class = frm_keep[BEYOND_LSB+SFH_KIV_CLASS_LSB+:3];
+  wire [63:0] beyond_first = frm_first_seq + {48'd0, beyond_lo};
+  wire in_order_frame = frame_new_q && beyond_lo < beyond_hi &&
+      (beyond_class == SFH_CLASS_PROV || beyond_class == SFH_CLASS_LIVE || beyond_class == SFH_CLASS_POST);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_new_q <= 1'b0;
+      frame_session_q <= 1'b0;
+      expected_before_q <= '0;
+      last_first_q <= '0;
+      last_valid_q <= 1'b0;
+      undo_first_q <= '0;
+      undo_valid_q <= 1'b0;
+    end else begin
+      frame_new_q <= d_dispatch;
+      frame_session_q <= d_dispatch && d_session;
+      expected_before_q <= expected_q;
+      if (in_order_frame) begin
+        last_first_q <= beyond_first;
+        last_valid_q <= 1'b1;
+        undo_first_q <= frame_session_q ? beyond_first : last_first_q;
+        undo_valid_q <= frame_session_q || last_valid_q;
+      end else if (issue_end && !end_good) begin
+        last_first_q <= undo_first_q;
+        last_valid_q <= undo_valid_q;
+      end
+    end
+  end
+
+  a_order_at_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_order_frame && !frame_session_q |-> beyond_first == expected_before_q);
+  a_order_rising :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_order_frame && !frame_session_q && last_valid_q |-> beyond_first > last_first_q);
+
 endmodule

@@ -1,0 +1,118 @@
+Formal proofs of the arbiter
+============================
+
+The arbiter ``sfh_arb`` is checked with SymbiYosys at small sizes. Each proof has its own harness in ``dv/formal``, which instantiates ``sfh_arb`` through the shared environment ``sfh_arb_fml_env``, constrains the inputs to legal ingress behaviour and keeps the abstract bookkeeping its properties need. Every property is written twice in its harness: as a clocked ``assert property`` of one expression for Yosys (under ``FORMAL``), and as a concurrent SVA property for Verilator. ``make -f dv/formal/formal.mk formal`` runs every proof and fails unless each one passes or is listed in ``dv/formal/known_issues.txt``.
+
+Harness
+-------
+
+The environment reads internal events of ``sfh_arb`` by hierarchical reference (the frame decision, ``FRAME_END`` issue and its verdict, the gap table, gap reports and the request channel). Reset is asserted in the first cycle only. Frame data is not modelled.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Input
+     - Narrowing
+   * - ``hd_first``
+     - 3 bits, and ``hd_first + hd_count`` at most 8
+   * - ``hd_count``
+     - 0 to 2 messages, count zero exactly when the message area is empty
+   * - ``hd_bytes``
+     - 0 to 32 bytes (one or two words)
+   * - ``hd_session``
+     - 2 bits, below the harness's session count (3 for ordering, 2 for the ledger proofs, 1 for progress)
+   * - ``hd_snapshot``
+     - recovery stream only
+   * - ``hd_start``, ``rd_data``
+     - zero
+   * - ``cfg_bwait``
+     - 0 to 3, constant
+   * - ``cfg_req_timeout``
+     - 1 to 7, constant
+   * - ``cfg_retry_limit``
+     - 0 to 3, constant
+   * - ``spc_commit``, ``spc_walk_low``
+     - zero
+   * - ``sweep_done``
+     - free, stays high once high
+
+A head descriptor stays valid and unchanged until it is popped, ``hd_avail`` never falls and never exceeds the frame's words, and once ``hd_done`` is seen the end status and ``hd_avail`` are final. A good frame has every word written. The progress proof also assumes that ``m_gap_tready`` is high within 2 cycles of ``m_gap_tvalid`` and that ``frm_ready`` is high at least every 2 cycles. The other proofs leave both handshakes free.
+
+Properties
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Harness
+     - Statement
+   * - ``f_order_at_expected``
+     - ``sfh_arb_fml_order``
+     - The beyond interval of a dispatched frame of class ``PROV``, ``LIVE`` or ``POST`` starts at ``expected`` as it was before the dispatch, except for the frame that starts a session.
+   * - ``f_order_rising``
+     - ``sfh_arb_fml_order``
+     - That first sequence number is above the one of the previous such frame. A frame voided by a bad verdict is taken back out of the chain, and a session frame restarts it.
+   * - ``f_order_expected_forward``
+     - ``sfh_arb_fml_order``
+     - ``expected`` never falls, except in the cycle after a bad cut-through verdict or a session frame.
+   * - ``f_lost_none``
+     - ``sfh_arb_fml_lost``
+     - Every sequence number of the current session from its first frame up to ``expected`` was forwarded in a kept interval exactly once, or lies in a gap entry that is not free, or in an interval reported lost in this session.
+   * - ``f_dup_none``
+     - ``sfh_arb_fml_dup``
+     - No sequence number of the current session is forwarded in a kept interval twice. The intervals of a cut-through frame are withdrawn when its verdict is bad.
+   * - ``f_dup_inside``
+     - ``sfh_arb_fml_dup``
+     - No kept interval of a frame lies below the first sequence number of its session.
+   * - ``f_progress_gap``
+     - ``sfh_arb_fml_progress``
+     - A real entry is closed or declared lost within ``REQ_TIMEOUT`` x (``RETRY_LIMIT`` + 1) + 64 cycles of the acceptance of its gap's first request. The upper part of a split keeps the age of its parent.
+   * - ``f_progress_attempt``
+     - ``sfh_arb_fml_progress``
+     - A real entry is closed, declared lost or requested again within ``REQ_TIMEOUT`` + 16 cycles of its latest accepted request. With at most four attempts this would give the bound of ``f_progress_gap``.
+
+The ledger (``sfh_arb_fml_ledger``) counts, per sequence number of a window of 8 starting at the session's first frame, how often it was forwarded in a kept interval. A frame is counted in the cycle after its decision, when its intervals are on ``frm_keep``. Snapshot intervals are not counted. Gap entries still open from the previous session when a session changes are left out of both the cover and the lost intervals.
+
+Results
+-------
+
+Every proof uses the smtbmc engine with yices and one solver process. abc pdr was tried on the ordering proof and did not converge within 10 minutes, so every result below is bounded. A frame of one word takes about 5 cycles from decision to decision, and the cover runs give the step at which each scenario is first reached.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Depth
+     - Result
+     - Time
+     - Scenarios reached (step)
+   * - ``order`` bmc
+     - 20
+     - pass
+     - 40 s
+     - second in-order frame (11), bad verdict (12), frame after a bad verdict (16)
+   * - ``lost`` bmc
+     - 17
+     - pass
+     - 169 s
+     - session change (10), fill frame (15), lost report (16)
+   * - ``dup`` bmc
+     - 18
+     - pass
+     - 134 s
+     - frame after a bad verdict (16)
+   * - ``progress`` bmc
+     - 40
+     - fail (known issue)
+     - 104 s
+     - retry accepted (17), gap declared lost after a retry (20), an attempt at its bound (30)
+
+The times were measured by ``make -f dv/formal/formal.mk formal``, with the four proofs of a task running side by side. The cover runs took 7 s to 87 s, and the whole rule 4 minutes 17 seconds. The depth of 17 to 20 cycles covers three to four frame decisions, including a gap opened, filled or lost, or a cut-through frame voided and sent again. Scenarios longer than that, such as several gaps open at once with retries, are not covered by the ordering and ledger proofs.
+
+``f_progress_attempt`` fails at step 31, which is listed in ``dv/formal/known_issues.txt``. The request register always loads the lowest entry with a request pending, so the upper part of a split waits behind the retries of the lower entries. ``f_progress_gap`` is not proved: no gap can reach an age of 65 cycles within 40 steps, so the bounded run cannot fail it.
+
+Not covered
+-----------
+
+The window limit (``WINDOW`` and the ``spc_*`` limit) cannot be reached with sequence numbers below 8. Frames of more than two messages or two words, line FIFO addressing and frame data are not modelled. The ordering proof is the only one with three sessions, so retirement of more than one session is checked there only.
