@@ -203,7 +203,7 @@ Items after the splitter
 Speculation controller to fair value
 ====================================
 
-``sfh_spc`` holds the per-symbol states, ``ver`` and the provisional bits in flops, resolves the physical banks of every item at its state-bit stage, and issues at most one item per cycle to ``sfh_fv``. ``sfh_fv`` never stalls. ``sfh_spc`` issues only while ``out_accept`` is high. ``sfh_out`` holds ``out_accept`` high while its record FIFO has room for every item that can be in flight.
+``sfh_spc`` holds the per-symbol states, ``ver`` and the provisional bits in flops, resolves the physical banks of every item at its state-bit stage, and issues at most one item per cycle to ``sfh_fv``. ``sfh_fv`` never stalls. ``sfh_spc`` samples ``out_accept`` through a flop, so it issues while ``out_accept`` is high and at most in the first cycle after it falls. ``sfh_out`` holds ``out_accept`` high while its record FIFO has room for every item that can be in flight, which covers 33 cycles from the sample to the record.
 
 .. list-table::
    :header-rows: 1
