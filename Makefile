@@ -46,12 +46,13 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	@echo "elab $*: no latch, loop, undriven or multiply driven net"
 
 # simulation
-test: test-top unit-fv unit-spc model-selftest
+test: test-top unit-fv unit-spc model-selftest accuracy
 
 include dv/tests.mk
 include dv/unit/fv/fv.mk
 include dv/unit/spc/spc.mk
 include dv/formal/formal.mk
+include dv/accuracy/accuracy.mk
 
 MODEL_CC := gcc -std=c11 -O2 -Wall -Wextra
 .PHONY: model-selftest

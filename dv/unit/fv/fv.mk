@@ -1,5 +1,5 @@
 UNIT_FV_BUILD ?= build/unit_fv
-UNIT_FV_RUNS ?= random:101 random:102 burst:201 flip:301 snap:401 exp:501 wide:601
+UNIT_FV_RUNS ?= random:101 random:102 burst:201 flip:301 snap:401 exp:501 wide:601 venue:1:400000
 UNIT_FV_ITEMS ?= 20000
 
 UNIT_FV_C := dv/c/sfh_model.c dv/c/sfh_venue.c dv/c/sfh_dpi.c
@@ -24,8 +24,8 @@ unit-fv:
 		> $(UNIT_FV_BUILD)/build.log 2>&1 || { cat $(UNIT_FV_BUILD)/build.log; echo "FAIL unit_fv: build"; exit 1; }
 	@status=0; \
 	for run in $(UNIT_FV_RUNS); do \
-		test=$${run%%:*}; seed=$${run##*:}; \
-		timeout 300 $(UNIT_FV_BUILD)/obj/tb_sfh_fv +test=$$test +seed=$$seed +items=$(UNIT_FV_ITEMS) \
+		test=$${run%%:*}; rest=$${run#*:}; seed=$${rest%%:*}; items=$(UNIT_FV_ITEMS); case "$$rest" in *:*) items=$${rest#*:} ;; esac; \
+		timeout 300 $(UNIT_FV_BUILD)/obj/tb_sfh_fv +test=$$test +seed=$$seed +items=$$items \
 			+verilator+rand+reset+2 +verilator+seed+$$seed > $(UNIT_FV_BUILD)/$$test.$$seed.log 2>&1; \
 		line=$$(grep -E '^(PASS|FAIL) ' $(UNIT_FV_BUILD)/$$test.$$seed.log | tail -1); \
 		if [ -z "$$line" ]; then line="FAIL unit_fv_$$test: seed $$seed: no result line"; fi; \

@@ -108,6 +108,15 @@ module tb_sfh_fv;
   int unsigned flip_pct;
   int unsigned exp_pct;
   int unsigned big_dt_pct;
+  bit venue_mode;
+  int unsigned venue_exp[int unsigned];
+  longint unsigned venue_cycle;
+  longint unsigned venue_seq[$];
+  int venue_action[$];
+  int venue_symbol[$];
+  int unsigned venue_price[$];
+  int unsigned venue_size[$];
+  int unsigned venue_tick[$];
   longint unsigned cycle = 0;
   longint unsigned watchdog;
   int unsigned records_seen;
@@ -318,6 +327,70 @@ module tb_sfh_fv;
     items_sent++;
   endtask
 
+  task automatic venue_pump();
+    longint unsigned data, offered_cycle;
+    byte unsigned keep;
+    bit valid, last, user;
+    int line, verdict, n_msgs, count, unknown_type, unknown_loc, snapshot;
+    longint unsigned session, first;
+    while (venue_seq.size() == 0) begin
+      sfh_dpi_venue_line_beat(0, venue_cycle++, data, keep, valid, last, user);
+      if (last)
+        while (sfh_dpi_venue_offer_to_model(line, verdict, offered_cycle) != 0) begin
+          if (verdict != 0) fail($sformatf("venue frame decodes with verdict %0d", verdict));
+          sfh_dpi_frame_info(line, session, first, count, n_msgs, unknown_type, unknown_loc, snapshot);
+          for (int i = 0; i < n_msgs; i++) begin
+            longint unsigned seq;
+            int action, symbol, price, size, tick, flags;
+            void'(sfh_dpi_frame_msg(line, i, seq, action, symbol, price, size, tick, flags));
+            if (action == 0) continue;
+            venue_seq.push_back(seq);
+            venue_action.push_back(action);
+            venue_symbol.push_back(symbol);
+            venue_price.push_back(price);
+            venue_size.push_back(size);
+            venue_tick.push_back(tick);
+          end
+        end
+    end
+  endtask
+
+  task automatic issue_venue();
+    sfh_state_t st;
+    rec_t e;
+    int rec;
+    int sym;
+    venue_pump();
+    sym = venue_symbol.pop_front();
+    st = shadow[0][sym];
+    e.sym = 12'(sym);
+    e.kind = 4'(urand(4));
+    e.hedge = 2'(urand(4));
+    e.cycle = cycle;
+    e.check_value = 1'b1;
+    fvi_valid = 1'b1;
+    fvi_op = 3'(OP_APPLY);
+    fvi_sym = 12'(sym);
+    fvi_rd_bank = 1'b0;
+    fvi_wr_bank = 1'b0;
+    fvi_kind = e.kind;
+    fvi_hedge = e.hedge;
+    fvi_ask_price = $urandom;
+    fvi_ask_size = $urandom;
+    fvi_seq = venue_seq.pop_front();
+    fvi_action = 3'(venue_action.pop_front());
+    fvi_price = venue_price.pop_front();
+    fvi_size = venue_size.pop_front();
+    fvi_tick = venue_tick.pop_front();
+    rec = sfh_dpi_apply(st, int'(fvi_action), fvi_seq, fvi_price, fvi_size, fvi_tick);
+    shadow[0][sym] = st;
+    e.seq = fvi_seq;
+    e.value = st[175:128];
+    if (rec != 0) expected.push_back(e);
+    else suppressed++;
+    items_sent++;
+  endtask
+
   // exp table write: traffic runs dense around it, so the one empty slot is where the write lands
   bit exp_pending;
   bit exp_slot_due;
@@ -386,6 +459,17 @@ module tb_sfh_fv;
         exp_pct = 2;
         big_dt_pct = 0;
       end
+      "venue": begin
+        n_symbols = 4;
+        idle_pct = 0;
+        burst_pct = 0;
+        snap_pct = 0;
+        read_pct = 0;
+        mark_pct = 0;
+        stale_seq_pct = 0;
+        flip_pct = 0;
+        venue_mode = 1'b1;
+      end
       "wide": begin
         n_symbols = 4096;
         idle_pct  = 20;
@@ -414,7 +498,7 @@ module tb_sfh_fv;
     void'($urandom(seed));
     trace = $test$plusargs("trace");
     config_test();
-    watchdog = 64'(SWEEP_CYCLES) + 64'(n_items) * 40 + 20000;
+    watchdog = 64'(SWEEP_CYCLES) + 64'(n_items) * 40 + 20000 + (venue_mode ? 300000 : 0);
     failed   = 1'b0;
     idle_inputs();
     exp_wr_valid = 1'b0;
@@ -445,11 +529,33 @@ module tb_sfh_fv;
     sweep_addr   = '0;
     repeat (3) @(negedge clk);
 
-    // exp entries the small tick deltas use
+    if (venue_mode) begin
+      automatic int unsigned tau_ns = 100000000;
+      void'($value$plusargs("tau_ns=%d", tau_ns));
+      sfh_dpi_venue_init(seed, 4);
+      if (sfh_dpi_venue_knob("tau_ns", 64'(tau_ns)) != 0 || sfh_dpi_venue_knob("line_b_enable", 0) != 0
+          || sfh_dpi_venue_knob("loss_a_ppm", 0) != 0 || sfh_dpi_venue_knob("idle_ppm", 0) != 0
+          || sfh_dpi_venue_knob("max_msgs", 32) != 0)
+        fail("venue refuses a knob");
+      sfh_dpi_venue_start();
+      for (int i = 0; i < sfh_dpi_venue_apb_count(); i++) begin
+        int unsigned addr, data;
+        sfh_dpi_venue_apb_get(i, addr, data);
+        if (addr < 32'h1000 || addr >= 32'h4000) sfh_dpi_apb_write(addr, data);
+        else venue_exp[addr] = data;
+      end
+    end
+
+    // exp entries the small tick deltas use, or every venue entry
     for (int t = 0; t < 3; t++)
-    for (int n = 0; n < (t == 0 ? 16 : 2); n++) begin
+    for (int n = 0; n < (venue_mode ? 1024 : t == 0 ? 16 : 2); n++) begin
       logic [24:0] v;
       v = exp_value(t, n);
+      if (venue_mode) begin
+        automatic int unsigned addr = 32'h1000 * (t + 1) + 4 * n;
+        if (!venue_exp.exists(addr)) fail($sformatf("venue exp write %0d/%0d not found", t, n));
+        else v = 25'(venue_exp[addr]);
+      end
       start_exp_write(t, n, v);
       exp_slot_due = 1'b0;
       // no traffic here, so the write may land in any cycle from the request on
@@ -495,7 +601,8 @@ module tb_sfh_fv;
           op = r < snap_pct ? OP_SNAP : r < snap_pct + read_pct ? OP_READ : r < snap_pct + read_pct + mark_pct ? OP_MARK : OP_APPLY;
           rd_bank = urand(2) != 0;
           wr_bank = urand(100) < flip_pct ? !rd_bank : rd_bank;
-          issue(op, sym, rd_bank, wr_bank);
+          if (venue_mode) issue_venue();
+          else issue(op, sym, rd_bank, wr_bank);
           last_sym = sym;
         end
       end
