@@ -19,8 +19,8 @@ Storage
      - 2 banks x 4,096 x 128 (even and odd slots)
      - ``sfh_ram_sp`` each
    * - link store (next slot of each linked row)
-     - 8,192 x 13
-     - ``sfh_ram_1r1w``
+     - 2 copies x 8,192 x 13
+     - ``sfh_ram_1r1w`` each, written together
    * - chain pointers (head and tail slot)
      - 2 copies x 4,096 x 26
      - ``sfh_ram_1r1w`` each, written together
@@ -34,7 +34,7 @@ Storage
      - 64 + 4 x (2 + 64 + 16)
      - flops
 
-A message of sequence ``n`` occupies slot ``n mod 8192``, in the even bank when ``n`` is even. The fill bit of a row is set for every message of class ``FILL``. One copy of the chain pointers is read for the input item and the other for the replay candidate, so both are exact in the cycle they are decided. Each read is made in the cycle before the decision with the address of the item that will be decided, and the write of that cycle is forwarded. The link store is read the same way for the replay candidate. Whether a slot holds a delivered message is decided from the sequence mirror: a slot is valid when ``C <= n < expected`` and ``n`` lies in no open gap. Every message, including a no-op, writes its row, so a valid slot never holds an older message.
+A message of sequence ``n`` occupies slot ``n mod 8192``, in the even bank when ``n`` is even. The fill bit of a row is set for every message of class ``FILL``. One copy of the chain pointers is read for the input item and the other for the replay candidate, so both are exact in the cycle they are decided. Each read is made in the cycle before the decision with the address of the item that will be decided, and the write of that cycle is forwarded. The first copy of the link store is read the same way for the replay candidate, and the second copy is read by the walk contexts as they chase their chains. Whether a slot holds a delivered message is decided from the sequence mirror: a slot is valid when ``C <= n < expected`` and ``n`` lies in no open gap. Every message, including a no-op, writes its row, so a valid slot never holds an older message.
 
 State-bit stage
 ---------------
@@ -87,7 +87,7 @@ Every item is decided in one stage that reads the state flops of its symbol. The
 Markers
 -------
 
-``FRAME_END`` updates the mirror of ``expected``. The ``VERDICT`` record is a ``MARK`` with the sequence set to ``expected`` before the frame, the kept count in ``fvi_price`` and the good flag in bit 15 of ``fvi_size``. For a good cut-through frame every provisional symbol flips ``ver`` and the provisional bits clear in one cycle, and a ``VERDICT`` record goes out. For a bad one the provisional bits clear, a ``VERDICT`` record goes out, the touched list is read back to issue one ``READ`` of the committed bank per symbol (kind ``CORRECTION``), and the undo log is unwound in reverse order to restore the chain tails. Input is held until both are done. The undo log holds one entry per append. An entry restores the tail and leaves the chain empty when the chain was empty before the frame, when a bulk change has dropped it since, or when its head now lies in the rejected frame because the scan popped every older row. A walk waiting on a row of the rejected frame goes to its finish step.
+``FRAME_END`` updates the mirror of ``expected``. The ``VERDICT`` record is a ``MARK`` with the sequence set to ``expected`` before the frame, the kept count in ``fvi_price`` and the good flag in bit 15 of ``fvi_size``. For a good cut-through frame every provisional symbol flips ``ver`` and the provisional bits clear in one cycle, and a ``VERDICT`` record goes out. For a bad one the provisional bits clear, a ``VERDICT`` record goes out, the touched list is read back to issue one ``READ`` of the committed bank per symbol (kind ``CORRECTION``), and the undo log is unwound in reverse order to restore the chain tails. Input is held until both are done. The undo log holds one entry per append. An entry restores the tail and leaves the chain empty when the chain was empty before the frame, when a bulk change has dropped it since, or when its head now lies in the rejected frame because the scan popped every older row. A walk that has chased into a row of the rejected frame drops it and continues from its last row read once the undo log has been unwound.
 
 ``GAP_SET`` updates the gap mirror. When the last open gap closes, every speculative symbol flips ``ver``, becomes clean and drops its chain in one cycle, and a ``COMMIT`` record goes out. A lost gap sends a ``LOST`` record (sequence the first lost number, value the count) and makes every symbol stale in one cycle. When the lost interval starts at or below ``C``, ``C`` moves to its end. Every walk context is freed and the replay candidates are dropped. ``SESSION`` sends a ``SESSION`` record and makes every symbol stale.
 
@@ -99,9 +99,37 @@ The scan reads one row per cycle from slot ``C`` while ``C`` is below the scan l
 Walks
 -----
 
-A walk context runs a start step, which reads the head pointer, then one step per row, then a finish step. Each lagging symbol replays its chain from the head through the speculative path: the first row reads the committed bank and writes the other bank, later rows read and write the other bank (kind ``REPLAY``, hedge class 3). When the walk has applied the tail, its finish step checks the tail again and then flips ``ver``, the symbol becomes clean, and a ``READ`` of the new committed bank goes out with kind ``SYM_COMMIT`` and hedge class 1. If a row was appended meanwhile, the walk follows it instead. Four walk contexts run interleaved, so the two-cycle chase of a next pointer is hidden and a walk row can issue every cycle. A walk never passes a row at or above ``expected`` (a row of the cut-through frame in flight). Lagging symbols are picked for a free context by a pipelined priority pick over their state bits.
+Lagging symbols are picked for a free walk context by a pipelined priority pick over their state bits. There are four walk contexts. A new context first sends a start step through the candidate queue. At the state-bit stage the start step checks that the symbol is still lagging with a chain and loads the head and tail slots into the context. The sequence number of the head is counted back from ``expected`` by its slot difference over the next two cycles.
 
-Walks keep running while a real gap is open. A walk that reaches a row at or beyond the start of the oldest real gap flips its symbol there if it has built anything, so every row below the gap is committed. The symbol then becomes poisoned with that row as its chain head, and the scan and a later walk apply the rest once the gap fills. A context issues the next row of its chain only after the current one is decided, and the next sequence number is formed from the slot difference over two cycles, so one context issues a row about every five cycles and four contexts are interleaved.
+Each context then chases its chain through the second copy of the link store. Reading a row of slot ``s`` reads the replay buffer bank and the link of ``s`` in the same cycle. In the next cycle the link becomes the context's next slot, and its sequence number is the previous one with the low 13 bits replaced by the new slot and the upper bits incremented when the slot wrapped. The row of the next slot is read in the cycle after that. The link store output reaches a read address only through the next-slot register and the context multiplexer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Walk context
+     - Candidate path
+   * - 0
+     - row and link of slot ``s`` read, ``s`` becomes the last row read
+     - entry for ``s`` enters the read stage
+   * - 1
+     - link of ``s`` returns, next slot and its sequence number registered
+     - row of ``s`` in the read stage, moved to the candidate register or queue
+   * - 2
+     - row of the next slot read (cycle 0 of the next row)
+     - row of ``s`` decided at the state-bit stage when no live item takes the slot
+
+One chain thus reads a row every 2 cycles, and two running contexts are enough to offer a row in every cycle. A row is read only when its sequence number is below ``expected``, so a walk never passes a row of the cut-through frame in flight. Rows reach the state-bit stage in chain order. The first row reads the committed bank and writes the other bank, later rows read and write the other bank (kind ``REPLAY``, hedge class 3).
+
+The link of a row is used only if the row was not the chain tail when it was read. Each context keeps its own copy of the tail, written from every chain-pointer write of its symbol (appends and undo entries). The copy is current one cycle after the write, which is also the first cycle in which the link store returns the link written with it.
+
+Once a context has read its tail row, it sends a finish step behind it. At the state-bit stage the finish step compares the tail with the last row read. If they are equal, it flips ``ver``, the symbol becomes clean, and a ``READ`` of the new committed bank goes out with kind ``SYM_COMMIT`` and hedge class 1. If a row was appended meanwhile, the finish step does nothing, and the context reads the link of its last row again and continues. Such a link read takes the link port ahead of the row reads of other contexts.
+
+Read requests are served in fixed priority: the scan first, then walk context 0 before context 3. Start and finish steps take one candidate slot each and are decided between other contexts' rows. The priority makes the first walk finish first, which matters because a walk under steady live traffic can finish only in the short time between a ``FRAME_END`` and the next append to its symbol.
+
+A walk ends at its flip, at the gap rule below, or when its symbol is no longer lagging. Its context then drains: entries of that context still in the queue leave the candidate register without a decision, and the context is free when none is left. On a bad verdict every running context drops a next slot that came from a link read, and no context reads rows or links until the undo log has been unwound. The chase then resumes from the last row read, which lies below ``expected`` and therefore outside the rejected frame.
+
+Walks keep running while a real gap is open. A walk row at or beyond the start of the oldest real gap is not applied. If the walk has built anything, the symbol flips there, so every row below the gap is committed. The symbol becomes poisoned with that row as its chain head, and the scan and a later walk apply the rest once the gap fills.
 
 ``spc_walk_low`` is a lower bound. It is ``C`` at the end of the scan that made the oldest pending walks lagging, or the last row applied by a running walk when that is lower, and it is ``spc_commit`` when no walk is pending.
 
@@ -110,9 +138,15 @@ Slot scheduler
 
 A live item takes the fair-value slot when one is ready. Every other slot goes to the scan or a walk, except that one slot is left empty for each host table write request. The replay buffer banks are single-port, so a scan or walk read waits when the live row write of the same cycle uses its bank. Issue stops while ``out_accept`` is low.
 
-Scan rows are read ahead of ``C`` into a queue of up to five candidates. A scan candidate whose sequence number is no longer ``C`` when it is decided is dropped.
+Scan rows, walk rows, start steps and finish steps share one read stage and are read ahead into a queue of up to five candidates behind the candidate register. A new read is made only while at most two entries wait in the queue and the read stage. A scan candidate whose sequence number is no longer ``C`` when it is decided is dropped.
 
 Limitations
 -----------
 
 Snapshot restores are not built. Every snapshot record is counted in ``LATE_SNAPS`` and changes nothing, so a stale symbol stays stale until reset. The restoring state is handled wherever it appears in the tables above. The walk rule for a new gap makes the symbol poisoned rather than speculative for the rest of its chain, which commits the same values later and sends ``COMMITTED`` records for those rows instead of ``SPECULATIVE`` ones.
+
+One chain reads at most one row every 2 cycles. A single remaining walk therefore fills only half of the slots that live items leave free.
+
+A walk finishes only when its finish step finds no row appended since its tail row was read. While every frame carries messages of the walking symbol, the walk catches up with the frame in flight, waits at ``expected``, and replays each frame's rows after its ``FRAME_END`` at the live rate of the symbol until a frame leaves a gap. The replay rate measured from the first to the last ``REPLAY`` record includes this catch-up time. ``make test-top`` (test ``replay_rate``, seed 23) measures 0.625 ``REPLAY`` records per cycle against the required 0.6.
+
+A finish step that finds an appended row and a start step for a symbol that is no longer lagging each take a candidate slot without issuing an item.

@@ -6,6 +6,7 @@ module sfh_spc_chk (
     in_data,
     fvi_valid,
     fvi_op,
+    fvi_sym,
     fvi_seq,
     fvi_kind,
     out_accept,
@@ -18,6 +19,7 @@ module sfh_spc_chk (
     prov_any,
     spec_any,
     session,
+    stale_all,
     issue_slot,
     takes,
     append,
@@ -35,6 +37,7 @@ module sfh_spc_chk (
   input logic [SFH_ITEM_W-1:0] in_data;
   input logic fvi_valid;
   input logic [2:0] fvi_op;
+  input logic [SFH_SYM_W-1:0] fvi_sym;
   input logic [SFH_SEQ_W-1:0] fvi_seq;
   input logic [SFH_RK_W-1:0] fvi_kind;
   input logic out_accept;
@@ -47,6 +50,7 @@ module sfh_spc_chk (
   input logic prov_any;
   input logic spec_any;
   input logic session;
+  input logic stale_all;
   input logic issue_slot;
   input logic [3:0] takes;
   input logic append;
@@ -95,6 +99,27 @@ module sfh_spc_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
     fvi_valid && fvi_op == 3'd0 && fvi_kind == SFH_RK_MSG_REPLAY |-> fvi_seq < expected)
   else $error("sfh_spc: walk issued a row at or above expected");
+
+  // replayed rows of one symbol follow its chain, so each is later than the one before
+  logic [SFH_SEQ_W-1:0] replay_last[SFH_NUM_SYMBOLS];
+  logic [SFH_NUM_SYMBOLS-1:0] replay_seen;
+  wire replay_item = fvi_valid && fvi_op == 3'd0 && fvi_kind == SFH_RK_MSG_REPLAY;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      replay_seen <= '0;
+    end else begin
+      if (replay_item) begin
+        assert (!replay_seen[fvi_sym] || fvi_seq > replay_last[fvi_sym])
+        else $error("sfh_spc: REPLAY of symbol %0d out of chain order", fvi_sym);
+        replay_seen[fvi_sym] <= 1'b1;
+        replay_last[fvi_sym] <= fvi_seq;
+      end
+      if (stale_all) begin
+        replay_seen <= '0;
+      end
+    end
+  end
 
   // commit point
   assert property (@(posedge clk) disable iff (!rst_n) spc_commit <= expected)

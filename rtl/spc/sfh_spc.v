@@ -83,13 +83,11 @@ module sfh_spc (
   localparam [1:0] SRC_ROW = 2'd1;
   localparam [1:0] SRC_START = 2'd2;
   localparam [1:0] SRC_FIN = 2'd3;
-  localparam integer CTX_OP_W = 3;
-  localparam [2:0] CTX_KEEP = 3'd0;
-  localparam [2:0] CTX_FREE = 3'd1;
-  localparam [2:0] CTX_NEXT = 3'd2;
-  localparam [2:0] CTX_FIN = 3'd3;
-  localparam [2:0] CTX_FOLLOW = 3'd4;
-  localparam [2:0] CTX_HEAD = 3'd5;
+  localparam integer CTX_OP_W = 2;
+  localparam [1:0] CTX_KEEP = 2'd0;
+  localparam [1:0] CTX_FREE = 2'd1;
+  localparam [1:0] CTX_ROW = 2'd2;
+  localparam [1:0] CTX_HEAD = 2'd3;
 
   localparam integer PTR_W = 2 * SFH_SLOT_W;
   localparam integer HOST_W = 4;
@@ -346,7 +344,6 @@ module sfh_spc (
   reg [SFH_SLOT_W-1:0] link_next;
   reg r_pop;
   reg [CTX_OP_W-1:0] ctx_op;
-  reg [SFH_SLOT_W-1:0] ctx_slot;
   reg flush;
   reg rollback;
   wire rp_valid;
@@ -374,41 +371,45 @@ module sfh_spc (
   };
 
   sfh_spc_replay u_replay (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .row_we      (row_we),
-      .row_slot    (s1_slot),
-      .row_data    (row_data),
-      .link_we     (link_we),
-      .link_slot   (link_slot),
-      .link_next   (link_next),
-      .scan_on     (scan_on),
-      .scan_limit  (scan_limit),
-      .commit      (commit_q),
-      .expected    (expected_q),
-      .pick_valid  (pick_valid),
-      .pick_sym    (pick_sym),
-      .wk_set      (wk_set),
-      .wk_set_sym  (wk_set_sym),
-      .d_pop       (r_pop),
-      .d_op        (ctx_op),
-      .d_slot      (ctx_slot),
-      .flush       (flush),
-      .kill        (make_stale || init_stale),
-      .rollback    (rollback),
-      .rollback_seq(mk_seq),
-      .rp_valid    (rp_valid),
-      .rp_src      (rp_src),
-      .rp_slot     (rp_slot),
-      .rp_seq      (rp_seq),
-      .rp_sym      (rp_sym),
-      .rp_row      (rp_row),
-      .rp_built    (rp_built),
-      .rp_link     (rp_link),
-      .next_sym    (r_next_sym),
-      .ctx_busy    (ctx_busy),
-      .scan_busy   (scan_busy),
-      .ctx_low     (ctx_low)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .row_we    (row_we),
+      .row_slot  (s1_slot),
+      .row_data  (row_data),
+      .link_we   (link_we),
+      .link_slot (link_slot),
+      .link_next (link_next),
+      .tail_we   (ptr_we),
+      .tail_sym  (ptr_sym),
+      .tail_slot (ptr_tail),
+      .scan_on   (scan_on),
+      .scan_limit(scan_limit),
+      .commit    (commit_q),
+      .expected  (expected_q),
+      .pick_valid(pick_valid),
+      .pick_sym  (pick_sym),
+      .wk_set    (wk_set),
+      .wk_set_sym(wk_set_sym),
+      .d_pop     (r_pop),
+      .d_op      (ctx_op),
+      .d_head    (r_head),
+      .d_tail    (r_tail),
+      .flush     (flush),
+      .kill      (make_stale || init_stale),
+      .rollback  (rollback),
+      .hold      (frame_busy),
+      .rp_valid  (rp_valid),
+      .rp_src    (rp_src),
+      .rp_slot   (rp_slot),
+      .rp_seq    (rp_seq),
+      .rp_sym    (rp_sym),
+      .rp_row    (rp_row),
+      .rp_built  (rp_built),
+      .rp_link   (rp_link),
+      .next_sym  (r_next_sym),
+      .ctx_busy  (ctx_busy),
+      .scan_busy (scan_busy),
+      .ctx_low   (ctx_low)
   );
 
   // touched list and undo log of the cut-through frame
@@ -552,7 +553,6 @@ module sfh_spc (
     link_next = s1_slot;
     r_pop = 1'b0;
     ctx_op = CTX_KEEP;
-    ctx_slot = rp_link;
     flush = 1'b0;
     rollback = 1'b0;
     touch_push = 1'b0;
@@ -774,8 +774,7 @@ module sfh_spc (
         end
         SRC_START: begin
           if (r_lagging && r_cv) begin
-            ctx_op   = CTX_HEAD;
-            ctx_slot = r_head;
+            ctx_op = CTX_HEAD;
           end else begin
             ctx_op = CTX_FREE;
             wk_clr = 1'b1;
@@ -800,7 +799,7 @@ module sfh_spc (
             i_rd = rp_built ? !r_ver : r_ver;
             i_wr = !r_ver;
             i_kind = SFH_RK_MSG_REPLAY;
-            ctx_op = (r_tail == rp_slot) ? CTX_FIN : CTX_NEXT;
+            ctx_op = CTX_ROW;
           end
         end
         SRC_FIN: begin
@@ -821,8 +820,6 @@ module sfh_spc (
             i_wr = !r_ver;
             i_kind = SFH_RK_SYM_COMMIT;
             i_hedge = HDG_NOW;
-          end else begin
-            ctx_op = CTX_FOLLOW;
           end
         end
         default: ;

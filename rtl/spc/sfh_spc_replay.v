@@ -7,6 +7,9 @@ module sfh_spc_replay (
     link_we,
     link_slot,
     link_next,
+    tail_we,
+    tail_sym,
+    tail_slot,
     scan_on,
     scan_limit,
     commit,
@@ -17,11 +20,12 @@ module sfh_spc_replay (
     wk_set_sym,
     d_pop,
     d_op,
-    d_slot,
+    d_head,
+    d_tail,
     flush,
     kill,
     rollback,
-    rollback_seq,
+    hold,
     rp_valid,
     rp_src,
     rp_slot,
@@ -44,20 +48,18 @@ module sfh_spc_replay (
   localparam integer CST_W = 2;
   localparam [1:0] CST_FREE = 2'd0;
   localparam [1:0] CST_START = 2'd1;
-  localparam [1:0] CST_ROW = 2'd2;
-  localparam [1:0] CST_FIN = 2'd3;
+  localparam [1:0] CST_RUN = 2'd2;
+  localparam [1:0] CST_DRAIN = 2'd3;
   localparam integer SRC_W = 2;
   localparam [1:0] SRC_SCAN = 2'd0;
   localparam [1:0] SRC_ROW = 2'd1;
   localparam [1:0] SRC_START = 2'd2;
   localparam [1:0] SRC_FIN = 2'd3;
-  localparam integer CTX_OP_W = 3;
-  localparam [2:0] CTX_KEEP = 3'd0;
-  localparam [2:0] CTX_FREE = 3'd1;
-  localparam [2:0] CTX_NEXT = 3'd2;
-  localparam [2:0] CTX_FIN = 3'd3;
-  localparam [2:0] CTX_FOLLOW = 3'd4;
-  localparam [2:0] CTX_HEAD = 3'd5;
+  localparam integer CTX_OP_W = 2;
+  localparam [1:0] CTX_KEEP = 2'd0;
+  localparam [1:0] CTX_FREE = 2'd1;
+  localparam [1:0] CTX_ROW = 2'd2;
+  localparam [1:0] CTX_HEAD = 2'd3;
 
   input wire clk;
   input wire rst_n;
@@ -67,6 +69,9 @@ module sfh_spc_replay (
   input wire link_we;
   input wire [SFH_SLOT_W-1:0] link_slot;
   input wire [SFH_SLOT_W-1:0] link_next;
+  input wire tail_we;
+  input wire [SFH_SYM_W-1:0] tail_sym;
+  input wire [SFH_SLOT_W-1:0] tail_slot;
   input wire scan_on;
   input wire [SFH_SEQ_W-1:0] scan_limit;
   input wire [SFH_SEQ_W-1:0] commit;
@@ -77,12 +82,13 @@ module sfh_spc_replay (
   output wire [SFH_SYM_W-1:0] wk_set_sym;
   input wire d_pop;
   input wire [CTX_OP_W-1:0] d_op;
-  input wire [SFH_SLOT_W-1:0] d_slot;
+  input wire [SFH_SLOT_W-1:0] d_head;
+  input wire [SFH_SLOT_W-1:0] d_tail;
   input wire flush;
   input wire kill;
   input wire rollback;
-  input wire [SFH_SEQ_W-1:0] rollback_seq;
-  output reg rp_valid;
+  input wire hold;
+  output wire rp_valid;
   output reg [SRC_W-1:0] rp_src;
   reg [CTX_W-1:0] rp_ctx;
   output reg [SFH_SLOT_W-1:0] rp_slot;
@@ -101,6 +107,8 @@ module sfh_spc_replay (
   localparam integer ENTRY_W = SRC_W + CTX_W + SFH_SLOT_W + SFH_SEQ_W + SFH_SYM_W + SFH_ROW_W;
   localparam integer QUEUE_DEPTH = 4;
   localparam integer QUEUE_ADDR_W = 2;
+  localparam integer CNT_W = 3;
+  localparam integer HIGH_W = SFH_SEQ_W - SFH_SLOT_W;
   localparam [SFH_SEQ_W-1:0] ONE = 1;
 
   integer c;
@@ -108,18 +116,30 @@ module sfh_spc_replay (
   // walk contexts
   reg [CST_W-1:0] cst_q[0:NUM_CTX-1];
   reg [SFH_SYM_W-1:0] csym_q[0:NUM_CTX-1];
-  reg [SFH_SLOT_W-1:0] cslot_q[0:NUM_CTX-1];
-  reg [SFH_SEQ_W-1:0] cseq_q[0:NUM_CTX-1];
-  reg [SFH_SLOT_W-1:0] clast_slot_q[0:NUM_CTX-1];
-  reg [SFH_SEQ_W-1:0] clast_seq_q[0:NUM_CTX-1];
+  reg [SFH_SLOT_W-1:0] ctail_q[0:NUM_CTX-1];
+  reg [NUM_CTX-1:0] cstart_q;
+  reg [NUM_CTX-1:0] cfin_q;
+  reg [CNT_W-1:0] ccnt_q[0:NUM_CTX-1];
   reg [NUM_CTX-1:0] cbuilt_q;
-  reg [NUM_CTX-1:0] cfly_q;
+  reg [SFH_SEQ_W-1:0] clast_seq_q[0:NUM_CTX-1];
+
+  // chase position: the next row to read, and the last row read
+  reg [NUM_CTX-1:0] chave_q;
+  reg [SFH_SLOT_W-1:0] cnext_q[0:NUM_CTX-1];
+  reg [SFH_SEQ_W-1:0] cnext_seq_q[0:NUM_CTX-1];
+  reg [NUM_CTX-1:0] cread_q;
+  reg [SFH_SLOT_W-1:0] clink_q[0:NUM_CTX-1];
+  reg [SFH_SEQ_W-1:0] clink_seq_q[0:NUM_CTX-1];
+
+  // sequence number of the head, a slot difference and then one subtract
   reg [1:0] cpend_q[0:NUM_CTX-1];
-  reg [NUM_CTX-1:0] csub_q;
   reg [SFH_SEQ_W-1:0] cbase_q[0:NUM_CTX-1];
   reg [SFH_SLOT_W:0] cdelta_q[0:NUM_CTX-1];
-  reg [NUM_CTX-1:0] crb_q;
-  reg [SFH_SEQ_W-1:0] rb_seq_q;
+
+  // chase read in flight
+  reg lk_valid_q;
+  reg lk_ok_q;
+  reg [CTX_W-1:0] lk_ctx_q;
 
   // scan read pointer
   reg [SFH_SEQ_W-1:0] scan_rd_q;
@@ -138,50 +158,75 @@ module sfh_spc_replay (
   reg [QUEUE_ADDR_W-1:0] q_wr_q;
   reg [QUEUE_ADDR_W-1:0] q_rd_q;
   reg [QUEUE_ADDR_W:0] q_cnt_q;
+  reg rp_valid_q;
 
   wire row_bank = row_slot[0];
+  wire clear = flush || kill;
+
+  // requests of each context
+  reg [NUM_CTX-1:0] row_ok;
+  reg [NUM_CTX-1:0] start_ok;
+  reg [NUM_CTX-1:0] fin_ok;
+  reg [NUM_CTX-1:0] relink_ok;
+  reg [NUM_CTX-1:0] ctx_ok;
+  reg [NUM_CTX-1:0] waiting;
+
+  always @(*) begin
+    for (c = 0; c < NUM_CTX; c = c + 1) begin
+      waiting[c] = lk_valid_q && lk_ok_q && lk_ctx_q == c[CTX_W-1:0];
+      row_ok[c] = cst_q[c] == CST_RUN && chave_q[c] && !hold && (cnext_seq_q[c] < expected) &&
+          !(row_we && row_bank == cnext_q[c][0]);
+      start_ok[c] = cst_q[c] == CST_START && !cstart_q[c];
+      fin_ok[c] = cst_q[c] == CST_RUN && cread_q[c] && !chave_q[c] && !waiting[c] && !hold &&
+          !cfin_q[c] && clink_q[c] == ctail_q[c];
+      relink_ok[c] = cst_q[c] == CST_RUN && cread_q[c] && !chave_q[c] && !waiting[c] && !hold &&
+          clink_q[c] != ctail_q[c];
+    end
+  end
+
+  // a chase read of a parked context takes the link port ahead of the row reads
+  reg relink;
+  reg [CTX_W-1:0] relink_ctx;
+
+  always @(*) begin
+    relink = 1'b0;
+    relink_ctx = {CTX_W{1'b0}};
+    for (c = NUM_CTX - 1; c >= 0; c = c - 1) begin
+      if (relink_ok[c]) begin
+        relink = 1'b1;
+        relink_ctx = c[CTX_W-1:0];
+      end
+    end
+    ctx_ok = (row_ok & {NUM_CTX{!relink}}) | start_ok | fin_ok;
+  end
 
   // request choice, the scan first
   reg scan_req;
   reg walk_req;
   reg [CTX_W-1:0] walk_ctx;
-  reg [NUM_CTX-1:0] ctx_ok;
-  reg [CTX_W-1:0] rr_q;
-  reg [CTX_W-1:0] cand;
   wire room = (q_cnt_q + {{QUEUE_ADDR_W{1'b0}}, p1_valid_q}) <= 3'd2;
 
   always @(*) begin
-    for (c = 0; c < NUM_CTX; c = c + 1) begin
-      case (cst_q[c])
-        CST_ROW:
-        ctx_ok[c] = !cfly_q[c] && cpend_q[c] == 2'd0 && !crb_q[c] && (cseq_q[c] < expected) &&
-            !(row_we && row_bank == cslot_q[c][0]);
-        CST_START, CST_FIN: ctx_ok[c] = !cfly_q[c];
-        default: ctx_ok[c] = 1'b0;
-      endcase
-    end
-    scan_req = scan_on && !resync_q && room && !flush && (scan_rd_q < scan_limit) &&
+    scan_req = scan_on && !resync_q && room && !clear && (scan_rd_q < scan_limit) &&
         !(row_we && row_bank == scan_rd_q[0]);
     walk_req = 1'b0;
     walk_ctx = {CTX_W{1'b0}};
     for (c = NUM_CTX - 1; c >= 0; c = c - 1) begin
-      cand = rr_q + c[CTX_W-1:0];
-      if (ctx_ok[cand]) begin
-        walk_req = room && !flush && !scan_req;
-        walk_ctx = cand;
+      if (ctx_ok[c]) begin
+        walk_req = room && !clear && !rollback && !scan_req;
+        walk_ctx = c[CTX_W-1:0];
       end
     end
   end
 
-  wire [SRC_W-1:0] walk_src = (cst_q[walk_ctx] == CST_ROW) ? SRC_ROW :
-      (cst_q[walk_ctx] == CST_START) ? SRC_START : SRC_FIN;
-  wire [SFH_SLOT_W-1:0] walk_slot = (cst_q[walk_ctx] == CST_FIN) ? clast_slot_q[walk_ctx] :
-      cslot_q[walk_ctx];
-  wire [SFH_SEQ_W-1:0] walk_seq = (cst_q[walk_ctx] == CST_FIN) ? clast_seq_q[walk_ctx] :
-      cseq_q[walk_ctx];
+  wire walk_row = walk_req && row_ok[walk_ctx];
+  wire [SRC_W-1:0] walk_src = row_ok[walk_ctx] ? SRC_ROW : start_ok[walk_ctx] ? SRC_START : SRC_FIN;
+  wire [SFH_SLOT_W-1:0] walk_slot = row_ok[walk_ctx] ? cnext_q[walk_ctx] : clink_q[walk_ctx];
+  wire [SFH_SEQ_W-1:0] walk_seq = row_ok[walk_ctx] ? cnext_seq_q[walk_ctx] : clink_seq_q[walk_ctx];
   wire issue = scan_req || walk_req;
-  wire issue_row = scan_req || (walk_req && walk_src == SRC_ROW);
+  wire issue_row = scan_req || walk_row;
   wire [SFH_SLOT_W-1:0] issue_slot = scan_req ? scan_rd_q[SFH_SLOT_W-1:0] : walk_slot;
+  wire relink_go = relink && !clear && !rollback;
 
   // replay buffer banks, even and odd slots
   wire [SFH_ROW_W-1:0] rd_even;
@@ -222,11 +267,15 @@ module sfh_spc_replay (
   wire [SFH_SYM_W-1:0] p1_sym = (p1_src_q == SRC_SCAN) ? p1_row[SFH_ROW_SYM_LSB+:SFH_SYM_W] :
       csym_q[p1_ctx_q];
   wire [ENTRY_W-1:0] p1_entry = {p1_src_q, p1_ctx_q, p1_slot_q, p1_seq_q, p1_sym, p1_row};
-  wire p1_take = p1_valid_q && !flush;
+  wire p1_take = p1_valid_q && !clear;
+
+  // entries of a context that has ended leave rp without a decision
+  wire rp_dead = rp_valid_q && rp_src != SRC_SCAN && cst_q[rp_ctx] == CST_DRAIN;
+  assign rp_valid = rp_valid_q && !rp_dead;
 
   wire [ENTRY_W-1:0] q_head = queue_q[q_rd_q];
   wire q_empty = q_cnt_q == {(QUEUE_ADDR_W + 1) {1'b0}};
-  wire rp_free = !rp_valid || d_pop;
+  wire rp_free = !rp_valid_q || rp_dead || d_pop;
   wire rp_from_queue = rp_free && !q_empty;
   wire rp_from_p1 = rp_free && q_empty && p1_take;
   wire q_push = p1_take && !rp_from_p1;
@@ -239,18 +288,18 @@ module sfh_spc_replay (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rp_valid <= 1'b0;
-      q_wr_q   <= {QUEUE_ADDR_W{1'b0}};
-      q_rd_q   <= {QUEUE_ADDR_W{1'b0}};
-      q_cnt_q  <= {(QUEUE_ADDR_W + 1) {1'b0}};
-    end else if (flush) begin
-      rp_valid <= 1'b0;
-      q_wr_q   <= {QUEUE_ADDR_W{1'b0}};
-      q_rd_q   <= {QUEUE_ADDR_W{1'b0}};
-      q_cnt_q  <= {(QUEUE_ADDR_W + 1) {1'b0}};
+      rp_valid_q <= 1'b0;
+      q_wr_q <= {QUEUE_ADDR_W{1'b0}};
+      q_rd_q <= {QUEUE_ADDR_W{1'b0}};
+      q_cnt_q <= {(QUEUE_ADDR_W + 1) {1'b0}};
+    end else if (clear) begin
+      rp_valid_q <= 1'b0;
+      q_wr_q <= {QUEUE_ADDR_W{1'b0}};
+      q_rd_q <= {QUEUE_ADDR_W{1'b0}};
+      q_cnt_q <= {(QUEUE_ADDR_W + 1) {1'b0}};
     end else begin
       if (rp_free) begin
-        rp_valid <= rp_from_queue || rp_from_p1;
+        rp_valid_q <= rp_from_queue || rp_from_p1;
       end
       if (q_push) begin
         q_wr_q <= q_wr_q + 1'b1;
@@ -273,8 +322,10 @@ module sfh_spc_replay (
 
   assign rp_built = cbuilt_q[rp_ctx];
 
-  // link store with the last write forwarded
+  // link store, one copy for the candidate in rp and one for the walk chase
   wire [SFH_SLOT_W-1:0] link_rdata;
+  wire [SFH_SLOT_W-1:0] chase_rdata;
+  wire [SFH_SLOT_W-1:0] chase_addr = relink ? clink_q[relink_ctx] : cnext_q[walk_ctx];
   reg link_fwd_q;
   reg [SFH_SLOT_W-1:0] link_fwd_slot_q;
   reg [SFH_SLOT_W-1:0] link_fwd_next_q;
@@ -288,6 +339,20 @@ module sfh_spc_replay (
       .re   (1'b1),
       .raddr(next_slot),
       .rdata(link_rdata),
+      .we   (link_we),
+      .waddr(link_slot),
+      .wdata(link_next)
+  );
+
+  sfh_ram_1r1w #(
+      .DEPTH (SFH_REPLAY_DEPTH),
+      .WIDTH (SFH_SLOT_W),
+      .ADDR_W(SFH_SLOT_W)
+  ) u_chase (
+      .clk  (clk),
+      .re   (walk_row || relink_go),
+      .raddr(chase_addr),
+      .rdata(chase_rdata),
       .we   (link_we),
       .waddr(link_slot),
       .wdata(link_next)
@@ -313,24 +378,20 @@ module sfh_spc_replay (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       p1_valid_q <= 1'b0;
-      p1_src_q <= SRC_SCAN;
-      p1_ctx_q <= {CTX_W{1'b0}};
-      p1_slot_q <= {SFH_SLOT_W{1'b0}};
-      p1_seq_q <= {SFH_SEQ_W{1'b0}};
-      scan_rd_q <= {SFH_SEQ_W{1'b0}};
-      resync_q <= 1'b1;
+      p1_src_q   <= SRC_SCAN;
+      p1_ctx_q   <= {CTX_W{1'b0}};
+      p1_slot_q  <= {SFH_SLOT_W{1'b0}};
+      p1_seq_q   <= {SFH_SEQ_W{1'b0}};
+      scan_rd_q  <= {SFH_SEQ_W{1'b0}};
+      resync_q   <= 1'b1;
       scan_fly_q <= 3'd0;
-      rr_q <= {CTX_W{1'b0}};
     end else begin
       p1_valid_q <= issue;
       p1_src_q   <= scan_req ? SRC_SCAN : walk_src;
       p1_ctx_q   <= walk_ctx;
       p1_slot_q  <= issue_slot;
       p1_seq_q   <= scan_req ? scan_rd_q : walk_seq;
-      if (walk_req) begin
-        rr_q <= walk_ctx + 1'b1;
-      end
-      if (flush) begin
+      if (clear) begin
         resync_q   <= 1'b1;
         scan_fly_q <= 3'd0;
       end else begin
@@ -367,103 +428,122 @@ module sfh_spc_replay (
     end
   end
 
-  wire assign_ctx = pick_valid && free_any && !pick_dup && !kill && !flush;
+  wire assign_ctx = pick_valid && free_any && !pick_dup && !clear;
   assign wk_set = assign_ctx;
   assign wk_set_sym = pick_sym;
 
+  // chase read results
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lk_valid_q <= 1'b0;
+      lk_ok_q <= 1'b0;
+      lk_ctx_q <= {CTX_W{1'b0}};
+    end else begin
+      lk_valid_q <= (walk_row || relink_go) && !clear;
+      lk_ok_q <= relink || (cnext_q[walk_ctx] != ctail_q[walk_ctx]);
+      lk_ctx_q <= relink ? relink_ctx : walk_ctx;
+    end
+  end
+
   // context updates
   wire d_walk = d_pop && rp_src != SRC_SCAN;
+  wire rp_leave = rp_valid_q && rp_src != SRC_SCAN && (d_pop || rp_dead);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (c = 0; c < NUM_CTX; c = c + 1) begin
         cst_q[c] <= CST_FREE;
         csym_q[c] <= {SFH_SYM_W{1'b0}};
-        cslot_q[c] <= {SFH_SLOT_W{1'b0}};
-        cseq_q[c] <= {SFH_SEQ_W{1'b0}};
-        clast_slot_q[c] <= {SFH_SLOT_W{1'b0}};
+        ctail_q[c] <= {SFH_SLOT_W{1'b0}};
+        ccnt_q[c] <= {CNT_W{1'b0}};
         clast_seq_q[c] <= {SFH_SEQ_W{1'b0}};
+        cnext_q[c] <= {SFH_SLOT_W{1'b0}};
+        cnext_seq_q[c] <= {SFH_SEQ_W{1'b0}};
+        clink_q[c] <= {SFH_SLOT_W{1'b0}};
+        clink_seq_q[c] <= {SFH_SEQ_W{1'b0}};
         cpend_q[c] <= 2'd0;
         cbase_q[c] <= {SFH_SEQ_W{1'b0}};
         cdelta_q[c] <= {(SFH_SLOT_W + 1) {1'b0}};
       end
+      cstart_q <= {NUM_CTX{1'b0}};
+      cfin_q   <= {NUM_CTX{1'b0}};
       cbuilt_q <= {NUM_CTX{1'b0}};
-      cfly_q <= {NUM_CTX{1'b0}};
-      csub_q <= {NUM_CTX{1'b0}};
-      crb_q <= {NUM_CTX{1'b0}};
-      rb_seq_q <= {SFH_SEQ_W{1'b0}};
+      chave_q  <= {NUM_CTX{1'b0}};
+      cread_q  <= {NUM_CTX{1'b0}};
     end else begin
-      if (rollback) begin
-        rb_seq_q <= rollback_seq;
-      end
       for (c = 0; c < NUM_CTX; c = c + 1) begin
-        // next sequence number, a slot difference and then one add
+        // entries in flight
+        ccnt_q[c] <= ccnt_q[c] + {{(CNT_W - 1) {1'b0}}, walk_req && walk_ctx == c[CTX_W-1:0]} -
+            {{(CNT_W - 1) {1'b0}}, rp_leave && rp_ctx == c[CTX_W-1:0]};
+        if (cst_q[c] == CST_DRAIN && ccnt_q[c] == {CNT_W{1'b0}}) begin
+          cst_q[c] <= CST_FREE;
+        end
+
+        // head sequence number, counted back from expected
         if (cpend_q[c] == 2'd1) begin
           cpend_q[c] <= 2'd2;
-          if (csub_q[c]) begin
-            cdelta_q[c] <= {
-              (cbase_q[c][SFH_SLOT_W-1:0] == cslot_q[c]), cbase_q[c][SFH_SLOT_W-1:0] - cslot_q[c]
-            };
-          end else begin
-            cdelta_q[c] <= {1'b0, cslot_q[c] - clast_slot_q[c]};
-          end
+          cdelta_q[c] <= {
+            (cbase_q[c][SFH_SLOT_W-1:0] == cnext_q[c]), cbase_q[c][SFH_SLOT_W-1:0] - cnext_q[c]
+          };
         end else if (cpend_q[c] == 2'd2) begin
           cpend_q[c] <= 2'd0;
-          if (csub_q[c]) begin
-            cseq_q[c] <= cbase_q[c] - {{(SFH_SEQ_W - SFH_SLOT_W - 1) {1'b0}}, cdelta_q[c]};
-          end else begin
-            cseq_q[c] <= clast_seq_q[c] + {{(SFH_SEQ_W - SFH_SLOT_W - 1) {1'b0}}, cdelta_q[c]};
-          end
+          cnext_seq_q[c] <= cbase_q[c] - {{(HIGH_W - 1) {1'b0}}, cdelta_q[c]};
+          chave_q[c] <= 1'b1;
         end
 
-        // rows of a rejected frame are gone, so a walk waiting on one ends at its last row
-        if (rollback && cst_q[c] == CST_ROW) begin
-          if (cpend_q[c] != 2'd0) begin
-            crb_q[c] <= 1'b1;
-          end else if (cseq_q[c] >= rollback_seq) begin
-            cst_q[c] <= CST_FIN;
-          end
-        end
-        if (crb_q[c] && cpend_q[c] == 2'd0) begin
-          crb_q[c] <= 1'b0;
-          if (cseq_q[c] >= rb_seq_q) begin
-            cst_q[c] <= CST_FIN;
-          end
-        end
-
+        // a row read also reads its link, used unless the row was the tail
         if (walk_req && walk_ctx == c[CTX_W-1:0]) begin
-          cfly_q[c] <= 1'b1;
+          if (walk_src == SRC_ROW) begin
+            chave_q[c] <= 1'b0;
+            cread_q[c] <= 1'b1;
+            clink_q[c] <= cnext_q[c];
+            clink_seq_q[c] <= cnext_seq_q[c];
+          end else if (walk_src == SRC_START) begin
+            cstart_q[c] <= 1'b1;
+          end else begin
+            cfin_q[c] <= 1'b1;
+          end
         end
+        if (lk_valid_q && lk_ok_q && lk_ctx_q == c[CTX_W-1:0] && cst_q[c] == CST_RUN &&
+            !rollback) begin
+          chave_q[c] <= 1'b1;
+          cnext_q[c] <= chase_rdata;
+          cnext_seq_q[c] <= {
+            clink_seq_q[c][SFH_SEQ_W-1:SFH_SLOT_W] + {{(HIGH_W - 1) {1'b0}}, chase_rdata <= clink_q[c]},
+            chase_rdata
+          };
+        end
+
+        // a row past the last one read may belong to the rejected frame, so it is read again
+        if (rollback && cread_q[c]) begin
+          chave_q[c] <= 1'b0;
+        end
+
+        // appends and undo entries move the tail
+        if (tail_we && tail_sym == csym_q[c]) begin
+          ctail_q[c] <= tail_slot;
+        end
+
+        // decisions
         if (d_walk && rp_ctx == c[CTX_W-1:0]) begin
-          cfly_q[c] <= 1'b0;
+          if (rp_src == SRC_FIN) begin
+            cfin_q[c] <= 1'b0;
+          end
           case (d_op)
-            CTX_FREE: cst_q[c] <= CST_FREE;
-            CTX_NEXT, CTX_FIN: begin
-              clast_slot_q[c] <= rp_slot;
-              clast_seq_q[c] <= rp_seq;
+            CTX_FREE: cst_q[c] <= CST_DRAIN;
+            CTX_ROW: begin
               cbuilt_q[c] <= 1'b1;
-              if (d_op == CTX_NEXT) begin
-                cst_q[c]   <= CST_ROW;
-                cslot_q[c] <= d_slot;
-                cpend_q[c] <= 2'd1;
-                csub_q[c]  <= 1'b0;
-              end else begin
-                cst_q[c] <= CST_FIN;
-              end
-            end
-            CTX_FOLLOW: begin
-              cst_q[c]   <= CST_ROW;
-              cslot_q[c] <= d_slot;
-              cpend_q[c] <= 2'd1;
-              csub_q[c]  <= 1'b0;
+              clast_seq_q[c] <= rp_seq;
             end
             CTX_HEAD: begin
-              cst_q[c] <= CST_ROW;
-              cslot_q[c] <= d_slot;
+              cst_q[c] <= CST_RUN;
+              cnext_q[c] <= d_head;
+              ctail_q[c] <= d_tail;
               cpend_q[c] <= 2'd1;
-              csub_q[c] <= 1'b1;
               cbase_q[c] <= expected;
               cbuilt_q[c] <= 1'b0;
+              chave_q[c] <= 1'b0;
+              cread_q[c] <= 1'b0;
             end
             CTX_KEEP: ;
             default:  ;
@@ -471,18 +551,17 @@ module sfh_spc_replay (
         end
 
         if (assign_ctx && free_ctx == c[CTX_W-1:0]) begin
-          cst_q[c]  <= CST_START;
+          cst_q[c] <= CST_START;
           csym_q[c] <= pick_sym;
-          cfly_q[c] <= 1'b0;
-          crb_q[c]  <= 1'b0;
+          cstart_q[c] <= 1'b0;
+          cfin_q[c] <= 1'b0;
+          chave_q[c] <= 1'b0;
+          cread_q[c] <= 1'b0;
         end
-        if (flush) begin
-          cfly_q[c] <= 1'b0;
-        end
-        if (kill) begin
+        if (clear) begin
           cst_q[c]   <= CST_FREE;
+          ccnt_q[c]  <= {CNT_W{1'b0}};
           cpend_q[c] <= 2'd0;
-          crb_q[c]   <= 1'b0;
         end
       end
     end
@@ -497,10 +576,8 @@ module sfh_spc_replay (
   always @(*) begin
     low_c = expected;
     for (c = 0; c < NUM_CTX; c = c + 1) begin
-      if (cst_q[c] == CST_ROW || cst_q[c] == CST_FIN) begin
-        if (clast_seq_q[c] < low_c && cbuilt_q[c]) begin
-          low_c = clast_seq_q[c];
-        end
+      if (cst_q[c] == CST_RUN && cbuilt_q[c] && clast_seq_q[c] < low_c) begin
+        low_c = clast_seq_q[c];
       end
     end
   end
