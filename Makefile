@@ -53,6 +53,7 @@ include dv/unit/fv/fv.mk
 include dv/unit/spc/spc.mk
 include dv/formal/formal.mk
 include dv/accuracy/accuracy.mk
+include syn/synth.mk
 
 MODEL_CC := gcc -std=c11 -O2 -Wall -Wextra
 .PHONY: model-selftest
