@@ -578,12 +578,12 @@ Every applied message, correction, verdict, commit, walk completion, lost interv
      - ``SESSION``
      - A session change. Sequence is the new session, value bits 47:0 the new ``expected`` low bits. Every symbol is stale.
 
-The committed value of a sequence number is carried by the last message record (kinds 0 to 3) for it. Per symbol, the committed records are in increasing sequence order. The record stream is backpressured by ``m_rec_tready``. A stalled consumer fills the line FIFOs, which then drop frames that are recovered as ordinary gaps.
+The committed value of a sequence number is carried by the last message record (kinds 0 to 3) for it. A ``LOST`` or ``SESSION`` record voids every ``SPECULATIVE`` record that is not yet final, because every symbol is then stale. Per symbol, the committed records are in increasing sequence order. The record stream is backpressured by ``m_rec_tready``. A stalled consumer fills the line FIFOs, which then drop frames that are recovered as ordinary gaps.
 
 Hedge gate
 ==========
 
-A hedge is considered for every message record of a clean symbol that becomes final, and for a clean symbol whose suppressed decision is evaluated again. It fires when ``CTRL.HEDGE_EN`` is set, no gap is open or in B-wait, no dropped range is outstanding, and the fair value differs from the symbol's reference by more than its band (``BAND`` table, same scale as ``fv``). The reference then becomes the fair value. A symbol with no reference yet takes the fair value as its reference without a hedge. A provisional decision is held until its frame's verdict. A decision suppressed by a gap or a symbol state sets a pending bit, which is evaluated again when the gate opens for that symbol. A pending decision is evaluated against the fair value of the symbol's last record, and a newer decision for the symbol replaces it. While ``CTRL.HEDGE_EN`` is clear, hedge decisions are dropped: no reference is taken, no pending bit is set and ``SUPPRESSED`` is not counted. A hedge leaves one cycle after its decision.
+A hedge is considered for every message record of a clean symbol that becomes final, and for a clean symbol whose suppressed decision is evaluated again. It fires when ``CTRL.HEDGE_EN`` is set, no gap is open or in B-wait, no dropped range is outstanding, and the fair value differs from the symbol's reference by more than its band (``BAND`` table, same scale as ``fv``). The reference then becomes the fair value. A symbol with no reference yet takes the fair value as its reference without a hedge. A provisional decision is held until its frame's verdict. A decision suppressed by a gap or a symbol state sets a pending bit, which is evaluated again when the gate opens for that symbol. A pending decision is evaluated against the fair value of the symbol's last record, and a newer decision for the symbol replaces it. While ``CTRL.HEDGE_EN`` is clear, hedge decisions are dropped: no reference is taken, no pending bit is set and ``SUPPRESSED`` is not counted. A hedge leaves one cycle after its decision. The decision is taken before the record reaches the record FIFO, so a hedge can leave up to 24 cycles before the record that caused it, and earlier while the record stream is stalled.
 
 .. list-table::
    :header-rows: 1
