@@ -29,6 +29,8 @@ Structure
 
 The line drivers take one beat per cycle per line from the venue generator, with no backpressure. Every beat that reaches a port is also passed to the model's frame monitor, so the model classifies exactly the frames the block saw, including those the testbench corrupts itself. The recovery driver honours ``s_r_tready``, can insert idle cycles between beats, and passes accepted beats to the same monitor. ``m_rec_tready`` and ``m_gap_tready`` are drawn every cycle with a per-test probability. Every APB write of the testbench is also written to the model. The master checks ``pslverr`` on every access, and waits at most 64 cycles for ``pready``.
 
+Every retransmission carries the session of the request it answers, so an answer that goes out after a session change is a frame of the retired session.
+
 Every test runs with assertions and the bound checkers on, random initial state (``--x-assign unique``, ``--x-initial unique``, ``+verilator+rand+reset+2``), a fixed seed and a cycle watchdog (600,000 cycles unless ``+max_cycles`` says otherwise). It prints one final line, ``PASS name`` or ``FAIL name: reason``.
 
 Agent modes
@@ -58,6 +60,8 @@ Agent modes
      - Nothing.
    * - mix
      - Full, partial, split or dup, drawn per request, with a delay drawn between the limits.
+   * - script
+     - Holds the first requests of a round until the round's count has arrived, then answers them in a given order, each in its own style, ``delay_min`` plus 250 cycles per place in the order (the step is a test setting). The styles are full, partial (the first half in frames of two messages, the rest on a retry), split, span (one retransmission from the first missing number of the round's previous gap in sequence order to the end of this one, so it covers a gap, a delivered range and this gap), dup, slow (whole, after a fixed delay longer than ``REQ_TIMEOUT``), never, late (whole, after the ``LOST`` or ``SESSION`` record that ends the gap) and partial-silent (the first half, nothing on retries). Requests after the last round are answered whole.
 
 Invariants
 ==========
@@ -70,6 +74,8 @@ Commit once, in order
 Records follow the record semantics of the interface specification (section Records). The committed value of a sequence number is its last message record. A ``COMMITTED`` record is final at once. ``PROVISIONAL`` records wait for their ``VERDICT``, which finalizes them when good and voids them when bad. ``SPECULATIVE`` records become final at the next ``COMMIT`` unless a later record for the same sequence number replaces them. ``REPLAY`` records become final at their symbol's ``SYM_COMMIT``.
 
 A second message record for a sequence number that is already final, a record while a provisional one waits, and a second replay before ``SYM_COMMIT`` are failures. Per symbol, records become final in increasing sequence order. At the end of the run the stream is quiet and ``STATUS`` shows no gap, no walk and no open entry. Every sequence number from the session start to the venue's last one then has exactly one final record if the model gives it one, and none otherwise. Sequence numbers inside a ``LOST`` interval have no record.
+
+A ``SESSION`` record ends the old session for the scoreboard. Its final records must all have been compared with the model by then, its ``SPECULATIVE`` records are void, and its records are set aside, because the new session numbers its messages again. The tests with a session change also count the message records after the ``SESSION`` record, which must be zero because every symbol is stale and no snapshot is sent.
 
 A ``LOST`` record voids the ``SPECULATIVE`` records beyond its interval, because every symbol turns stale there and those records never reach a ``COMMIT``. A ``SPECULATIVE`` record inside the interval is a failure. ``LOST``, ``SESSION`` and ``RESTORE`` records are passed to the model, which refuses an interval that overlaps an earlier one, starts below the applied reference, or holds a message offered in a good frame (the strict check, off only where the block may drop good frames itself).
 
@@ -114,13 +120,15 @@ Registers at the end
      - never below the ``REPLAY`` records seen
    * - ``SUPPRESSED``
      - zero in tests without gaps
-   * - ``LATE_SNAPS``, ``WINDOW``
+   * - ``LATE_SNAPS``
      - zero
+   * - ``WINDOW``
+     - zero, one in ``overflow_two_gaps``
 
 Tests
 =====
 
-The seeds are those of the test list in ``dv/tests.mk``. ``make test-top`` builds the binary in ``build/tb/default`` (about two minutes) and runs the list (about two minutes more on an idle machine). Tests listed in ``dv/tests/known_failures.txt`` still run and print their result, but do not fail the target.
+The seeds are those of the test list in ``dv/tests.mk``. ``make test-top`` builds the binary in ``build/tb/default`` and runs the list. Tests listed in ``dv/tests/known_failures.txt`` still run and print their result, but do not fail the target.
 
 .. list-table::
    :header-rows: 1
@@ -189,6 +197,36 @@ The seeds are those of the test list in ``dv/tests.mk``. ``make test-top`` build
    * - ``snapshot_restore``
      - 27
      - As ``late_fill`` with the agent silent, so every symbol turns stale. 300 cycles after the ``LOST`` record a snapshot of all 8 symbols as of ``EXPECTED`` less one goes out on the recovery stream in frames of three records. Eight ``RESTORE`` records are required, each with the model's value, and ``LATE_SNAPS`` must read zero.
+   * - ``lineb_loss``
+     - 30
+     - Use case 1 acceptance. Lines A and B, 1% loss per line drawn independently, never on both lines (a frame drawn lost on both goes out on line B), line B lagging A by a lag drawn from the seed between 0 and 390 cycles (338 for seed 30), up to 60 messages in frames up to 1,400 bytes of payload, 700 frames. Hedge suppression is measured per line A loss as described under Targets. FIFO overflow is not allowed.
+   * - ``lineb_lag_sweep``
+     - 31
+     - DR-04 and DR-12. Three runs with reset between them, line B lagging 100, 250 and 390 cycles, full 1,400-byte frames with no heartbeats, frames 10, 26, 42, 58 and 74 on line B only and frames 18 and 50 on line A only. The suppression target is measured per run.
+   * - ``multi_gap``
+     - 32
+     - Line A only, ``REQ_TIMEOUT`` 2,500, no heartbeats. Eight rounds of two to four frames dropped three frames apart, so that every gap of a round is open at once. The agent in script mode answers the six rounds of three gaps in the six orders, with one full, one partial and one span answer per round, then a round of four (split, dup, span and partial answers, in the order 2, 0, 3, 1) and one of two. At least four gaps must be open at once at the request port, a partial answer must lead to a retry, and every round must be requested.
+   * - ``timeout_retry``
+     - 33
+     - Line A only, ``REQ_TIMEOUT`` 2,000, ``RETRY_LIMIT`` 2, six losses 150 frames apart, answered slow (after 2,600 cycles), partial, full after 1,900 cycles, never, late and partial-silent. Each gap's first request at the port and its ``COMMIT`` or ``LOST`` record give its lifetime, which must stay within the limit. Three ``LOST`` records are required, and ``LATE_FILLS`` and recovery ``DROPPED`` must equal the late answer's frames.
+   * - ``overflow_two_gaps``
+     - 34
+     - Line A only at full rate, up to 40 messages per frame, ``REQ_TIMEOUT`` at its maximum and ``RETRY_LIMIT`` 0. Frames 10 and 14 are dropped and their requests never answered, so traffic pushes ``expected`` to ``C`` + 8,192. The ``LOST`` record must name the older gap and ``WINDOW`` must read one. After the ``LOST`` record the second gap is retransmitted, later requests are answered whole, and the run ends normally.
+   * - ``session_reset_in_gap``
+     - 35
+     - DR-09. Lines A and B, line B lagging 195 cycles, frame 20 dropped on both lines and frame 26 the first of a new session starting at 1. The agent in late mode answers the request only after the ``SESSION`` record, with the old session. One ``SESSION`` record, no message record after it, and recovery ``RETIRED`` and ``LATE_FILLS`` equal to the late frames are required.
+   * - ``session_change_no_gap``
+     - 36
+     - DR-19. Lines A and B, line B lagging 390 cycles, frame 30 (the old session's last) on line B only and frame 31 the first of a new session starting at 1. One ``SESSION`` record and no message record after it are required, and line B ``RETIRED`` must be nonzero.
+   * - ``fifth_gap_dropped``
+     - 37
+     - DR-21. Line A only, frames 10, 13, 16, 19 and 22 dropped. The agent holds the first four requests and answers them 1,200 cycles after the fourth, so the frame after frame 22 has no gap entry. ``NO_ENTRY`` must be nonzero, a request must cover the range from frame 22 to the end of the next line A frame, no ``COMMIT`` record may lie at or below that end, and no hedge may fire from the first request to the first ``COMMIT`` record beyond it.
+   * - ``dr07_corrupt_sequence``
+     - 38
+     - DR-07. Lines A and B, line B lagging 100 cycles, frame 10 dropped on both and answered 2,500 cycles after its request. Frames 14, 20, 26 and 32 have a bad FCS on line A and a sequence field moved by 2^20, by 8,192 and more (with the count one higher) or back by 5,000 (with count 65,535). At least two of them must arrive while the gap is open, there must be one gap request and no ``LOST`` record, ``WINDOW`` must read zero, and ``GAPS`` may exceed one only by the corrupted frames, each of which can reveal one gap that line B fills in B-wait.
+   * - ``walk_then_new_gap``
+     - 39
+     - DR-23. Four symbols, lines A and B, line B lagging 200 cycles, up to 24 messages per frame, no heartbeats, default ``BWAIT`` (470). Frame 10 is dropped on both lines and answered after 12,000 cycles, so the fill leaves long chains. At the first ``REPLAY`` record the next frame built is dropped on both lines. Its gap request must follow the first beat of the line A frame that reveals it within ``BWAIT`` + 64 cycles, at least 1,000 ``REPLAY`` records are required, a walk must still run when the request goes out, and no line FIFO may overflow.
 
 Targets
 =======
@@ -211,6 +249,15 @@ Each target is measured by its test and a miss fails the test. The limits are th
    * - Resume after the last fill
      - 16 cycles
      - ``fill_commit_latency``: cycles from the record of the last fill message at the port to the ``COMMIT`` record, and to the first hedge after it. The specification counts from the fill message passing the speculation controller, which is not visible at the ports. Both the fill record and the ``COMMIT`` record leave through the same pipeline, so their distance stands for the flip delay, and the hedge leaves the gate directly.
+   * - Hedge suppression with line B
+     - lag + 32 cycles
+     - ``lineb_loss`` and ``lineb_lag_sweep``: for every gap in the good line A frames, from the first beat of the line A frame beyond the missing range (the gap cannot be seen earlier) to the cycle the record of the last missing message, delivered by line B, is taken at the port (hedging of untouched symbols resumes with that message). Both ends lie outside the block, so the figure is an upper bound. The worst gap counts. In ``make test-top`` the worst was 366 cycles at a lag of 338 (limit 370) in ``lineb_loss``, and 129, 279 and 419 cycles at lags of 100, 250 and 390 in ``lineb_lag_sweep``.
+   * - Gap lifetime
+     - ``REQ_TIMEOUT`` x (``RETRY_LIMIT`` + 1) + 64 cycles
+     - ``timeout_retry``: from the first request valid at the port to the ``COMMIT`` or ``LOST`` record that ends the gap, taken at the record port, less the cycles its requests waited on ``m_gap_tready``. The smallest margin counts. In ``make test-top`` it was 26 cycles under the limit of 6,064.
+   * - B-wait expiry
+     - ``BWAIT`` + 64 cycles
+     - ``walk_then_new_gap``: from the first beat of the line A frame that reveals a loss on both lines to the first request for it. The 64 cycles cover the header and the path to the request port. In ``make test-top`` the request came 505 cycles after that beat (limit 534).
 
 Cover points
 ============
@@ -220,7 +267,18 @@ The tests above are the cover points. A test that did not reach its case fails w
 Limits of the checks
 ====================
 
-The symbol state banks are not visible at the ports, so the final state is compared through the last final record of each symbol (fair value and applied point). Book fields and the tick are compared only through the fair values they produce. The gate windows are taken from the record stream with the skew allowance above, so a hedge fired within that allowance of a window's end is not caught. Session changes, the window limit, a fifth gap and ``INIT_STALE`` have no test in the list yet.
+The symbol state banks are not visible at the ports, so the final state is compared through the last final record of each symbol (fair value and applied point). Book fields and the tick are compared only through the fair values they produce. The gate windows are taken from the record stream with the skew allowance above, so a hedge fired within that allowance of a window's end is not caught. ``INIT_STALE`` has no test in the list yet.
+
+Readings
+========
+
+Where the interface specification leaves an outcome open, the tests take the reading below.
+
+* A session change is a lost interval, so the ``LOST`` counter counts it along with the ``LOST`` records.
+* A new session numbers its messages from 1 again. No message record may follow the ``SESSION`` record until a snapshot restores a symbol, because every symbol is stale.
+* A retransmission of a retired session on the recovery stream is counted in ``RETIRED`` and in ``LATE_FILLS``.
+* A frame that triggers the window limit may be dropped and its range requested as a new gap (the ``DROPPED`` counter names the window limit), so ``overflow_two_gaps`` answers every request after the first two.
+* A corrupted line A frame during a gap may reveal one gap of its own range, which line B fills in B-wait, and that gap is counted in ``GAPS``.
 
 Options
 =======

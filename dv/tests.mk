@@ -14,7 +14,7 @@ TB_VFLAGS := --binary --timing --assert -j 2 \
   -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
   --top-module sfh_tb -LDFLAGS -lm
 
-# name and fixed seed of every top-level test, about five minutes in all
+# name and fixed seed of every top-level test
 TOP_TESTS := \
   dr15_row_layout:1 \
   smoke:11 \
@@ -35,7 +35,17 @@ TOP_TESTS := \
   reset_mid:24 \
   agent_random:25 \
   late_fill:26 \
-  snapshot_restore:27
+  snapshot_restore:27 \
+  lineb_loss:30 \
+  lineb_lag_sweep:31 \
+  multi_gap:32 \
+  timeout_retry:33 \
+  overflow_two_gaps:34 \
+  session_reset_in_gap:35 \
+  session_change_no_gap:36 \
+  fifth_gap_dropped:37 \
+  dr07_corrupt_sequence:38 \
+  walk_then_new_gap:39
 
 TOP_TIME_LIMIT := 120
 

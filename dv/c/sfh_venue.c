@@ -185,6 +185,7 @@ int sfh_venue_cfg_knob(sfh_venue_cfg_t *c, const char *name, uint64_t value) {
   else if (!strcmp(name, "idle_ppm")) c->idle_ppm = u;
   else if (!strcmp(name, "idle_max")) c->idle_max = u;
   else if (!strcmp(name, "line_b_enable")) c->line_b_enable = u;
+  else if (!strcmp(name, "loss_exclusive")) c->loss_exclusive = u;
   else if (!strcmp(name, "tau_ns")) c->tau_ns = u ? u : 1;
   else if (!strcmp(name, "band")) c->band = u;
   else if (!strcmp(name, "hedge_en")) c->hedge_en = u;
@@ -705,6 +706,28 @@ static void corrupt(sfh_venue_t *v, vframe_t *f, int kind) {
     case SFH_V_CORRUPT_GROUP:
       put_be(f->bytes + o + 22, (unsigned)(f->bytes[o + 22] << 8 | f->bytes[o + 23]) + 1, 2);
       break;
+    case SFH_V_CORRUPT_SEQ: {
+      uint64_t seq = 0;
+      unsigned i, count = (unsigned)(f->bytes[p + 18] << 8 | f->bytes[p + 19]);
+      for (i = 0; i < 8; i++) seq = seq << 8 | f->bytes[p + 10 + i];
+      switch (rnd_below(v, 3)) {
+        case 0:
+          seq += 1ull << 20;
+          break;
+        case 1:
+          seq += 8192 + 64 + rnd_below(v, 1024);
+          count += 1;
+          break;
+        default:
+          seq = seq > 5000 ? seq - 5000 : seq + (1ull << 32);
+          count = 0xFFFF;
+          break;
+      }
+      put_be(f->bytes + p + 10, seq, 8);
+      put_be(f->bytes + p + 18, count & 0xFFFFu, 2);
+      f->fcs_bad = 1;
+      break;
+    }
     default:
       break;
   }
@@ -790,6 +813,7 @@ static void build_frame(sfh_venue_t *v) {
       if (chance(v, c->loss_b_ppm)) send[1] = 0;
       if (chance(v, c->corrupt_a_ppm)) bad[0] = pick_kind(v);
       if (chance(v, c->corrupt_b_ppm)) bad[1] = pick_kind(v);
+      if (c->loss_exclusive && !send[0] && !send[1]) send[1] = c->line_b_enable != 0;
       break;
   }
   for (i = 0; i < 2; i++) {
@@ -871,17 +895,19 @@ int sfh_venue_idle(const sfh_venue_t *v) {
 
 /* recovery frames */
 
-static const vmsg_t *history_msg(const sfh_venue_t *v, uint64_t seq) {
+static const vmsg_t *session_msg(const sfh_venue_t *v, uint64_t session, uint64_t seq) {
   const vsess_hist_t *h = NULL;
   unsigned i;
   size_t idx;
   for (i = 0; i < v->n_sess; i++)
-    if (v->sess[i].session == v->session) h = &v->sess[i];
+    if (v->sess[i].session == session) h = &v->sess[i];
   if (!h || seq < h->first_seq) return NULL;
   idx = h->base + (size_t)(seq - h->first_seq);
-  if (idx >= v->n_msgs || v->msgs[idx].session != v->session || v->msgs[idx].seq != seq) return NULL;
+  if (idx >= v->n_msgs || v->msgs[idx].session != session || v->msgs[idx].seq != seq) return NULL;
   return &v->msgs[idx];
 }
+
+static const vmsg_t *history_msg(const sfh_venue_t *v, uint64_t seq) { return session_msg(v, v->session, seq); }
 
 static void queue_recovery(sfh_venue_t *v, const uint8_t *payload, size_t plen, int snapshot) {
   vframe_t f = wrap(v, payload, plen, 0, v->cfg.group_port);
@@ -893,19 +919,21 @@ static void queue_recovery(sfh_venue_t *v, const uint8_t *payload, size_t plen, 
   q_push(&v->line_q[2], f);
 }
 
-int sfh_venue_build_retx(sfh_venue_t *v, uint64_t first, uint32_t count, unsigned max_msgs) {
+int sfh_venue_build_retx(sfh_venue_t *v, uint64_t first, uint32_t count, unsigned max_msgs) { return sfh_venue_build_retx_session(v, v->session, first, count, max_msgs); }
+
+int sfh_venue_build_retx_session(sfh_venue_t *v, uint64_t session, uint64_t first, uint32_t count, unsigned max_msgs) {
   uint64_t seq = first, end = first + count;
   int frames = 0;
 
   if (!max_msgs) max_msgs = 1;
-  if (!history_msg(v, first) || (count && !history_msg(v, end - 1))) return -1;
+  if (!session_msg(v, session, first) || (count && !session_msg(v, session, end - 1))) return -1;
   while (seq < end) {
     uint8_t payload[1472];
     size_t plen = HDR_LEN;
     unsigned n = 0, want = 1 + rnd_below(v, max_msgs);
     uint64_t frame_first = seq;
     while (seq < end && n < want) {
-      const vmsg_t *m = history_msg(v, seq);
+      const vmsg_t *m = session_msg(v, session, seq);
       if (plen + 2 + m->len > v->cfg.max_payload) break;
       put_be(payload + plen, m->len, 2);
       memcpy(payload + plen + 2, v->pool + m->off, m->len);
@@ -913,7 +941,7 @@ int sfh_venue_build_retx(sfh_venue_t *v, uint64_t first, uint32_t count, unsigne
       seq++;
       n++;
     }
-    seq_header(payload, v->session, frame_first, n);
+    seq_header(payload, session, frame_first, n);
     queue_recovery(v, payload, plen, 0);
     frames++;
   }

@@ -33,6 +33,9 @@ enum {
   SFH_V_CORRUPT_KINDS = 9
 };
 
+/* directed corruption only, never drawn at random: sequence and count fields rewritten, with bad fcs */
+enum { SFH_V_CORRUPT_SEQ = 16 };
+
 /* knobs, probabilities in parts per million */
 typedef struct {
   uint32_t seed;
@@ -55,6 +58,7 @@ typedef struct {
   unsigned idle_ppm;          /* chance per frame slot of an idle gap */
   unsigned idle_max;          /* cycles of such a gap */
   unsigned line_b_enable;
+  unsigned loss_exclusive;    /* a frame drawn lost on both lines is sent on line B */
   unsigned tau_ns;            /* decay constant of the exp tables */
   unsigned band;              /* hedge band, fv units */
   unsigned hedge_en;
@@ -96,6 +100,8 @@ int sfh_venue_pop_offered(sfh_venue_t *v, int *line, uint8_t *bytes, size_t *len
 
 /* recovery frames for the request agent, queued on line R */
 int sfh_venue_build_retx(sfh_venue_t *v, uint64_t first, uint32_t count, unsigned max_msgs);
+/* as above for a given session, current or earlier */
+int sfh_venue_build_retx_session(sfh_venue_t *v, uint64_t session, uint64_t first, uint32_t count, unsigned max_msgs);
 int sfh_venue_build_snapshot(sfh_venue_t *v, const unsigned *symbols, unsigned n, uint64_t as_of, unsigned max_records);
 /* recovery beats: peek the head beat, next accepts it */
 int sfh_venue_r_peek(sfh_venue_t *v, uint64_t *tdata, uint8_t *tkeep, int *tlast, int *tuser);

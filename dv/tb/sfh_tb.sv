@@ -18,6 +18,12 @@ module sfh_tb;
   localparam int CORRUPT_FCS = 0;
   localparam int CORRUPT_MSGLEN = 6;
   localparam int CORRUPT_COUNT = 7;
+  localparam int CORRUPT_SEQ = 16;
+  localparam int PLAN_A_ONLY = 2;
+  localparam int PLAN_B_ONLY = 3;
+  localparam longint unsigned SESSION_Y = 64'h0000_3030_3030_3032;
+  localparam int unsigned SUPPRESSION_SLACK = 32;
+  localparam int unsigned BWAIT_SLACK = 64;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -534,6 +540,7 @@ module sfh_tb;
   bit exact_line_a;
   bit overflow_ok;
   bit expect_tail;
+  int unsigned expect_window = 0;
 
   task automatic end_checks();
     logic [31:0] value, lo, hi;
@@ -623,7 +630,8 @@ module sfh_tb;
         end
         SFH_BC_REQUESTS: expect_value = u_sb.n_requests;
         SFH_BC_RETRIES: expect_value = u_sb.n_retries;
-        SFH_BC_LOST: expect_value = u_sb.kind_count[SFH_RK_LOST];
+        // a session change is a lost interval too
+        SFH_BC_LOST: expect_value = u_sb.kind_count[SFH_RK_LOST] + u_sb.kind_count[SFH_RK_SESSION];
         SFH_BC_LATE_SNAPS: expect_value = 0;
         SFH_BC_REPLAYED: begin
           expect_value = 0;
@@ -638,7 +646,7 @@ module sfh_tb;
         SFH_BC_CORRECTIONS: expect_value = u_sb.kind_count[SFH_RK_CORRECTION];
         SFH_BC_FLIPS: expect_value = u_sb.kind_count[SFH_RK_COMMIT];
         SFH_BC_WALKS: expect_value = u_sb.kind_count[SFH_RK_SYM_COMMIT];
-        SFH_BC_WINDOW: expect_value = 0;
+        SFH_BC_WINDOW: expect_value = expect_window;
         SFH_BC_SESSIONS: expect_value = u_sb.kind_count[SFH_RK_SESSION];
         default: known = 1'b0;
       endcase
@@ -1199,6 +1207,477 @@ module sfh_tb;
     finish_run(500);
   endtask
 
+  // counters and helpers of the tests below
+  task automatic read_block_counter(input int c, output logic [31:0] value);
+    apb_read(SFH_REG_BLOCK_CNT_BASE + 16'(4 * c), value);
+  endtask
+
+  task automatic read_line_counter(input int line, input int c, output logic [31:0] value);
+    apb_read(SFH_REG_LINE_CNT_BASE + 16'(64 * line + 4 * c), value);
+  endtask
+
+  // a run of several phases resets the scoreboard between them, so its failures are kept here
+  task automatic keep_phase_errors(input string phase);
+    if (u_sb.errors != 0) fail($sformatf("%s: %s (%0d errors)", phase, u_sb.first_error, u_sb.errors));
+    if (u_agent.errors != 0)
+      fail($sformatf("%s: agent %s (%0d errors)", phase, u_agent.first_error, u_agent.errors));
+  endtask
+
+  // sequence ranges missing from the good line A frames, in order, with the first beat of the
+  // frame that revealed each one; heartbeats reveal nothing
+  longint unsigned hole_first[$];
+  longint unsigned hole_end[$];
+  longint unsigned hole_beat[$];
+  longint unsigned hole_next_end[$];
+
+  function automatic void find_line_a_holes();
+    longint unsigned prev_end = 0;
+    bit have_prev = 1'b0;
+    hole_first.delete();
+    hole_end.delete();
+    hole_beat.delete();
+    hole_next_end.delete();
+    foreach (u_sb.frames[i]) begin
+      if (u_sb.frames[i].line != 0 || u_sb.frames[i].verdict != 0 || u_sb.frames[i].count == 0)
+        continue;
+      if (have_prev && u_sb.frames[i].first > prev_end) begin
+        hole_first.push_back(prev_end);
+        hole_end.push_back(u_sb.frames[i].first);
+        hole_beat.push_back(u_sb.frames[i].first_beat);
+        hole_next_end.push_back(u_sb.frames[i].first + u_sb.frames[i].count);
+      end
+      if (!have_prev || u_sb.frames[i].first + u_sb.frames[i].count > prev_end)
+        prev_end = u_sb.frames[i].first + u_sb.frames[i].count;
+      have_prev = 1'b1;
+    end
+  endfunction
+
+  // Hedge suppression of a line A loss that line B fills. It starts no earlier than the first beat
+  // of the line A frame beyond the loss, and ends no later than the record of the last missing
+  // message at the record port, so the measure is an upper bound.
+  task automatic measure_suppression(input string phase, input int unsigned lag);
+    longint signed worst = -1, sup;
+    longint unsigned worst_seq = 0;
+    int unsigned measured = 0, unmeasured = 0;
+    find_line_a_holes();
+    foreach (hole_first[h]) begin
+      longint unsigned last_record = 0;
+      for (longint unsigned q = hole_first[h]; q < hole_end[h]; q++)
+        if (u_sb.record_cycle.exists(q) && u_sb.record_cycle[q] > last_record)
+          last_record = u_sb.record_cycle[q];
+      if (last_record == 0) begin
+        unmeasured++;
+        continue;
+      end
+      sup = longint'(last_record) - longint'(hole_beat[h]);
+      if (sup < 0) sup = 0;
+      measured++;
+      if (sup > worst) begin
+        worst = sup;
+        worst_seq = hole_first[h];
+      end
+    end
+    if (measured == 0) begin
+      fail($sformatf("%s: no line A loss filled by line B to measure", phase));
+      return;
+    end
+    $display(
+        "%s: hedge suppression over %0d line A losses (%0d without a record), worst %0d cycles at seq %0d, lag %0d, limit %0d",
+        phase, measured, unmeasured, worst, worst_seq, lag, lag + SUPPRESSION_SLACK);
+    if (worst > longint'(lag + SUPPRESSION_SLACK))
+      fail($sformatf(
+           "%s: hedge suppression %0d cycles for the loss at seq %0d, limit lag %0d plus %0d",
+           phase,
+           worst,
+           worst_seq,
+           lag,
+           SUPPRESSION_SLACK
+           ));
+  endtask
+
+  task automatic lineb_setup(input int unsigned lag);
+    venue_directed(64, 1'b1);
+    knob("lag_b", lag);
+    knob("max_payload", 1400);
+    expect_tail = 1'b1;
+  endtask
+
+  task automatic test_lineb_loss();
+    int unsigned lag = $urandom_range(390);
+    lineb_setup(lag);
+    knob("max_msgs", 60);
+    knob("loss_a_ppm", 10000);
+    knob("loss_b_ppm", 10000);
+    knob("loss_exclusive", 1);
+    u_agent.mode = AG_FULL;
+    bring_up();
+    start_traffic();
+    finish_run(700);
+    measure_suppression("lineb_loss", lag);
+  endtask
+
+  // full frames, four losses on line A and two on line B per lag
+  task automatic test_lineb_lag_sweep();
+    int unsigned lags[3] = '{100, 250, 390};
+    foreach (lags[k]) begin
+      lineb_setup(lags[k]);
+      knob("max_msgs", 100);
+      knob("heartbeat_ppm", 0);
+      for (int f = 10; f < 90; f += 16) plan(f, PLAN_B_ONLY, 0);
+      plan(18, PLAN_A_ONLY, 0);
+      plan(50, PLAN_A_ONLY, 0);
+      u_agent.mode = AG_FULL;
+      bring_up();
+      start_traffic();
+      finish_run(100);
+      measure_suppression($sformatf("lineb_lag_sweep lag %0d", lags[k]), lags[k]);
+      keep_phase_errors($sformatf("lag %0d", lags[k]));
+      plan_frame.delete();
+      plan_kind.delete();
+      plan_corrupt.delete();
+    end
+  endtask
+
+  // rounds of two to four gaps open at once, answered in every order of three
+  task automatic test_multi_gap();
+    int unsigned perms[6][3] = '{'{0, 1, 2}, '{0, 2, 1}, '{1, 0, 2}, '{1, 2, 0}, '{2, 0, 1}, '{2, 1, 0}};
+    answer_style_e styles[3] = '{AS_FULL, AS_PARTIAL, AS_SPAN};
+    int unsigned round_base = 12;
+    gap_setup(8, 0);
+    plan_frame.delete();
+    plan_kind.delete();
+    plan_corrupt.delete();
+    knob("heartbeat_ppm", 0);
+    extra_addr = '{SFH_REG_BWAIT, SFH_REG_REQ_TIMEOUT, SFH_REG_RETRY_LIMIT};
+    extra_data = '{150, 2500, 2};
+    u_agent.mode = AG_SCRIPT;
+    u_agent.delay_min = 300;
+    u_agent.script_step = 250;
+    for (int r = 0; r < 6; r++) begin
+      for (int j = 0; j < 3; j++) begin
+        plan(round_base + 3 * j, PLAN_DROP, 0);
+        u_agent.script_order.push_back(perms[r][j]);
+        u_agent.script_styles.push_back(styles[(j+r)%3]);
+      end
+      u_agent.script_sizes.push_back(3);
+      round_base += 100;
+    end
+    for (int j = 0; j < 4; j++) plan(round_base + 3 * j, PLAN_DROP, 0);
+    u_agent.script_sizes.push_back(4);
+    u_agent.script_order.push_back(2);
+    u_agent.script_order.push_back(0);
+    u_agent.script_order.push_back(3);
+    u_agent.script_order.push_back(1);
+    u_agent.script_styles.push_back(AS_SPLIT);
+    u_agent.script_styles.push_back(AS_DUP);
+    u_agent.script_styles.push_back(AS_SPAN);
+    u_agent.script_styles.push_back(AS_PARTIAL);
+    round_base += 100;
+    for (int j = 0; j < 2; j++) plan(round_base + 3 * j, PLAN_DROP, 0);
+    u_agent.script_sizes.push_back(2);
+    u_agent.script_order.push_back(1);
+    u_agent.script_order.push_back(0);
+    u_agent.script_styles.push_back(AS_SPAN);
+    u_agent.script_styles.push_back(AS_FULL);
+    bring_up();
+    u_agent.seq_floor = 1;
+    start_traffic();
+    finish_run(round_base + 60);
+    $display("multi_gap: answer order per round %s", u_agent.order_log);
+    $display("multi_gap: at most %0d gaps open at once, %0d requests, %0d retries",
+             u_sb.max_open_gaps, u_sb.n_requests, u_sb.n_retries);
+    if (u_agent.script_sizes.size() != 0)
+      fail($sformatf("%0d rounds never had all their gaps requested", u_agent.script_sizes.size()));
+    if (u_sb.max_open_gaps < 4)
+      fail($sformatf("at most %0d gaps were open at once", u_sb.max_open_gaps));
+    if (u_sb.n_retries == 0) fail("no partial answer led to a retry");
+    require_kind(SFH_RK_COMMIT, "COMMIT");
+  endtask
+
+  // per-gap close or loss time against REQ_TIMEOUT x (RETRY_LIMIT + 1) + 64 after the first request
+  task automatic measure_gap_lifetimes(output longint signed worst_margin);
+    longint unsigned limit = longint'(sfh_dpi_cfg_read(SFH_REG_REQ_TIMEOUT)) *
+        (sfh_dpi_cfg_read(SFH_REG_RETRY_LIMIT) + 1) + 64;
+    worst_margin = longint'(limit);
+    foreach (u_sb.closed_gaps[i]) begin
+      longint signed life = longint'(u_sb.closed_gaps[i].closed) - longint'(u_sb.closed_gaps[i].opened) -
+          longint'(u_sb.closed_gaps[i].stall);
+      longint signed margin = longint'(limit) - life;
+      $display("gap %0d+%0d: first request at %0d, %s at %0d, %0d cycles, margin %0d", u_sb.closed_gaps[i].first,
+               u_sb.closed_gaps[i].count, u_sb.closed_gaps[i].opened,
+               u_sb.closed_gaps[i].lost ? "LOST record" : "COMMIT record", u_sb.closed_gaps[i].closed, life, margin);
+      if (margin < worst_margin) worst_margin = margin;
+      if (margin < 0)
+        fail($sformatf(
+             "gap %0d+%0d open %0d cycles after its first request, limit %0d",
+             u_sb.closed_gaps[i].first,
+             u_sb.closed_gaps[i].count,
+             life,
+             limit
+             ));
+    end
+    $display("gap lifetime: %0d gaps, worst margin %0d cycles under the limit of %0d",
+             u_sb.closed_gaps.size(), worst_margin, limit);
+  endtask
+
+  task automatic test_timeout_retry();
+    logic [31:0] value;
+    longint signed margin;
+    answer_style_e styles[6] = '{AS_SLOW, AS_PARTIAL, AS_FULL, AS_NEVER, AS_LATE, AS_PARTIAL_SILENT};
+    gap_setup(8, 0);
+    plan_frame.delete();
+    plan_kind.delete();
+    plan_corrupt.delete();
+    extra_addr = '{SFH_REG_BWAIT, SFH_REG_REQ_TIMEOUT, SFH_REG_RETRY_LIMIT};
+    extra_data = '{150, 2000, 2};
+    expect_tail = 1'b1;
+    u_agent.mode = AG_SCRIPT;
+    u_agent.delay_min = 1900;
+    u_agent.slow_delay = 2600;
+    foreach (styles[k]) begin
+      plan(12 + 150 * k, PLAN_DROP, 0);
+      u_agent.script_sizes.push_back(1);
+      u_agent.script_order.push_back(0);
+      u_agent.script_styles.push_back(styles[k]);
+    end
+    bring_up();
+    start_traffic();
+    finish_run(12 + 150 * 6 + 40);
+    $display("timeout_retry: answers %s, %0d requests, %0d retries, %0d late fill frames",
+             u_agent.order_log, u_sb.n_requests, u_sb.n_retries, u_agent.late_frames);
+    measure_gap_lifetimes(margin);
+    if (u_sb.kind_count[SFH_RK_LOST] != 3)
+      fail($sformatf("%0d LOST records, the never, late and silent answers make 3",
+                     u_sb.kind_count[SFH_RK_LOST]));
+    if (u_agent.late_frames == 0) fail("no late retransmission went out after a LOST record");
+    read_block_counter(SFH_BC_LATE_FILLS, value);
+    if (value != u_agent.late_frames)
+      fail($sformatf("LATE_FILLS reads %0d after %0d late fill frames", value, u_agent.late_frames));
+    read_line_counter(2, SFH_LC_DROPPED, value);
+    if (value != u_agent.late_frames)
+      fail($sformatf("recovery DROPPED reads %0d after %0d late fill frames", value, u_agent.late_frames));
+  endtask
+
+  // the first gap is never answered, so traffic pushes expected to the window limit
+  task automatic test_overflow_two_gaps();
+    longint unsigned lost_first = 0, lost_count = 0;
+    int rc;
+    gap_setup(8, 10);
+    plan(14, PLAN_DROP, 0);
+    knob("idle_ppm", 0);
+    knob("max_msgs", 40);
+    knob("heartbeat_ppm", 0);
+    extra_addr = '{SFH_REG_BWAIT, SFH_REG_REQ_TIMEOUT, SFH_REG_RETRY_LIMIT};
+    extra_data = '{150, 24'hFFFFFF, 0};
+    expect_window = 1;
+    u_agent.mode = AG_SCRIPT;
+    u_agent.delay_min = 300;
+    u_agent.script_sizes.push_back(2);
+    u_agent.script_order.push_back(0);
+    u_agent.script_order.push_back(1);
+    u_agent.script_styles.push_back(AS_NEVER);
+    u_agent.script_styles.push_back(AS_NEVER);
+    bring_up();
+    start_traffic();
+    wait_for("LOST record", COUNT_LOST, 1, 200000);
+    if (u_sb.request_log.size() < 2 || u_sb.max_open_gaps < 2) begin
+      fail($sformatf("%0d gaps requested before the window limit, two needed", u_sb.request_log.size()));
+      finish_run(sfh_dpi_venue_frames() + 2);
+      return;
+    end
+    lost_first = u_sb.closed_gaps.size() > 0 ? u_sb.closed_gaps[0].first : 0;
+    lost_count = u_sb.closed_gaps.size() > 0 ? u_sb.closed_gaps[0].count : 0;
+    if (lost_first != u_sb.request_log[0].first)
+      fail($sformatf("window limit lost the gap at %0d, the oldest is at %0d", lost_first,
+                     u_sb.request_log[0].first));
+    sfh_dpi_venue_set_limit(sfh_dpi_venue_frames() + 4);
+    rc = sfh_dpi_venue_build_retx(u_sb.request_log[1].first, 32'(u_sb.request_log[1].count), 8);
+    if (rc < 0) fail("venue cannot build the retransmission of the second gap");
+    finish_run(sfh_dpi_venue_frames());
+    $display("overflow_two_gaps: gap %0d+%0d lost by the window limit, gap %0d+%0d filled, EXPECTED ends at %0d",
+             lost_first, lost_count, u_sb.request_log[1].first, u_sb.request_log[1].count,
+             sfh_dpi_venue_next_seq());
+  endtask
+
+  // the old session is retired with a gap open, and its late retransmission must be dropped
+  task automatic session_checks(input bit late_expected);
+    logic [31:0] value, retired_b;
+    if (u_sb.kind_count[SFH_RK_SESSION] != 1)
+      fail($sformatf("%0d SESSION records for one session change", u_sb.kind_count[SFH_RK_SESSION]));
+    if (u_sb.msgs_after_session != 0)
+      fail($sformatf("%0d message records after the SESSION record, every symbol must be stale",
+                     u_sb.msgs_after_session));
+    read_line_counter(1, SFH_LC_RETIRED, retired_b);
+    $display("session change at cycle %0d, line B RETIRED %0d, late retransmission frames %0d",
+             u_sb.session_cycle, retired_b, u_agent.late_frames);
+    if (late_expected) begin
+      if (u_agent.late_frames == 0) fail("no retransmission of the old session went out");
+      read_line_counter(2, SFH_LC_RETIRED, value);
+      if (value != u_agent.late_frames)
+        fail($sformatf("recovery RETIRED reads %0d after %0d old-session frames", value,
+                       u_agent.late_frames));
+      read_block_counter(SFH_BC_LATE_FILLS, value);
+      if (value != u_agent.late_frames)
+        fail($sformatf("LATE_FILLS reads %0d after %0d old-session frames", value,
+                       u_agent.late_frames));
+    end else if (retired_b == 0) fail("line B's copy of the old session's last frame was not retired");
+  endtask
+
+  task automatic test_session_reset_in_gap();
+    venue_directed(16, 1'b1);
+    knob("lag_b", 195);
+    plan(20, PLAN_DROP, 0);
+    expect_tail = 1'b1;
+    u_agent.mode = AG_LATE;
+    u_agent.delay_min = 100;
+    bring_up();
+    sfh_dpi_venue_session_at(26, SESSION_Y, 1);
+    start_traffic();
+    finish_run(80);
+    if (u_sb.n_requests == 0) fail("no gap was requested before the session change");
+    session_checks(1'b1);
+  endtask
+
+  task automatic test_session_change_no_gap();
+    venue_directed(16, 1'b1);
+    knob("lag_b", 390);
+    plan(30, PLAN_B_ONLY, 0);
+    expect_tail = 1'b1;
+    bring_up();
+    sfh_dpi_venue_session_at(31, SESSION_Y, 1);
+    start_traffic();
+    finish_run(60);
+    session_checks(1'b0);
+  endtask
+
+  // four gaps held open, then a fifth loss whose next frame has no gap entry
+  task automatic test_fifth_gap_dropped();
+    logic [31:0] value;
+    longint unsigned dropped_first, dropped_last, shut_from, shut_to = 0;
+    bit requested = 1'b0;
+    gap_setup(8, 10);
+    plan(13, PLAN_DROP, 0);
+    plan(16, PLAN_DROP, 0);
+    plan(19, PLAN_DROP, 0);
+    plan(22, PLAN_DROP, 0);
+    u_agent.mode = AG_SCRIPT;
+    u_agent.delay_min = 1200;
+    u_agent.script_step = 100;
+    u_agent.script_sizes.push_back(4);
+    for (int j = 0; j < 4; j++) begin
+      u_agent.script_order.push_back(j);
+      u_agent.script_styles.push_back(AS_FULL);
+    end
+    bring_up();
+    start_traffic();
+    finish_run(120);
+    read_block_counter(SFH_BC_NO_ENTRY, value);
+    find_line_a_holes();
+    if (value == 0 || hole_first.size() < 5) begin
+      fail($sformatf("NO_ENTRY reads %0d with %0d losses on line A", value, hole_first.size()));
+      return;
+    end
+    dropped_first = hole_first[4];
+    dropped_last = hole_next_end[4] - 1;
+    foreach (u_sb.request_log[i])
+      if (u_sb.request_log[i].first <= dropped_first &&
+          u_sb.request_log[i].first + u_sb.request_log[i].count > dropped_last)
+        requested = 1'b1;
+    if (!requested)
+      fail($sformatf("no gap request covers the dropped range %0d to %0d", dropped_first, dropped_last));
+    shut_from = u_sb.request_log[0].cycle;
+    foreach (u_sb.commit_seqs[i])
+      if (shut_to == 0 && u_sb.commit_seqs[i] > dropped_last) shut_to = u_sb.commit_cycles[i];
+    if (shut_to == 0) fail($sformatf("no COMMIT record beyond the dropped range ending at %0d", dropped_last));
+    foreach (u_sb.commit_seqs[i])
+      if (u_sb.commit_seqs[i] <= dropped_last)
+        fail($sformatf("COMMIT record at %0d before expected passed the dropped range ending at %0d",
+                       u_sb.commit_seqs[i], dropped_last));
+    foreach (u_sb.hedges[i])
+      if (u_sb.hedges[i].cycle >= shut_from && u_sb.hedges[i].cycle < shut_to)
+        fail($sformatf("hedge sym %0d at cycle %0d before expected passed the dropped range (%0d to %0d)",
+                       u_sb.hedges[i].symbol, u_sb.hedges[i].cycle, shut_from, shut_to));
+    $display("fifth_gap_dropped: NO_ENTRY %0d, dropped range %0d to %0d, hedges shut from %0d to %0d",
+             value, dropped_first, dropped_last, shut_from, shut_to);
+  endtask
+
+  // bad-fcs frames with rewritten sequence and count fields while a real gap waits for its answer
+  task automatic test_dr07_corrupt_sequence();
+    logic [31:0] value;
+    int unsigned in_gap = 0;
+    venue_directed(16, 1'b1);
+    knob("lag_b", 100);
+    plan(10, PLAN_DROP, 0);
+    for (int f = 14; f <= 32; f += 6) plan(f, PLAN_CORRUPT_A, CORRUPT_SEQ);
+    expect_tail = 1'b1;
+    u_agent.mode = AG_FULL;
+    u_agent.delay_min = 2500;
+    u_agent.delay_max = 2500;
+    bring_up();
+    start_traffic();
+    finish_run(80);
+    find_line_a_holes();
+    foreach (u_sb.bad_frames[i])
+      if (u_sb.bad_frames[i].line == 0 && hole_beat.size() > 0 && u_sb.commit_cycles.size() > 0 &&
+          u_sb.bad_frames[i].last_beat > hole_beat[0] &&
+          u_sb.bad_frames[i].last_beat < u_sb.commit_cycles[0])
+        in_gap++;
+    $display("dr07_corrupt_sequence: %0d corrupted frames while the gap was open", in_gap);
+    if (in_gap < 2) fail($sformatf("only %0d corrupted frames arrived while the gap was open", in_gap));
+    // a corrupted line A frame may reveal one gap that line B fills in b-wait, never more
+    read_block_counter(SFH_BC_GAPS, value);
+    if (value > 1 + u_sb.line_verdicts[0][SFH_LC_BAD_FCS])
+      fail($sformatf("GAPS reads %0d for one loss and %0d corrupted frames", value,
+                     u_sb.line_verdicts[0][SFH_LC_BAD_FCS]));
+    if (u_sb.n_requests != 1) fail($sformatf("%0d gap requests for one loss", u_sb.n_requests));
+    if (u_sb.kind_count[SFH_RK_LOST] != 0) fail("a LOST record after corrupted sequence fields");
+  endtask
+
+  // a loss on both lines while the walks of a long fill are running
+  task automatic test_walk_then_new_gap();
+    longint unsigned drop_at;
+    longint signed delay = -1;
+    longint unsigned last_sym_commit = 0, bwait;
+    venue_directed(4, 1'b1);
+    knob("lag_b", 200);
+    knob("max_msgs", 24);
+    knob("heartbeat_ppm", 0);
+    plan(10, PLAN_DROP, 0);
+    expect_tail = 1'b1;
+    u_agent.mode = AG_FULL;
+    u_agent.delay_min = 12000;
+    u_agent.delay_max = 12000;
+    bring_up();
+    bwait = sfh_dpi_cfg_read(SFH_REG_BWAIT);
+    start_traffic();
+    wait_for("REPLAY record", COUNT_REPLAYS, 1, 60000);
+    drop_at = sfh_dpi_venue_frames() + 1;
+    sfh_dpi_venue_plan(drop_at, PLAN_DROP, 0);
+    u_agent.delay_min = 600;
+    u_agent.delay_max = 600;
+    finish_run(drop_at + 120);
+    find_line_a_holes();
+    if (hole_first.size() < 2) begin
+      fail("the second loss revealed no gap on line A");
+      return;
+    end
+    foreach (u_sb.request_log[i])
+      if (u_sb.request_log[i].attempt == 0 && u_sb.request_log[i].first == hole_first[1])
+        delay = longint'(u_sb.request_log[i].cycle) - longint'(hole_beat[1]);
+    if (sfh_dpi_cfg_read(SFH_REG_BWAIT) != bwait) fail("BWAIT changed");
+    $display("walk_then_new_gap: %0d REPLAY records, loss at %0d revealed at cycle %0d, request %0d cycles later, limit %0d",
+             u_sb.replay_records, hole_first[1], hole_beat[1], delay, bwait + BWAIT_SLACK);
+    if (delay < 0) fail($sformatf("no gap request for the loss at %0d", hole_first[1]));
+    else if (delay > longint'(bwait + BWAIT_SLACK))
+      fail($sformatf("gap request %0d cycles after the frame revealing the loss, limit %0d", delay,
+                     bwait + BWAIT_SLACK));
+    if (u_sb.replay_records < 1000)
+      fail($sformatf("only %0d REPLAY records, the case needs long chains", u_sb.replay_records));
+    foreach (u_sb.request_log[i])
+      if (u_sb.request_log[i].first == hole_first[1] && u_sb.replay_last_cycle < u_sb.request_log[i].cycle)
+        fail("every walk finished before the second gap was requested");
+  endtask
+
   initial begin
     finished = 1'b0;
     errors = 0;
@@ -1232,6 +1711,16 @@ module sfh_tb;
       "agent_random": test_agent_random();
       "late_fill": test_late_fill();
       "snapshot_restore": test_snapshot_restore();
+      "lineb_loss": test_lineb_loss();
+      "lineb_lag_sweep": test_lineb_lag_sweep();
+      "multi_gap": test_multi_gap();
+      "timeout_retry": test_timeout_retry();
+      "overflow_two_gaps": test_overflow_two_gaps();
+      "session_reset_in_gap": test_session_reset_in_gap();
+      "session_change_no_gap": test_session_change_no_gap();
+      "fifth_gap_dropped": test_fifth_gap_dropped();
+      "dr07_corrupt_sequence": test_dr07_corrupt_sequence();
+      "walk_then_new_gap": test_walk_then_new_gap();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

@@ -19,14 +19,18 @@ module sfh_tb_agent (
 
   typedef struct {
     longint unsigned due;
+    longint unsigned session;
     longint unsigned first;
     longint unsigned count;
     int              max_msgs;
+    bit              late;
   } answer_t;
 
   typedef struct {
+    longint unsigned session;
     longint unsigned first;
     longint unsigned count;
+    int unsigned     entry;
   } range_t;
 
   agent_mode_e     mode;
@@ -46,6 +50,18 @@ module sfh_tb_agent (
   range_t          late              [$];
   range_t          held              [$];
 
+  // script mode: rounds of first requests held until the round is complete, then answered in the
+  // given order, one style per request in arrival order
+  int unsigned     script_sizes      [$];
+  int unsigned     script_order      [$];
+  answer_style_e   script_styles     [$];
+  int unsigned     script_step;
+  int unsigned     slow_delay;
+  answer_style_e   entry_style       [int unsigned];
+  longint unsigned session_now;
+  int unsigned     late_frames;
+  string           order_log;
+
   function automatic void fail(input string msg);
     errors++;
     if (errors == 1) begin
@@ -64,6 +80,9 @@ module sfh_tb_agent (
     pending.delete();
     late.delete();
     held.delete();
+    entry_style.delete();
+    late_frames = 0;
+    order_log = "";
   endfunction
 
   initial begin
@@ -72,6 +91,8 @@ module sfh_tb_agent (
     delay_max = 100;
     frame_msgs = 8;
     seq_floor = 0;
+    script_step = 200;
+    slow_delay = 0;
     clear();
   end
 
@@ -81,14 +102,21 @@ module sfh_tb_agent (
   endfunction
 
   function automatic void schedule(input longint unsigned first, input longint unsigned count,
-                                   input int unsigned delay, input int max_msgs);
+                                   input int unsigned delay, input int max_msgs,
+                                   input bit is_late = 1'b0);
     answer_t a;
     if (count == 0) return;
     a.due = cycle + delay;
+    a.session = session_now;
     a.first = first;
     a.count = count;
     a.max_msgs = max_msgs;
-    pending.push_back(a);
+    a.late = is_late;
+    if (mode == AG_SCRIPT) begin
+      int at = pending.size();
+      while (at > 0 && pending[at-1].due > a.due) at--;
+      pending.insert(at, a);
+    end else pending.push_back(a);
   endfunction
 
   function automatic void answer(input agent_mode_e how, input longint unsigned first,
@@ -113,6 +141,7 @@ module sfh_tb_agent (
       end
       AG_LATE: begin
         range_t r;
+        r.session = session_now;
         r.first = first;
         r.count = count;
         late.push_back(r);
@@ -121,13 +150,84 @@ module sfh_tb_agent (
     endcase
   endfunction
 
+  // one scripted answer; prev is the earlier gap of the round in sequence order, if any
+  function automatic void answer_scripted(input answer_style_e style, input range_t r,
+                                          input bit has_prev, input range_t prev,
+                                          input int unsigned delay);
+    longint unsigned half;
+    case (style)
+      AS_FULL: schedule(r.first, r.count, delay, frame_msgs);
+      AS_SPLIT: schedule(r.first, r.count, delay, 1);
+      AS_DUP: begin
+        schedule(r.first, r.count, delay, frame_msgs);
+        schedule(r.first, r.count, delay + 40, frame_msgs);
+      end
+      AS_PARTIAL, AS_PARTIAL_SILENT:
+      if (r.count > 1) schedule(r.first, r.count / 2, delay, 2);
+      else if (style == AS_PARTIAL) schedule(r.first, r.count, delay, frame_msgs);
+      AS_SPAN:
+      if (has_prev) schedule(prev.first, r.first + r.count - prev.first, delay, frame_msgs);
+      else begin
+        half = r.first > seq_floor + r.count ? r.count : r.first - seq_floor;
+        schedule(r.first - half, r.count + half, delay, frame_msgs);
+      end
+      AS_SLOW: schedule(r.first, r.count, slow_delay, frame_msgs);
+      AS_LATE: late.push_back(r);
+      default: ;
+    endcase
+  endfunction
+
+  function automatic void script_request(input longint unsigned first, input longint unsigned count,
+                                         input int unsigned attempt, input int unsigned entry);
+    range_t r;
+    r.session = session_now;
+    r.first = first;
+    r.count = count;
+    r.entry = entry;
+    if (attempt != 0) begin
+      if (entry_style.exists(entry) && entry_style[entry] inside {AS_FULL, AS_PARTIAL, AS_SPLIT, AS_SPAN, AS_DUP})
+        schedule(first, count, delay_min, frame_msgs);
+      return;
+    end
+    if (script_sizes.size() == 0) begin
+      entry_style[entry] = AS_FULL;
+      schedule(first, count, delay_min, frame_msgs);
+      return;
+    end
+    held.push_back(r);
+    if (held.size() < script_sizes[0]) return;
+
+    order_log = {order_log, "("};
+    for (int k = 0; k < held.size(); k++) begin
+      int unsigned pick = script_order.size() > 0 ? script_order.pop_front() : k;
+      answer_style_e style = script_styles.size() > 0 ? script_styles[pick] : AS_FULL;
+      range_t prev;
+      bit has_prev = 1'b0;
+      if (pick >= held.size()) pick = k;
+      foreach (held[j])
+      if (held[j].first < held[pick].first && (!has_prev || held[j].first > prev.first)) begin
+        prev = held[j];
+        has_prev = 1'b1;
+      end
+      entry_style[held[pick].entry] = style;
+      order_log = {order_log, $sformatf("%s%0d:%s", k ? " " : "", pick, style.name())};
+      answer_scripted(style, held[pick], has_prev, prev, delay_min + k * script_step);
+    end
+    order_log = {order_log, ")"};
+    for (int k = 0; k < held.size(); k++) if (script_styles.size() > 0) void'(script_styles.pop_front());
+    void'(script_sizes.pop_front());
+    held.delete();
+  endfunction
+
   function automatic void request(input logic [159:0] data);
     longint unsigned first = data[SFH_GREQ_FIRST_LSB+:SFH_SEQ_W];
     longint unsigned count = data[SFH_GREQ_COUNT_LSB+:SFH_COUNT_W];
     int unsigned attempt = data[SFH_GREQ_ATTEMPT_LSB+:8];
     agent_mode_e pick;
     requests++;
+    session_now = data[SFH_GREQ_SESSION_LSB+:SFH_SESSION_W];
     case (mode)
+      AG_SCRIPT: script_request(first, count, attempt, data[SFH_GREQ_GAP_LSB+:SFH_GAP_ID_W]);
       AG_NEVER: ;
       AG_LATE:  if (attempt == 0) answer(AG_LATE, first, count, attempt);
       AG_REVERSE: begin
@@ -166,10 +266,20 @@ module sfh_tb_agent (
   function automatic void lost(input longint unsigned first, input longint unsigned length);
     range_t keep[$];
     foreach (late[i])
-    if (late[i].first < first + length && first < late[i].first + late[i].count)
-      schedule(late[i].first, late[i].count, delay_min, frame_msgs);
-    else keep.push_back(late[i]);
+    if (late[i].first < first + length && first < late[i].first + late[i].count) begin
+      session_now = late[i].session;
+      schedule(late[i].first, late[i].count, delay_min, frame_msgs, 1'b1);
+    end else keep.push_back(late[i]);
     late = keep;
+  endfunction
+
+  // a session change retires every gap of the old session, so all late answers go out
+  function automatic void session_change();
+    foreach (late[i]) begin
+      session_now = late[i].session;
+      schedule(late[i].first, late[i].count, delay_min, frame_msgs, 1'b1);
+    end
+    late.delete();
   endfunction
 
   always @(posedge clk) begin
@@ -177,12 +287,15 @@ module sfh_tb_agent (
       if (gap_tvalid && gap_tready) request(gap_tdata);
       if (rec_tvalid && rec_tready && rec_tdata[SFH_REC_KIND_LSB+:SFH_RK_W] == SFH_RK_LOST)
         lost(rec_tdata[SFH_REC_SEQ_LSB+:SFH_SEQ_W], rec_tdata[SFH_REC_FV_LSB+:SFH_FV_W]);
+      if (rec_tvalid && rec_tready && rec_tdata[SFH_REC_KIND_LSB+:SFH_RK_W] == SFH_RK_SESSION)
+        session_change();
       while (pending.size() > 0 && pending[0].due <= cycle) begin
         automatic answer_t a = pending.pop_front();
-        automatic int rc = sfh_dpi_venue_build_retx(a.first, a.count, a.max_msgs);
+        automatic int rc = sfh_dpi_venue_build_retx_session(a.session, a.first, a.count, a.max_msgs);
         if (rc < 0)
           fail($sformatf(
                "venue cannot build the retransmission %0d+%0d (code %0d)", a.first, a.count, rc));
+        else if (a.late) late_frames += rc;
         answers++;
         last_build_cycle = cycle;
       end

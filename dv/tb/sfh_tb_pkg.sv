@@ -11,7 +11,21 @@ package sfh_tb_pkg;
     AG_NEVER,
     AG_OVERLAP,
     AG_REVERSE,
-    AG_MIX
+    AG_MIX,
+    AG_SCRIPT
   } agent_mode_e;
+
+  // answer of one gap in script mode
+  typedef enum int {
+    AS_FULL,
+    AS_PARTIAL,
+    AS_SPLIT,
+    AS_SPAN,
+    AS_DUP,
+    AS_SLOW,
+    AS_NEVER,
+    AS_LATE,
+    AS_PARTIAL_SILENT
+  } answer_style_e;
 
 endpackage

@@ -66,6 +66,23 @@ module sfh_tb_scoreboard (
   } window_t;
 
   typedef struct {
+    longint unsigned first;
+    longint unsigned count;
+    longint unsigned opened;
+    longint unsigned closed;
+    longint unsigned stall;
+    bit              lost;
+  } closed_gap_t;
+
+  typedef struct {
+    longint unsigned cycle;
+    longint unsigned first;
+    longint unsigned count;
+    int unsigned     attempt;
+    int unsigned     entry;
+  } request_t;
+
+  typedef struct {
     int              line;
     longint unsigned first;
     longint unsigned count;
@@ -141,6 +158,12 @@ module sfh_tb_scoreboard (
   longint unsigned         request_first;
   longint unsigned         request_count;
   longint unsigned         request_cycle;
+  request_t                request_log        [           $];
+  closed_gap_t             closed_gaps        [           $];
+  int unsigned             max_open_gaps;
+  longint unsigned         commit_seqs        [           $];
+  longint unsigned         session_cycle;
+  int unsigned             msgs_after_session;
 
   function automatic void fail(input string msg);
     errors++;
@@ -197,6 +220,12 @@ module sfh_tb_scoreboard (
     request_first = 0;
     request_count = 0;
     request_cycle = 0;
+    request_log.delete();
+    closed_gaps.delete();
+    max_open_gaps = 0;
+    commit_seqs.delete();
+    session_cycle = 0;
+    msgs_after_session = 0;
   endfunction
 
   initial begin
@@ -494,6 +523,7 @@ module sfh_tb_scoreboard (
     end
     spec_list.delete();
     commit_cycles.push_back(cycle);
+    commit_seqs.push_back(seq);
     last_commit_cycle = cycle;
     close_gaps(0, 0, 0, bound);
   endfunction
@@ -542,6 +572,16 @@ module sfh_tb_scoreboard (
       if (by_range && (gaps[g].first + gaps[g].count <= first || first + length <= gaps[g].first))
         continue;
       gaps[g].valid = 1'b0;
+      begin
+        closed_gap_t c;
+        c.first = gaps[g].first;
+        c.count = gaps[g].count;
+        c.opened = gaps[g].opened;
+        c.closed = cycle;
+        c.stall = gaps[g].stall;
+        c.lost = by_range;
+        closed_gaps.push_back(c);
+      end
     end
     foreach (gaps[g]) any |= gaps[g].valid;
     if (!any && gap_window_open != NEVER) begin
@@ -607,6 +647,31 @@ module sfh_tb_scoreboard (
     stale_since[symbol] = NEVER;
   endfunction
 
+  // the old session's records are checked as far as the model can place them, then set aside,
+  // because the new session reuses sequence numbers
+  function automatic void retire_session();
+    run_checks();
+    foreach (check_queue[i])
+    fail($sformatf(
+         "seq %0d committed before the session change but the model never learned what precedes it",
+         check_queue[i]
+         ));
+    if (prov_list.size() > 0)
+      fail($sformatf("%0d PROVISIONAL records wait for a VERDICT at the session change",
+                     prov_list.size()));
+    foreach (replay_pending[y])
+    fail($sformatf("REPLAY records of sym %0d wait for a SYM_COMMIT at the session change", y));
+    check_queue.delete();
+    prov_list.delete();
+    replay_pending.delete();
+    spec_list.delete();
+    committed_list.delete();
+    entries.delete();
+    record_cycle.delete();
+    last_final_seq.delete();
+    first_replay.delete();
+  endfunction
+
   function automatic void record(input logic [127:0] data);
     int unsigned kind = data[SFH_REC_KIND_LSB+:SFH_RK_W];
     int unsigned symbol = data[SFH_REC_SYM_LSB+:SFH_SYM_W];
@@ -625,6 +690,7 @@ module sfh_tb_scoreboard (
            ));
       correction_expect.delete();
     end
+    if (session_cycle != 0 && kind <= SFH_RK_MSG_REPLAY) msgs_after_session++;
     case (kind)
       SFH_RK_MSG_COMMITTED, SFH_RK_MSG_PROVISIONAL, SFH_RK_MSG_SPECULATIVE, SFH_RK_MSG_REPLAY:
       message_record(kind, symbol, seq, value);
@@ -637,11 +703,13 @@ module sfh_tb_scoreboard (
       if (!stale_since.exists(symbol) || stale_since[symbol] == NEVER) stale_since[symbol] = cycle;
       SFH_RK_RESTORE: restore_record(symbol, seq, value);
       SFH_RK_SESSION: begin
+        retire_session();
         rc = sfh_dpi_session(seq, value);
         if (rc != SFH_M_OK) fail($sformatf("SESSION %h refused by the model (code %0d)", seq, rc));
         close_gaps(0, 0, 0, skew_bound());
         all_stale_since = cycle;
         stale_since.delete();
+        session_cycle = cycle;
       end
       default: fail($sformatf("record of undefined kind %0d", kind));
     endcase
@@ -714,6 +782,11 @@ module sfh_tb_scoreboard (
       gaps[g].stall   = 0;
       gaps[g].attempt = 0;
       if (gap_window_open == NEVER) gap_window_open = cycle;
+      begin
+        int unsigned open_now = 0;
+        foreach (gaps[k]) open_now += gaps[k].valid;
+        if (open_now > max_open_gaps) max_open_gaps = open_now;
+      end
       request_first = first;
       request_count = count;
       request_cycle = cycle;
@@ -747,7 +820,16 @@ module sfh_tb_scoreboard (
 
       if (gap_hold_valid && (!gap_tvalid || gap_tdata !== gap_hold_data))
         fail("gap request changed while stalled");
-      if (gap_tvalid && !gap_hold_valid) gap_offer(gap_tdata);
+      if (gap_tvalid && !gap_hold_valid) begin
+        request_t r;
+        r.cycle = cycle;
+        r.first = gap_tdata[SFH_GREQ_FIRST_LSB+:SFH_SEQ_W];
+        r.count = gap_tdata[SFH_GREQ_COUNT_LSB+:SFH_COUNT_W];
+        r.attempt = gap_tdata[SFH_GREQ_ATTEMPT_LSB+:8];
+        r.entry = gap_tdata[SFH_GREQ_GAP_LSB+:SFH_GAP_ID_W];
+        request_log.push_back(r);
+        gap_offer(gap_tdata);
+      end
       if (gap_tvalid && gap_tready) begin
         automatic int unsigned g = gap_tdata[SFH_GREQ_GAP_LSB+:SFH_GAP_ID_W];
         gaps[g].last_accept = cycle;
