@@ -555,7 +555,7 @@ Every applied message, correction, verdict, commit, walk completion, lost interv
      - A message replayed by a walk. Final at its symbol's ``SYM_COMMIT``.
    * - 4
      - ``VERDICT``
-     - End of a cut-through frame. Sequence is the frame's first kept sequence number, value bits 15:0 its kept message count, and value bit 47 is set for a good frame.
+     - End of a cut-through frame. Sequence is the frame's first kept sequence number, value bits 15:0 its kept message count, and value bit 47 is set for a good frame. A bad frame can end before any of its messages was sent, and its sequence is then ``expected`` before the frame.
    * - 5
      - ``CORRECTION``
      - Committed fair value of a symbol touched by a bad frame. Sequence is the symbol's applied point.
@@ -922,7 +922,7 @@ Counters are 32 bits and wrap. They are cleared by reset only.
      - commits at a last gap closing
    * - 12
      - ``WALKS``
-     - walks finished
+     - walks finished or flipped at a gap (one per ``SYM_COMMIT`` record)
    * - 13
      - ``WINDOW``
      - gaps declared lost by the window limit

@@ -33,6 +33,9 @@ Storage
    * - sequence mirror (``expected``, four gap entries)
      - 64 + 4 x (2 + 64 + 16)
      - flops
+   * - first sequence number of the cut-through frame
+     - 64
+     - flops
 
 A message of sequence ``n`` occupies slot ``n mod 8192``, in the even bank when ``n`` is even. The fill bit of a row is set for every message of class ``FILL``. One copy of the chain pointers is read for the input item and the other for the replay candidate, so both are exact in the cycle they are decided. Each read is made in the cycle before the decision with the address of the item that will be decided, and the write of that cycle is forwarded. The first copy of the link store is read the same way for the replay candidate, and the second copy is read by the walk contexts as they chase their chains. Whether a slot holds a delivered message is decided from the sequence mirror: a slot is valid when ``C <= n < expected`` and ``n`` lies in no open gap. Every message, including a no-op, writes its row, so a valid slot never holds an older message.
 
@@ -87,7 +90,7 @@ Every item is decided in one stage that reads the state flops of its symbol. The
 Markers
 -------
 
-``FRAME_END`` updates the mirror of ``expected``. The ``VERDICT`` record is a ``MARK`` with the sequence set to ``expected`` before the frame, the kept count in ``fvi_price`` and the good flag in bit 15 of ``fvi_size``. For a good cut-through frame every provisional symbol flips ``ver`` and the provisional bits clear in one cycle, and a ``VERDICT`` record goes out. For a bad one the provisional bits clear, a ``VERDICT`` record goes out, the touched list is read back to issue one ``READ`` of the committed bank per symbol (kind ``CORRECTION``), and the undo log is unwound in reverse order to restore the chain tails. Input is held until both are done. The undo log holds one entry per append. An entry restores the tail and leaves the chain empty when the chain was empty before the frame, when a bulk change has dropped it since, or when its head now lies in the rejected frame because the scan popped every older row. A walk that has chased into a row of the rejected frame drops it and continues from its last row read once the undo log has been unwound.
+``FRAME_END`` updates the mirror of ``expected``. The ``VERDICT`` record is a ``MARK`` with the kept count in ``fvi_price`` and the good flag in bit 15 of ``fvi_size``. Its sequence is taken from the frame's own first message (class ``PROV``, flag ``FIRST``), which is registered when that item is decided, because the mirror stays zero until the first ``FRAME_END`` or ``SESSION`` marker and a cut-through frame can come first. A bad frame whose end status was known before its first message was read sends no message. Its ``VERDICT`` takes the mirror of ``expected`` instead, which an earlier frame has set. For a good cut-through frame every provisional symbol flips ``ver`` and the provisional bits clear in one cycle, and a ``VERDICT`` record goes out. For a bad one the provisional bits clear, a ``VERDICT`` record goes out, the touched list is read back to issue one ``READ`` of the committed bank per symbol (kind ``CORRECTION``), and the undo log is unwound in reverse order to restore the chain tails. Input is held until both are done. The undo log holds one entry per append. An entry restores the tail and leaves the chain empty when the chain was empty before the frame, when a bulk change has dropped it since, or when its head now lies in the rejected frame because the scan popped every older row. A walk that has chased into a row of the rejected frame drops it and continues from its last row read once the undo log has been unwound.
 
 ``GAP_SET`` updates the gap mirror. When the last open gap closes, every speculative symbol flips ``ver``, becomes clean and drops its chain in one cycle, and a ``COMMIT`` record goes out. A lost gap sends a ``LOST`` record (sequence the first lost number, value the count) and makes every symbol stale in one cycle. When the lost interval starts at or below ``C``, ``C`` moves to its end. Every walk context is freed and the replay candidates are dropped. ``SESSION`` sends a ``SESSION`` record and makes every symbol stale.
 
@@ -129,7 +132,7 @@ Read requests are served in fixed priority: the scan first, then walk context 0 
 
 A walk ends at its flip, at the gap rule below, or when its symbol is no longer lagging. Its context then drains: entries of that context still in the queue leave the candidate register without a decision, and the context is free when none is left. On a bad verdict every running context drops a next slot that came from a link read, and no context reads rows or links until the undo log has been unwound. The chase then resumes from the last row read, which lies below ``expected`` and therefore outside the rejected frame.
 
-Walks keep running while a real gap is open. A walk row at or beyond the start of the oldest real gap is not applied. If the walk has built anything, the symbol flips there, so every row below the gap is committed. The symbol becomes poisoned with that row as its chain head, and the scan and a later walk apply the rest once the gap fills.
+Walks keep running while a real gap is open. A walk row at or beyond the start of the oldest real gap is not applied. If the walk has built anything, the symbol flips there, so every row below the gap is committed, and a ``READ`` of the new committed bank goes out in the same decision with kind ``SYM_COMMIT``, hedge class 1 and the sequence number of the last row applied. Because it is issued in the flip's own decision, the record precedes every later record of the symbol, such as the ``COMMITTED`` record of a fill at ``C``. The flip is counted in ``WALKS`` like a finished walk. The symbol becomes poisoned with that row as its chain head, and the scan and a later walk apply the rest once the gap fills. A walk that has built nothing stops there without a flip or a record.
 
 ``spc_walk_low`` is a lower bound. It is ``C`` at the end of the scan that made the oldest pending walks lagging, or the last row applied by a running walk when that is lower, and it is ``spc_commit`` when no walk is pending.
 

@@ -121,6 +121,35 @@ module sfh_spc_chk (
     end
   end
 
+  // a walk's rows stay open until its SYM_COMMIT, which sits at the last row replayed
+  logic [SFH_NUM_SYMBOLS-1:0] replay_open;
+  wire sym_commit_item = fvi_valid && fvi_kind == SFH_RK_SYM_COMMIT;
+  wire other_message_item = fvi_valid && fvi_op == 3'd0 && fvi_kind != SFH_RK_MSG_REPLAY;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      replay_open <= '0;
+    end else begin
+      if (sym_commit_item) begin
+        assert (replay_seen[fvi_sym] && fvi_seq == replay_last[fvi_sym])
+        else $error("sfh_spc: SYM_COMMIT of symbol %0d not at its last REPLAY", fvi_sym);
+      end
+      if (other_message_item) begin
+        assert (!replay_open[fvi_sym])
+        else $error("sfh_spc: message of symbol %0d before the SYM_COMMIT of its walk", fvi_sym);
+      end
+      if (replay_item) begin
+        replay_open[fvi_sym] <= 1'b1;
+      end
+      if (sym_commit_item || (fvi_valid && fvi_kind == SFH_RK_STALE)) begin
+        replay_open[fvi_sym] <= 1'b0;
+      end
+      if (stale_all) begin
+        replay_open <= '0;
+      end
+    end
+  end
+
   // commit point
   assert property (@(posedge clk) disable iff (!rst_n) spc_commit <= expected)
   else $error("sfh_spc: commit point above expected");

@@ -175,6 +175,8 @@ module sfh_spc (
   reg scanning_q;
   reg [SFH_SEQ_W-1:0] scan_to_q;
   reg cut_active_q;
+  reg [SFH_SEQ_W-1:0] cut_first_q;
+  reg cut_first_seen_q;
   reg [SFH_SLOT_W-1:0] bad_first_q;
   reg [SFH_COUNT_W-1:0] bad_count_q;
   wire any_gap = |gap_open_q;
@@ -353,6 +355,7 @@ module sfh_spc (
   wire [SFH_ROW_W-1:0] rp_row;
   wire unused_row = |rp_row[SFH_ROW_W-1:SFH_ROW_ACTION_LSB+SFH_ACTION_W];
   wire rp_built;
+  wire [SFH_SEQ_W-1:0] rp_last_seq;
   wire [SFH_SLOT_W-1:0] rp_link;
   wire ctx_busy;
   wire scan_busy;
@@ -371,45 +374,46 @@ module sfh_spc (
   };
 
   sfh_spc_replay u_replay (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .row_we    (row_we),
-      .row_slot  (s1_slot),
-      .row_data  (row_data),
-      .link_we   (link_we),
-      .link_slot (link_slot),
-      .link_next (link_next),
-      .tail_we   (ptr_we),
-      .tail_sym  (ptr_sym),
-      .tail_slot (ptr_tail),
-      .scan_on   (scan_on),
-      .scan_limit(scan_limit),
-      .commit    (commit_q),
-      .expected  (expected_q),
-      .pick_valid(pick_valid),
-      .pick_sym  (pick_sym),
-      .wk_set    (wk_set),
-      .wk_set_sym(wk_set_sym),
-      .d_pop     (r_pop),
-      .d_op      (ctx_op),
-      .d_head    (r_head),
-      .d_tail    (r_tail),
-      .flush     (flush),
-      .kill      (make_stale || init_stale),
-      .rollback  (rollback),
-      .hold      (frame_busy),
-      .rp_valid  (rp_valid),
-      .rp_src    (rp_src),
-      .rp_slot   (rp_slot),
-      .rp_seq    (rp_seq),
-      .rp_sym    (rp_sym),
-      .rp_row    (rp_row),
-      .rp_built  (rp_built),
-      .rp_link   (rp_link),
-      .next_sym  (r_next_sym),
-      .ctx_busy  (ctx_busy),
-      .scan_busy (scan_busy),
-      .ctx_low   (ctx_low)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .row_we     (row_we),
+      .row_slot   (s1_slot),
+      .row_data   (row_data),
+      .link_we    (link_we),
+      .link_slot  (link_slot),
+      .link_next  (link_next),
+      .tail_we    (ptr_we),
+      .tail_sym   (ptr_sym),
+      .tail_slot  (ptr_tail),
+      .scan_on    (scan_on),
+      .scan_limit (scan_limit),
+      .commit     (commit_q),
+      .expected   (expected_q),
+      .pick_valid (pick_valid),
+      .pick_sym   (pick_sym),
+      .wk_set     (wk_set),
+      .wk_set_sym (wk_set_sym),
+      .d_pop      (r_pop),
+      .d_op       (ctx_op),
+      .d_head     (r_head),
+      .d_tail     (r_tail),
+      .flush      (flush),
+      .kill       (make_stale || init_stale),
+      .rollback   (rollback),
+      .hold       (frame_busy),
+      .rp_valid   (rp_valid),
+      .rp_src     (rp_src),
+      .rp_slot    (rp_slot),
+      .rp_seq     (rp_seq),
+      .rp_sym     (rp_sym),
+      .rp_row     (rp_row),
+      .rp_built   (rp_built),
+      .rp_last_seq(rp_last_seq),
+      .rp_link    (rp_link),
+      .next_sym   (r_next_sym),
+      .ctx_busy   (ctx_busy),
+      .scan_busy  (scan_busy),
+      .ctx_low    (ctx_low)
   );
 
   // touched list and undo log of the cut-through frame
@@ -487,6 +491,12 @@ module sfh_spc (
   wire head_in_bad = {3'd0, head_off} < bad_count_q;
   wire other_gap_open = |(gap_open_q & ~(4'b0001 << mk_gap));
   wire lost_at_commit = mk_seq <= commit_q;
+  wire cut_first = l_take && !s1_marker && s1_class == SFH_CLASS_PROV && s1_flags[SFH_IFLAG_FIRST];
+
+  // the mirror of expected is zero until the first frame ends, so the verdict takes the frame's
+  // first message. A bad frame that failed before its first message was read sends none, and then
+  // the mirror is used, which an earlier frame has set.
+  wire [SFH_SEQ_W-1:0] verdict_seq = cut_first_seen_q ? cut_first_q : expected_q;
 
   reg issue;
   reg [2:0] op;
@@ -605,7 +615,7 @@ module sfh_spc (
             issue = 1'b1;
             op = OP_MARK;
             i_sym = {SFH_SYM_W{1'b0}};
-            i_seq = expected_q;
+            i_seq = verdict_seq;
             i_price = {{(SFH_PRICE_W - SFH_COUNT_W) {1'b0}}, mk_count};
             i_size = {{(SFH_QTY_W - SFH_COUNT_W) {1'b0}}, mk_good, {(SFH_COUNT_W - 1) {1'b0}}};
             i_kind = SFH_RK_VERDICT;
@@ -793,6 +803,16 @@ module sfh_spc (
             st_ver = rp_built ? !r_ver : r_ver;
             ptr_we = 1'b1;
             ptr_head = rp_slot;
+            if (rp_built) begin
+              evt_walk = 1'b1;
+              issue = 1'b1;
+              op = OP_READ;
+              i_rd = !r_ver;
+              i_wr = !r_ver;
+              i_seq = rp_last_seq;
+              i_kind = SFH_RK_SYM_COMMIT;
+              i_hedge = HDG_NOW;
+            end
           end else begin
             issue = 1'b1;
             evt_replayed = 1'b1;
@@ -848,6 +868,8 @@ module sfh_spc (
       scanning_q <= 1'b0;
       scan_to_q <= {SFH_SEQ_W{1'b0}};
       cut_active_q <= 1'b0;
+      cut_first_q <= {SFH_SEQ_W{1'b0}};
+      cut_first_seen_q <= 1'b0;
       bad_first_q <= {SFH_SLOT_W{1'b0}};
       bad_count_q <= {SFH_COUNT_W{1'b0}};
       walk_new_q <= 2'd0;
@@ -860,11 +882,18 @@ module sfh_spc (
       if (cut_set) begin
         cut_active_q <= 1'b1;
       end
+
+      // first message of the cut-through frame
+      if (cut_first) begin
+        cut_first_q <= s1_seq;
+        cut_first_seen_q <= 1'b1;
+      end
       if (frame_end) begin
-        expected_q   <= mk_seq;
+        expected_q <= mk_seq;
         cut_active_q <= 1'b0;
-        bad_first_q  <= expected_q[SFH_SLOT_W-1:0];
-        bad_count_q  <= mk_count;
+        cut_first_seen_q <= 1'b0;
+        bad_first_q <= verdict_seq[SFH_SLOT_W-1:0];
+        bad_count_q <= mk_count;
       end
 
       if (gap_set) begin

@@ -33,6 +33,7 @@ module sfh_spc_replay (
     rp_sym,
     rp_row,
     rp_built,
+    rp_last_seq,
     rp_link,
     next_sym,
     ctx_busy,
@@ -96,6 +97,7 @@ module sfh_spc_replay (
   output reg [SFH_SYM_W-1:0] rp_sym;
   output reg [SFH_ROW_W-1:0] rp_row;
   output wire rp_built;
+  output wire [SFH_SEQ_W-1:0] rp_last_seq;
   output wire [SFH_SLOT_W-1:0] rp_link;
   output wire [SFH_SYM_W-1:0] next_sym;
   output wire ctx_busy;
@@ -321,6 +323,7 @@ module sfh_spc_replay (
   end
 
   assign rp_built = cbuilt_q[rp_ctx];
+  assign rp_last_seq = clast_seq_q[rp_ctx];
 
   // link store, one copy for the candidate in rp and one for the walk chase
   wire [SFH_SLOT_W-1:0] link_rdata;
