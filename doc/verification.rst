@@ -284,3 +284,25 @@ Options
 =======
 
 ``+trace`` prints every frame seen, every control record and every gap request. ``+apb_trace`` prints every APB cycle. ``+symbols=N`` overrides the symbol count of a test and ``+snap_shift=N`` moves the snapshot point of ``snapshot_restore``, both for exploring outside the list.
+
+Planned tests
+=============
+
+These tests are part of the plan but wait for snapshot restores, which are not built yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Case
+   * - ``snapshot_after_live``
+     - A snapshot as of N arrives after the symbol's live messages above N were received. The symbol turns clean only after the scan applied them.
+   * - ``snapshot_during_gap``
+     - A snapshot restores a stale symbol while a gap is open, and the gap then fills. No flip may touch the restoring symbol.
+   * - ``snapshot_before_loss``
+     - Gaps at 100 and 200 are open, 100 fills, 200 is declared lost, and a snapshot of a symbol as of 150 arrives. It must be discarded and counted as late, and the symbol stays stale.
+   * - ``fill_below_snapshot``
+     - With one gap lost and another open at 140, a snapshot restores a symbol as of 200, then the retransmission of 140 for that symbol arrives. It only consumes its sequence number, and the symbol's committed state stays the snapshot's.
+   * - ``mid_snapshot_retransmission``
+     - A retransmission arrives between the frames of one snapshot and is handled as usual.
