@@ -244,6 +244,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--count", type=int, default=30, help="rows of the first draw, half per class")
     parser.add_argument("--add", type=int, default=0, help="append this many rows to an existing table")
+    parser.add_argument("--class", dest="line_class", choices=["control", "datapath"],
+                        help="with --add, draw every new row from this class")
     parser.add_argument("--list", action="store_true", help="print the lines to draw from and stop")
     args = parser.parse_args()
 
@@ -273,7 +275,12 @@ def main():
     pools = candidates()
     rows = []
     next_id = len(existing) + 1
-    for line_class, count in (("control", (total + 1) // 2), ("datapath", total // 2)):
+    shares = (("control", (total + 1) // 2), ("datapath", total // 2))
+    if args.add and args.line_class:
+        shares = ((args.line_class, total),)
+    for line_class, count in shares:
+        if count == 0:
+            continue
         pool = [entry for entry in pools[line_class] if (entry[1], str(entry[2])) not in taken]
         source = "%s-%d-%s" % (SEED_NAME, draw_number, line_class)
         for unit, path, number, text, faults in shuf(pool, count, source):
