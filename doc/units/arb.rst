@@ -85,7 +85,7 @@ Intervals 0 to 3 hold the fills in sequence order. The order of the gap entries 
 Frame in flight
 ---------------
 
-Words are read from ``hd_start`` and wrap at 512. A cut-through frame reads only words below ``hd_avail``. When its end status turns bad, reading stops at once and ``FRAME_END`` is sent with the good bit clear and ``expected`` rolled back to its first kept sequence number. A frame cut by a full line FIFO never writes all its words, which is why the rest is not read. ``FRAME_END`` of a cut-through frame waits for ``hd_done``. The head is popped in the cycle ``FRAME_END`` is issued, and the gap entries that the frame filled are updated in the same cycle.
+Words are read from ``hd_start`` and wrap at 512. A cut-through frame reads only words below ``hd_avail``. When its end status turns bad, the words already written are still read, so that every message the frame holds is applied and then corrected. Reading stops at the first word never written, and ``FRAME_END`` is sent with the good bit clear and ``expected`` rolled back to its first kept sequence number. A frame cut short, by a full line FIFO or by ending early, never writes all its words. It then has no word flagged ``frm_last``, and its ``FRAME_END`` closes it at the splitter. ``FRAME_END`` of a cut-through frame waits for ``hd_done``. The head is popped in the cycle ``FRAME_END`` is issued, and the gap entries that the frame filled are updated in the same cycle.
 
 A new frame is dispatched only once the output queue holds no word of the previous one, because ``frm_line``, ``frm_first_seq``, ``frm_count`` and ``frm_keep`` are driven from one frame context.
 
@@ -157,4 +157,4 @@ S1 holds one 64-bit compare or subtract per result, followed by a few gates. S2 
 Checks
 ======
 
-The bound checker ``sfh_arb_chk`` asserts the ``frm_*`` and ``m_gap_*`` handshakes, the ingress port rules (pop and read only with a valid head, one read at a time), that the output queue never overflows, word byte counts and marker kinds. It also asserts that at most one cut-through frame is in flight, that keep intervals are disjoint and ascending, that ``expected`` moves back only on a bad verdict or a session change, that every real entry lies below ``expected``, that the session changes only at a verified frame, and that a cut-through frame changes no gap entry except to report it lost. Each ordering property is also written as a clocked ``assert property`` of one expression. The stability of a head descriptor is an assumption on the ingress.
+The bound checker ``sfh_arb_chk`` asserts the ``frm_*`` and ``m_gap_*`` handshakes, the ingress port rules (pop and read only with a valid head, one read at a time), that the output queue never overflows, word byte counts and marker kinds. It checks that a frame starts with ``frm_first`` only after the previous frame's ``FRAME_END``, that every frame is closed by a ``frm_last`` word before its ``FRAME_END`` unless that marker is a bad cut-through verdict, and that a cut-through frame ends only after every word written has been read. It also asserts that at most one cut-through frame is in flight, that keep intervals are disjoint and ascending, that ``expected`` moves back only on a bad verdict or a session change, that every real entry lies below ``expected``, that the session changes only at a verified frame, and that a cut-through frame changes no gap entry except to report it lost. Each ordering property is also written as a clocked ``assert property`` of one expression. The stability of a head descriptor is an assumption on the ingress.

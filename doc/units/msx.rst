@@ -20,7 +20,7 @@ Storage
      - ``sfh_fifo``, pushed with the first word of a frame
    * - frame end (end position, next frame's first word)
      - 4 x 22
-     - ``sfh_fifo``, pushed with the last word of a frame
+     - ``sfh_fifo``, pushed with the last word of a frame or with the ``FRAME_END`` of a frame cut short
    * - markers (marker word, line, word tag)
      - 4 x 139
      - ``sfh_fifo``
@@ -52,6 +52,8 @@ The walker holds the position of the next message's length prefix and the index 
      - take it from the long message registers
 
 A taken message whose end is the frame end, or one byte short of it, also moves the walker to the next frame in the same cycle. A message that is not kept is taken without a token and does not wait for the output. The walker therefore retires one message per cycle, and a frame change costs no cycle when the last message ends the frame.
+
+A bad cut-through frame that was cut short ends at its last written word, and then no word of it carries ``frm_last``. The splitter notes whether a frame is open on its input, and a ``FRAME_END`` marker that arrives while one is open pushes the frame end itself, at the end of the words received. The walker then treats a message that runs past those words as running past the frame end, drops it and moves to the next frame. Without this the walker would keep the frame's position and index and read the next frame's messages as the rest of it.
 
 The window is 72 bytes rather than 64 because a field may start at offset 63 and run for 8 bytes. Bytes of the window past the body are never used, because a field that reaches past the body makes the message of unknown type.
 
@@ -120,4 +122,4 @@ Reset clears the ring count, the walker position and state, the FIFO pointers an
 Checker
 -------
 
-``sfh_msx_chk`` asserts the handshakes on both sides, one token per cycle and none during a stall, FIFO push and pop rules, that an issued message ends inside its frame, that markers keep their place among messages by end word, and that sequence numbers rise within a frame.
+``sfh_msx_chk`` asserts the handshakes on both sides, one token per cycle and none during a stall, FIFO push and pop rules, that an issued message ends inside its frame, that markers keep their place among messages by end word, and that sequence numbers rise within a frame. It also asserts that every frame started before a ``FRAME_END`` has its end once the marker is taken, and that no message of a frame is issued after the frame's ``FRAME_END``.

@@ -39,5 +39,7 @@ bind sfh_arb sfh_arb_chk u_chk (
     .gap_first      (gap_first),
     .gap_end        (gap_end),
     .issue_valid_q  (issue_valid_q),
-    .out_count      (out_count)
+    .out_count      (out_count),
+    .idx_q          (idx_q),
+    .ctx_avail      (ctx_avail)
 );

@@ -43,7 +43,9 @@ module sfh_arb_chk (
     input logic [255:0] gap_first,
     input logic [255:0] gap_end,
     input logic         issue_valid_q,
-    input logic [  2:0] out_count
+    input logic [  2:0] out_count,
+    input logic [  6:0] idx_q,
+    input logic [  6:0] ctx_avail
 );
 
   `include "sfh_params.vh"
@@ -212,6 +214,40 @@ module sfh_arb_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
     frm_valid && frm_marker |-> !frm_first && !frm_last &&
       frm_data[3:0] inside {SFH_MK_FRAME_END, SFH_MK_GAP_SET, SFH_MK_SESSION});
+
+  // frame boundaries on the message path
+  localparam logic [1:0] FR_NONE = 2'd0;
+  localparam logic [1:0] FR_OPEN = 2'd1;
+  localparam logic [1:0] FR_CLOSED = 2'd2;
+
+  logic [1:0] frame_q;
+  wire frm_fire = frm_valid && frm_ready;
+  wire frm_frame_end = frm_fire && frm_marker && frm_data[3:0] == SFH_MK_FRAME_END;
+  wire frm_cut_bad = frm_data[SFH_MK_CUT_BIT] && !frm_data[SFH_MK_GOOD_BIT];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_q <= FR_NONE;
+    end else if (frm_fire && !frm_marker) begin
+      frame_q <= frm_last ? FR_CLOSED : FR_OPEN;
+    end else if (frm_frame_end) begin
+      frame_q <= FR_NONE;
+    end
+  end
+
+  a_frame_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    frm_fire && !frm_marker |-> frm_first == (frame_q == FR_NONE));
+
+  // only a bad cut-through frame may end at its FRAME_END without a last word
+  a_frame_end_closes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    frm_frame_end |-> frame_q == FR_CLOSED || frm_cut_bad);
+
+  // a cut-through frame ends only once every word written has been read
+  a_cut_end_read_all :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    issue_end && ctx_cut_q |-> idx_q >= ctx_avail);
 
   // ordering, concurrent forms
   a_one_cut :

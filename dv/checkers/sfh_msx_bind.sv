@@ -31,5 +31,8 @@ bind sfh_msx sfh_msx_chk u_chk (
     .mk_empty  (u_walk.mk_empty),
     .ctx_valid (u_walk.ctx_valid),
     .end_known (u_walk.end_known),
-    .end_pos   (u_walk.end_pos)
+    .end_pos   (u_walk.end_pos),
+    .ctx_count (u_walk.ctx_count),
+    .end_count (u_walk.end_count),
+    .mk_data   (u_walk.mk_data)
 );

@@ -31,7 +31,10 @@ module sfh_msx_chk (
     mk_empty,
     ctx_valid,
     end_known,
-    end_pos
+    end_pos,
+    ctx_count,
+    end_count,
+    mk_data
 );
 
   `include "sfh_params.vh"
@@ -73,6 +76,9 @@ module sfh_msx_chk (
   input logic ctx_valid;
   input logic end_known;
   input logic [POS_W-1:0] end_pos;
+  input logic [2:0] ctx_count;
+  input logic [2:0] end_count;
+  input logic [SFH_MARKER_W-1:0] mk_data;
 
   // handshakes
   a_frm_hold :
@@ -167,6 +173,44 @@ module sfh_msx_chk (
   a_message_after_marker :
   assert property (@(posedge clk) disable iff (!rst_n) msg_issue && last_mk_valid_q |-> $signed(
       issue_word - last_mk_tag_q
+  ) >= 0);
+
+  // every frame started before a FRAME_END has its end once the marker is taken
+  logic frame_end_in;
+
+  assign frame_end_in = frm_valid && frm_ready && frm_marker &&
+      (frm_data[SFH_MK_KIND_LSB+:SFH_MK_KIND_W] == SFH_MK_FRAME_END);
+
+  a_frame_end_closed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frame_end_in |-> ctx_count == end_count + {2'd0, end_push});
+
+  // no message of a frame is issued after the frame's FRAME_END
+  logic [15:0] frames_in_q;
+  logic [15:0] frames_out_q;
+  logic [15:0] frames_closed_q;
+  logic [15:0] closed_at[$];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frames_in_q <= '0;
+      frames_out_q <= '0;
+      frames_closed_q <= '0;
+      closed_at.delete();
+    end else begin
+      if (ctx_push) frames_in_q <= frames_in_q + 1'b1;
+      if (ctx_pop) frames_out_q <= frames_out_q + 1'b1;
+      if (frame_end_in) closed_at.push_back(frames_in_q);
+      if (mk_issue && mk_data[SFH_MK_KIND_LSB+:SFH_MK_KIND_W] == SFH_MK_FRAME_END &&
+          closed_at.size() != 0) begin
+        frames_closed_q <= closed_at.pop_front();
+      end
+    end
+  end
+
+  a_message_before_frame_end :
+  assert property (@(posedge clk) disable iff (!rst_n) msg_issue |-> $signed(
+      frames_out_q - frames_closed_q
   ) >= 0);
 
   // sequence numbers rise within a frame

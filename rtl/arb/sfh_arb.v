@@ -524,12 +524,16 @@ module sfh_arb (
   assign report_take = credit && report_valid;
   wire issue_session = credit && !report_valid && session_mark_q;
   wire word_avail = !ctx_cut_q || (idx_q < ctx_avail);
-  wire issue_word = credit && !mark_block && (state_q == ST_XFER) && !cut_bad_now &&
+  wire issue_word = credit && !mark_block && (state_q == ST_XFER) &&
       (ctx_words_q != {SFH_FRAME_WORDS_W{1'b0}}) && word_avail;
   wire issue_end = credit && !mark_block && (state_q == ST_END) && (!ctx_cut_q || ctx_done);
   wire issue_any = report_take || issue_session || issue_word || issue_end;
   wire last_word = idx_q == ctx_words_q - {{(SFH_FRAME_WORDS_W - 1) {1'b0}}, 1'b1};
   wire end_good = !ctx_cut_q || ctx_good;
+
+  // a bad cut-through frame still sends the words already written, so that each message it
+  // holds is applied and then corrected, and it stops at the first word never written
+  wire cut_stop = cut_bad_now && !word_avail;
 
   assign gap_open_held = d_open || dropped_open_now;
   assign open_end = dropped_open_now ? dropped_end_q : sel_first;
@@ -672,7 +676,7 @@ module sfh_arb (
           end
         end
         ST_XFER: begin
-          if (cut_bad_now || ctx_words_q == {SFH_FRAME_WORDS_W{1'b0}}) begin
+          if (cut_stop || ctx_words_q == {SFH_FRAME_WORDS_W{1'b0}}) begin
             state_q <= ST_END;
           end else if (issue_word) begin
             idx_q <= idx_q + {{(SFH_FRAME_WORDS_W - 1) {1'b0}}, 1'b1};

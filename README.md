@@ -70,8 +70,6 @@ Not measured yet: synthesis of the `SFH_NO_LINEB` and `SFH_NO_SPEC` builds, timi
 
 Each line names what does not work or was not done, and why. Tests listed in `dv/tests/known_failures.txt` stay in the suite and do not fail CI.
 
-- `bad_fcs_single` fails: a bad cut-through frame of one message loses its provisional record and the messages of the next frames are shifted by one sequence number. A fix in the arbiter and the splitter is in progress and not in this tree.
-- `bad_length_cut` fails: a cut-through frame failing its message count leaves the splitter out of step, with the same effect. It has the same cause as `bad_fcs_single`.
 - `snapshot_restore` fails: snapshot records are not applied yet, so every snapshot record is counted as late and a stale symbol stays stale until reset.
 - The `SFH_NO_SPEC` build is not built: the define has no effect in the RTL, so it is neither linted, tested nor synthesized as a separate build.
 - The single-line build `SFH_NO_LINEB` is linted and elaborated but has no simulation run of its own.
@@ -83,6 +81,7 @@ Each line names what does not work or was not done, and why. Tests listed in `dv
 - A frame that triggers the window limit is dropped and its range requested again, rather than delivered once it fits.
 - Pending hedge decisions are evaluated again in idle cycles of the hedge gate rather than at the instant the gate opens, and a restoring symbol that becomes clean produces no record, so its pending decision waits for the next walk of pending bits.
 - The 32-bit timestamp tick wraps every 2^32 ticks, so with `TS_SHIFT` 0 (nanosecond ticks) a quiet spell longer than 4.3 s looks like a short time step.
+- The splitter's path that closes a cut-through frame cut short at its `FRAME_END` is not reached by any test, because the arbiter now reads every word a bad frame has written.
 - A cut-through frame whose messages are all no-ops does not mark itself active in `sfh_spc`, which has no effect on records today but is not covered by a test.
 - Not yet tested: a latency histogram after a B-wait hold (DR-11), loading all 4,096 random locators under traffic (DR-16), and the snapshot cases of the design review (DR-05, DR-10, DR-18, DR-20).
 - The mutant table (`dv/mutants/mutants.tsv`, 30 deliberate test bugs) is drawn and committed, but its runner is not committed and no mutant result is claimed here.
