@@ -54,6 +54,7 @@ include dv/unit/spc/spc.mk
 include dv/formal/formal.mk
 include dv/accuracy/accuracy.mk
 include syn/synth.mk
+include dv/mutants/mutants.mk
 
 MODEL_CC := gcc -std=c11 -O2 -Wall -Wextra
 .PHONY: model-selftest

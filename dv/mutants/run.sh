@@ -1,0 +1,247 @@
+#!/usr/bin/env bash
+# usage: dv/mutants/run.sh [-c] [-j JOBS] [-u "UNITS"] all | baseline | ID...
+set -u
+
+root=$(cd "$(dirname "$0")/../.." && pwd)
+table=$root/dv/mutants/mutants.tsv
+out=${MUTANT_BUILD:-$root/build/mutants}
+jobs=3
+units=""
+check=0
+
+TOP_LIMIT=${MUTANT_TOP_LIMIT:-900}
+UNIT_LIMIT=${MUTANT_UNIT_LIMIT:-300}
+BUILD_LIMIT=${MUTANT_BUILD_LIMIT:-1800}
+
+while getopts "cj:u:" option; do
+  case $option in
+    c) check=1 ;;
+    j) jobs=$OPTARG ;;
+    u) units=$OPTARG ;;
+    *) exit 2 ;;
+  esac
+done
+shift $((OPTIND - 1))
+[ $# -gt 0 ] || { echo "usage: $0 [-c] [-j JOBS] [-u UNITS] all | baseline | ID..."; exit 2; }
+
+# table rows
+rows() {
+  grep -v -e '^#' -e '^id	' -e '^[[:space:]]*$' "$table"
+}
+
+field() {
+  printf '%s\n' "$1" | cut -f "$2"
+}
+
+# copy of the tree without build output or git
+copy_tree() {
+  local dest=$1
+  rm -rf "$dest"
+  mkdir -p "$dest"
+  tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$dest" -xf -
+}
+
+# build one bench in a tree, the log goes to $2
+build_bench() {
+  local tree=$1 log=$2 bench=$3
+  case $bench in
+    top) timeout "$BUILD_LIMIT" make -C "$tree" --no-print-directory tb-build >"$log" 2>&1 ;;
+    fv) timeout "$BUILD_LIMIT" make -C "$tree" --no-print-directory unit-fv UNIT_FV_RUNS= >"$log" 2>&1 ;;
+    spc) timeout "$BUILD_LIMIT" make -C "$tree" --no-print-directory unit-spc UNIT_SPC_RUNS= >"$log" 2>&1 ;;
+    *) echo "unknown bench $bench" >"$log"; return 1 ;;
+  esac
+}
+
+# run one test, print "PASS|FAIL|NOT-RUN detail"
+run_test() {
+  local tree=$1 log=$2 bench=$3 name=$4 seed=$5
+  local bin limit code
+  local args=(+test="$name" +seed="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed")
+  case $bench in
+    top) bin=$tree/build/tb/default/Vsfh_tb; limit=$TOP_LIMIT ;;
+    fv) bin=$tree/build/unit_fv/obj/tb_sfh_fv; limit=$UNIT_LIMIT; args+=(+items=20000) ;;
+    spc) bin=$tree/build/unit_spc/obj/tb_sfh_spc; limit=$UNIT_LIMIT ;;
+  esac
+  if [ ! -x "$bin" ]; then
+    echo "NOT-RUN binary missing after the build"
+    return
+  fi
+  (cd "$tree" && timeout "$limit" "$bin" "${args[@]}") >"$log" 2>&1
+  code=$?
+
+  local fail pass assertion
+  fail=$(grep -E '^FAIL ' "$log" | tail -n 1)
+  pass=$(grep -E '^PASS ' "$log" | tail -n 1)
+  assertion=$(grep -E '%Error: .*(Assertion failed|\$fatal|\$error)|^%Fatal' "$log" | head -n 1)
+  if [ -n "$fail" ]; then
+    echo "$fail"
+  elif [ -n "$assertion" ]; then
+    echo "FAIL checker: $assertion"
+  elif [ $code -eq 124 ]; then
+    echo "NOT-RUN wall-clock limit of $limit s"
+  elif [ -n "$pass" ] && [ $code -eq 0 ]; then
+    echo "$pass"
+  else
+    echo "NOT-RUN no result line (exit code $code)"
+  fi
+}
+
+# unmutated tree, one build per bench and one run per test of the table
+baseline() {
+  local bench_list bench entry name seed base=$out/baseline
+  mkdir -p "$base"
+  bench_list=$(rows | cut -f 9 | cut -d/ -f1 | sort -u)
+  copy_tree "$base/tree"
+  for bench in $bench_list; do
+    (
+      rm -f "$base/$bench".*.result
+      if ! build_bench "$base/tree" "$base/build.$bench.log" "$bench"; then
+        for entry in $(rows | cut -f 9 | grep "^$bench/" | sort -u); do
+          echo "NOT-RUN build error, see $base/build.$bench.log" >"$base/${entry//\//.}.result"
+        done
+        exit 0
+      fi
+      for entry in $(rows | cut -f 9 | grep "^$bench/" | sort -u); do
+        name=${entry#*/}
+        seed=${name##*:}
+        name=${name%%:*}
+        run_test "$base/tree" "$base/${entry//\//.}.log" "$bench" "$name" "$seed" >"$base/${entry//\//.}.result"
+      done
+    ) &
+  done
+  wait
+  for entry in $(rows | cut -f 9 | sort -u); do
+    printf 'baseline %s: %s\n' "$entry" "$(cat "$base/${entry//\//.}.result" 2>/dev/null || echo 'NOT-RUN no result')"
+  done
+}
+
+# one mutant: copy, check the line, apply, build, run
+one() {
+  local row=$1
+  local id unit file line old new test bench name seed dir tree current status
+  id=$(field "$row" 1)
+  unit=$(field "$row" 2)
+  file=$(field "$row" 4)
+  line=$(field "$row" 5)
+  old=$(field "$row" 7)
+  new=$(field "$row" 8)
+  test=$(field "$row" 9)
+  dir=$out/$id
+  tree=$dir/tree
+  mkdir -p "$dir"
+  rm -f "$dir/result"
+
+  if [ "$test" = "-" ] || [ -z "$test" ]; then
+    echo "$id NOT-RUN no test named in the table" >"$dir/result"
+    return
+  fi
+  bench=${test%%/*}
+  name=${test#*/}
+  seed=${name##*:}
+  name=${name%%:*}
+
+  base=$out/baseline/${test//\//.}.result
+  if [ -f "$base" ] && ! grep -q '^PASS' "$base"; then
+    echo "$id NOT-RUN $test does not pass on the unmutated tree ($(cut -c1-80 "$base"))" >"$dir/result"
+    return
+  fi
+
+  copy_tree "$tree"
+  current=$(sed -n "${line}p" "$tree/$file" 2>/dev/null | sed -e 's/^[[:space:]]*//' -e 's/[[:space:]]*$//')
+  if [ "$current" != "$old" ]; then
+    echo "$id LINE-GONE $file:$line no longer reads as the old text" >"$dir/result"
+    return
+  fi
+  OLD_TEXT=$old NEW_TEXT=$new awk -v target="$line" '
+    NR == target {
+      match($0, /^[[:space:]]*/)
+      print substr($0, 1, RLENGTH) ENVIRON["NEW_TEXT"]
+      next
+    }
+    { print }' "$tree/$file" >"$tree/$file.mutant" && mv "$tree/$file.mutant" "$tree/$file"
+  if diff -q "$root/$file" "$tree/$file" >/dev/null; then
+    echo "$id NOT-RUN the mutant left the file unchanged" >"$dir/result"
+    return
+  fi
+  diff "$root/$file" "$tree/$file" >"$dir/mutant.diff"
+
+  if ! build_bench "$tree" "$dir/build.log" "$bench"; then
+    echo "$id NOT-RUN build error, see $dir/build.log" >"$dir/result"
+    return
+  fi
+  status=$(run_test "$tree" "$dir/test.log" "$bench" "$name" "$seed")
+  case $status in
+    FAIL*) status="KILLED ${status#FAIL }" ;;
+    PASS*) status="SURVIVED ${status#PASS }" ;;
+  esac
+  echo "$id $status" >"$dir/result"
+
+  # the copy is only needed to rebuild by hand
+  rm -rf "$tree/build"
+}
+
+# the whole run is one function, so that the script can be edited while it runs
+main() {
+  mkdir -p "$out"
+  if [ "$1" = baseline ]; then
+    baseline
+    return 0
+  fi
+
+  if [ "$1" = all ]; then
+    baseline
+    ids=$(rows | cut -f 1,2 | while read -r id unit; do
+      if [ -z "$units" ] || [[ " $units " == *" $unit "* ]]; then echo "$id"; fi
+    done)
+  else
+    ids="$*"
+  fi
+
+  running=0
+  for id in $ids; do
+    row=$(rows | awk -F '\t' -v id="$id" '$1 == id')
+    if [ -z "$row" ]; then
+      echo "$id NOT-RUN no such row"
+      continue
+    fi
+    one "$row" &
+    running=$((running + 1))
+    if [ $running -ge "$jobs" ]; then
+      wait -n
+      running=$((running - 1))
+    fi
+  done
+  wait
+
+  killed=0
+  survived=0
+  notrun=0
+  unwaived=0
+  for id in $ids; do
+    result=$(cat "$out/$id/result" 2>/dev/null || echo "$id NOT-RUN no result written")
+    note=$(rows | awk -F '\t' -v id="$id" '$1 == id { print $10 }')
+    case $(echo "$result" | cut -d' ' -f2) in
+      KILLED) killed=$((killed + 1)) ;;
+      SURVIVED)
+        survived=$((survived + 1))
+        if [[ $note == waived:* ]]; then
+          result="$result ($note)"
+        else
+          unwaived=$((unwaived + 1))
+        fi
+        ;;
+      *) notrun=$((notrun + 1)); unwaived=$((unwaived + 1)) ;;
+    esac
+    echo "$result"
+  done
+  echo "$killed killed, $survived survived, $notrun not run"
+
+  # a survivor needs a waiver in the note column, and a row that did not run is never a pass
+  if [ $check -eq 1 ] && [ $unwaived -gt 0 ]; then
+    echo "mutants: $unwaived rows survived without a waiver or did not run"
+    return 1
+  fi
+}
+
+main "$@"
+exit $?

@@ -84,6 +84,6 @@ Each line names what does not work or was not done, and why. Tests listed in `dv
 - The splitter's path that closes a cut-through frame cut short at its `FRAME_END` is not reached by any test, because the arbiter now reads every word a bad frame has written.
 - A cut-through frame whose messages are all no-ops does not mark itself active in `sfh_spc`, which has no effect on records today but is not covered by a test.
 - Not yet tested: a latency histogram after a B-wait hold (DR-11), loading all 4,096 random locators under traffic (DR-16), and the snapshot cases of the design review (DR-05, DR-10, DR-18, DR-20).
-- The mutant table (`dv/mutants/mutants.tsv`, 30 deliberate test bugs) is drawn and committed, but its runner is not committed and no mutant result is claimed here.
+- Mutants (`make mutants`, outside CI): of the 29 rows left (m26 left the table because it does not build), 13 were killed, 10 survived and 6 did not run, on a tree taken while the RTL was still changing. The survivors and their missing tests are listed in `doc/mutants.rst`; none is waived and no equivalence is proven yet. The speculation controller's rows ran before its unit tests passed, so they must be run again.
 - Coverage is not collected yet.
 - `sfh_arb.v` (about 830 lines) and `sfh_spc.v` (about 950 lines) are over the 600-line guide.
