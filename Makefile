@@ -16,7 +16,6 @@ RTL_FLAGS := -Irtl/include $(addprefix -f ,$(RTL_F)) $(RTL_TOP)
 BUILDS := default no_lineb
 DEFS_default :=
 DEFS_no_lineb := -DSFH_NO_LINEB
-DEFS_no_spec := -DSFH_NO_SPEC
 
 .PHONY: all lint lint-regs elab test model clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
