@@ -13,8 +13,9 @@ LINT_VLT_ALL := $(wildcard rtl/*/*.vlt)
 RTL_FLAGS := -Irtl/include $(addprefix -f ,$(RTL_F)) $(RTL_TOP)
 
 # shipped builds and their defines
-BUILDS := default no_lineb
+BUILDS := default no_spec no_lineb
 DEFS_default :=
+DEFS_no_spec := -DSFH_NO_SPEC
 DEFS_no_lineb := -DSFH_NO_LINEB
 
 .PHONY: all lint lint-regs elab test model clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))

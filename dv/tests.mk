@@ -1,18 +1,19 @@
 # top-level testbench and its test list
 
-TB_DIR := build/tb/default
-TB_BIN := $(TB_DIR)/Vsfh_tb
 TB_SV := dv/tb/sfh_dpi_pkg.sv dv/tb/sfh_tb_pkg.sv dv/tb/sfh_tb_scoreboard.sv dv/tb/sfh_tb_agent.sv dv/tb/sfh_tb.sv
+TB_INC := $(wildcard dv/tb/*.svh)
 TB_CHECKERS := $(wildcard dv/checkers/*.sv)
 TB_C := $(filter-out dv/c/sfh_model_selftest.c,$(wildcard dv/c/*.c))
-TB_C_OBJS := $(patsubst dv/c/%.c,$(TB_DIR)/c/%.o,$(TB_C))
 TB_CC := gcc -std=c11 -O2 -Wall -Wextra
 VERILATOR_ROOT_DIR = $(shell $(VERILATOR) --getenv VERILATOR_ROOT)
+NPROC := $(shell nproc 2>/dev/null || echo 2)
+TB_BUILD_JOBS ?= $(NPROC)
+TOP_JOBS ?= $(NPROC)
 
-TB_VFLAGS := --binary --timing --assert -j 2 \
+TB_VFLAGS := --binary --timing --assert -j $(TB_BUILD_JOBS) \
   --x-assign unique --x-initial unique \
   -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
-  --top-module sfh_tb -LDFLAGS -lm
+  --top-module sfh_tb -LDFLAGS -lm -Idv/tb
 
 # name and fixed seed of every top-level test
 TOP_TESTS := \
@@ -47,23 +48,53 @@ TOP_TESTS := \
   dr07_corrupt_sequence:38 \
   walk_then_new_gap:39
 
+# recovery tests: snapshots, stale symbols and the builds without speculation or line B
+TOP_TESTS_RECOVERY :=
+
+# load tests: busy symbols, long chains, FIFO holds and request scheduling
+TOP_TESTS_LOAD :=
+
+TOP_TESTS_default := $(TOP_TESTS) $(TOP_TESTS_RECOVERY) $(TOP_TESTS_LOAD)
+
+# builds with a top-level run, each with its own testbench binary
+TOP_BUILDS := default
+
 TOP_TIME_LIMIT := 120
 
-.PHONY: test-top tb-build
+.PHONY: test-top tb-build $(addprefix tb-build-,$(BUILDS)) $(addprefix test-top-,$(BUILDS))
 
-$(TB_DIR)/c/%.o: dv/c/%.c $(wildcard dv/c/*.h)
-	@mkdir -p $(dir $@)
-	$(TB_CC) -I$(VERILATOR_ROOT_DIR)/include/vltstd -Idv/c -c $< -o $@
+# one testbench per build, C objects included
+define TB_RULES
+$(1)_TB_DIR := build/tb/$(1)
+$(1)_TB_BIN := build/tb/$(1)/Vsfh_tb
+$(1)_TB_OBJS := $$(patsubst dv/c/%.c,build/tb/$(1)/c/%.o,$$(TB_C))
 
-$(TB_BIN): $(RTL_SRCS) $(TB_SV) $(TB_CHECKERS) $(TB_C_OBJS) rtl/include/sfh_params.vh rtl/include/sfh_regs.vh
-	@mkdir -p $(TB_DIR)
-	$(VERILATOR) $(TB_VFLAGS) --Mdir $(TB_DIR)/obj -o ../Vsfh_tb \
-	  $(RTL_FLAGS) $(TB_CHECKERS) $(TB_SV) $(abspath $(TB_C_OBJS))
+build/tb/$(1)/c/%.o: dv/c/%.c $$(wildcard dv/c/*.h)
+	@mkdir -p $$(dir $$@)
+	$$(TB_CC) -I$$(VERILATOR_ROOT_DIR)/include/vltstd -Idv/c -c $$< -o $$@
 
-tb-build: $(TB_BIN)
+$$($(1)_TB_BIN): $$(RTL_SRCS) $$(TB_SV) $$(TB_INC) $$(TB_CHECKERS) $$($(1)_TB_OBJS) rtl/include/sfh_params.vh rtl/include/sfh_regs.vh
+	@mkdir -p build/tb/$(1)
+	$$(VERILATOR) $$(TB_VFLAGS) $$(DEFS_$(1)) --Mdir build/tb/$(1)/obj -o ../Vsfh_tb \
+	  $$(RTL_FLAGS) $$(TB_CHECKERS) $$(TB_SV) $$(abspath $$($(1)_TB_OBJS))
 
+tb-build-$(1): $$($(1)_TB_BIN)
+
+test-top-$(1):
+	@mkdir -p build/tb/$(1)
+	@$$(MAKE) --no-print-directory tb-build-$(1) >build/tb/$(1)/build.log 2>&1 || \
+	  { rm -f $$($(1)_TB_BIN); tail -n 20 build/tb/$(1)/build.log; echo "testbench build $(1) failed"; }
+	@dv/tb/run_top.sh $$($(1)_TB_BIN) dv/tests/known_failures.txt $(if $(filter default,$(1)),,$(1)/) \
+	  build/tb/$(1)/logs $$(TOP_TIME_LIMIT) $$(TOP_JOBS) $$(TOP_TESTS_$(1))
+endef
+
+$(foreach b,$(BUILDS),$(eval $(call TB_RULES,$(b))))
+
+tb-build: tb-build-default
+
+# the testbenches build side by side, then each build's tests run in parallel
 test-top:
-	@mkdir -p $(TB_DIR)
-	@$(MAKE) --no-print-directory tb-build >$(TB_DIR)/build.log 2>&1 || \
-	  { rm -f $(TB_BIN); tail -n 20 $(TB_DIR)/build.log; echo "testbench build failed"; }
-	@dv/tb/run_top.sh $(TB_BIN) dv/tests/known_failures.txt $(TB_DIR)/logs $(TOP_TIME_LIMIT) $(TOP_TESTS)
+	@$(MAKE) --no-print-directory -k -j $(words $(TOP_BUILDS)) $(addprefix tb-build-,$(TOP_BUILDS)) \
+	  TB_BUILD_JOBS=$(TB_BUILD_JOBS) >/dev/null 2>&1 || true
+	@status=0; for b in $(TOP_BUILDS); do \
+	  $(MAKE) --no-print-directory test-top-$$b || status=1; done; exit $$status

@@ -1,21 +1,19 @@
 #!/usr/bin/env bash
-# usage: run_top.sh BINARY KNOWN_FAILURES LOG_DIR TIME_LIMIT NAME:SEED...
+# usage: run_top.sh BINARY KNOWN_FAILURES KEY_PREFIX LOG_DIR TIME_LIMIT JOBS NAME:SEED...
+# a known failure is listed as KEY_PREFIX followed by the test name
 set -u
 bin=$1
 known=$2
-logs=$3
-limit=$4
-shift 4
+prefix=$3
+logs=$4
+limit=$5
+jobs=$6
+shift 6
 
 mkdir -p "$logs"
-passed=0
-failed=0
-unlisted=0
 
-for entry in "$@"; do
-  name=${entry%%:*}
-  seed=${entry##*:}
-  log=$logs/$name.log
+run_one() {
+  local name=$1 seed=$2 log=$logs/$1.log code line
   if [ ! -x "$bin" ]; then
     line="FAIL $name: testbench binary $bin missing"
   else
@@ -32,13 +30,35 @@ for entry in "$@"; do
       line="FAIL $name: PASS printed but exit code $code"
     fi
   fi
+  echo "$line" >"$logs/$name.result"
+}
 
+# independent tests run side by side
+running=0
+for entry in "$@"; do
+  rm -f "$logs/${entry%%:*}.result"
+  run_one "${entry%%:*}" "${entry##*:}" &
+  running=$((running + 1))
+  if [ "$running" -ge "$jobs" ]; then
+    wait -n
+    running=$((running - 1))
+  fi
+done
+wait
+
+passed=0
+failed=0
+unlisted=0
+for entry in "$@"; do
+  name=${entry%%:*}
+  line=$(cat "$logs/$name.result" 2>/dev/null)
+  [ -n "$line" ] || line="FAIL $name: no result file"
   if [ "${line%% *}" = PASS ]; then
     passed=$((passed + 1))
     echo "$line"
   else
     failed=$((failed + 1))
-    if [ -f "$known" ] && grep -qE "^$name( |\$)" "$known"; then
+    if [ -f "$known" ] && grep -qE "^$prefix$name( |\$)" "$known"; then
       echo "$line (known failure)"
     else
       unlisted=$((unlisted + 1))

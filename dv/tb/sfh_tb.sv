@@ -1678,6 +1678,9 @@ module sfh_tb;
         fail("every walk finished before the second gap was requested");
   endtask
 
+  `include "sfh_tb_tests_recovery.svh"
+  `include "sfh_tb_tests_load.svh"
+
   initial begin
     finished = 1'b0;
     errors = 0;
@@ -1721,7 +1724,12 @@ module sfh_tb;
       "fifth_gap_dropped": test_fifth_gap_dropped();
       "dr07_corrupt_sequence": test_dr07_corrupt_sequence();
       "walk_then_new_gap": test_walk_then_new_gap();
-      default: fail($sformatf("unknown test %s", test_name));
+      default: begin
+        bit found;
+        run_recovery_test(test_name, found);
+        if (!found) run_load_test(test_name, found);
+        if (!found) fail($sformatf("unknown test %s", test_name));
+      end
     endcase
     finish_test();
   end

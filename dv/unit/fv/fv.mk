@@ -5,7 +5,7 @@ UNIT_FV_ITEMS ?= 20000
 UNIT_FV_C := dv/c/sfh_model.c dv/c/sfh_venue.c dv/c/sfh_dpi.c
 
 # the C files are built with gcc as C11, because Verilator would compile them as C++
-UNIT_FV_FLAGS := --binary --assert --timing -j 2 --top-module tb_sfh_fv --timescale 1ns/1ps \
+UNIT_FV_FLAGS := --binary --assert --timing -j $(NPROC) --top-module tb_sfh_fv --timescale 1ns/1ps \
 	--x-assign unique --x-initial unique -Irtl/include
 
 .PHONY: unit-fv
