@@ -85,7 +85,7 @@ Operators
 Running
 =======
 
-``dv/mutants/run.sh all`` first builds the unmutated tree once per bench in the table and runs every named test there. A row whose test does not pass on the unmutated tree is reported as not run, because its result would mean nothing. The rows then run three at a time. For each row the runner copies the tree (without ``build`` and ``.git``), checks that the line still reads as the ``old`` text, replaces it with the ``new`` text, builds the bench with its own make rule (``tb-build``, or ``unit-fv`` and ``unit-spc`` with an empty run list) and runs the test with the seed and plusargs of its suite. ``run.sh ID...`` runs single rows and ``run.sh baseline`` only the unmutated tree.
+``dv/mutants/run.sh all`` first builds the unmutated tree once per bench in the table and runs every named test there. A row whose test does not pass on the unmutated tree is reported as not run, because its result would mean nothing. The rows then run three at a time. For each row the runner copies the tree (without ``build`` and ``.git``), looks up the line that reads as the ``old`` text (the one nearest the drawn line number, because edits above it move lines), replaces it with the ``new`` text, builds the bench with its own make rule (``tb-build``, or ``unit-fv`` and ``unit-spc`` with an empty run list) and runs the test with the seed and plusargs of its suite. ``run.sh ID...`` runs single rows and ``run.sh baseline`` only the unmutated tree.
 
 .. list-table::
    :header-rows: 1
@@ -100,7 +100,7 @@ Running
    * - ``NOT-RUN``
      - The build failed, the test hit the wall-clock limit, gave no result line, or does not pass on the unmutated tree.
    * - ``LINE-GONE``
-     - The line no longer reads as the ``old`` text. It counts as not run.
+     - No line of the file reads as the ``old`` text any more. It counts as not run.
 
 The wall-clock limit is 900 s for a top-level test and 300 s for a unit test. The top-level limit is above the suite's, because the testbench's watchdog of 600,000 cycles takes about 300 s at the simulation speed of this testbench, and a hang must end at the watchdog to count as caught. The limits can be changed with ``MUTANT_TOP_LIMIT`` and ``MUTANT_UNIT_LIMIT``. The run ends with ``N killed, N survived, N not run``.
 

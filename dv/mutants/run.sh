@@ -147,9 +147,24 @@ one() {
   fi
 
   copy_tree "$tree"
-  current=$(sed -n "${line}p" "$tree/$file" 2>/dev/null | sed -e 's/^[[:space:]]*//' -e 's/[[:space:]]*$//')
-  if [ "$current" != "$old" ]; then
-    echo "$id LINE-GONE $file:$line no longer reads as the old text" >"$dir/result"
+
+  # edits elsewhere in the file move lines, so the old text is looked up and the nearest copy taken
+  line=$(OLD_TEXT=$old awk -v drawn="$line" '
+    {
+      text = $0
+      sub(/^[[:space:]]+/, "", text)
+      sub(/[[:space:]]+$/, "", text)
+      if (text == ENVIRON["OLD_TEXT"]) {
+        distance = NR > drawn ? NR - drawn : drawn - NR
+        if (best == "" || distance < best_distance) {
+          best = NR
+          best_distance = distance
+        }
+      }
+    }
+    END { print best }' "$tree/$file" 2>/dev/null)
+  if [ -z "$line" ]; then
+    echo "$id LINE-GONE $file no longer holds the old text" >"$dir/result"
     return
   fi
   OLD_TEXT=$old NEW_TEXT=$new awk -v target="$line" '
