@@ -84,7 +84,7 @@ test-top-$(1):
 	@mkdir -p build/tb/$(1)
 	@$$(MAKE) --no-print-directory tb-build-$(1) >build/tb/$(1)/build.log 2>&1 || \
 	  { rm -f $$($(1)_TB_BIN); tail -n 20 build/tb/$(1)/build.log; echo "testbench build $(1) failed"; }
-	@dv/tb/run_top.sh $$($(1)_TB_BIN) dv/tests/known_failures.txt $(if $(filter default,$(1)),,$(1)/) \
+	@dv/tb/run_top.sh $$($(1)_TB_BIN) dv/tests/known_failures.txt '$(if $(filter default,$(1)),,$(1)/)' \
 	  build/tb/$(1)/logs $$(TOP_TIME_LIMIT) $$(TOP_JOBS) $$(TOP_TESTS_$(1))
 endef
 
