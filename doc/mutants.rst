@@ -28,7 +28,7 @@ Table
    * - ``test``
      - Bench, test and seed that should catch the fault: ``top/NAME:SEED`` for the top-level testbench, ``fv/NAME:SEED`` for ``make unit-fv`` and ``spc/NAME:SEED`` for ``make unit-spc``.
    * - ``note``
-     - Empty, or ``waived:`` and the reason when the architect has waived a survivor.
+     - Empty, or ``waived:`` and the reason for a waived survivor.
 
 The table was committed before any run. A row leaves it only if it does not build or its line is gone, and later draws only add rows. The ``old`` and ``new`` text of a drawn row is never edited.
 
@@ -249,4 +249,4 @@ m22 needs no new test, because ``late_fill`` compares the lost interval that the
 Waivers
 =======
 
-No row is waived. At most two survivors may be waived, each with its reason in the ``note`` column, and only by the architect.
+No row is waived. At most two survivors may be waived, each with its reason in the ``note`` column.

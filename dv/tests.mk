@@ -54,7 +54,10 @@ TOP_TESTS_RECOVERY :=
 # load tests: busy symbols, long chains, FIFO holds and request scheduling
 TOP_TESTS_LOAD :=
 
-TOP_TESTS_default := $(TOP_TESTS) $(TOP_TESTS_RECOVERY) $(TOP_TESTS_LOAD)
+# operation tests: corruption campaign, table loading, statistics, resets and backpressure
+TOP_TESTS_OPERATION :=
+
+TOP_TESTS_default := $(TOP_TESTS) $(TOP_TESTS_RECOVERY) $(TOP_TESTS_LOAD) $(TOP_TESTS_OPERATION)
 
 # builds with a top-level run, each with its own testbench binary
 TOP_BUILDS := default

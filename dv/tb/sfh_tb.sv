@@ -1680,6 +1680,7 @@ module sfh_tb;
 
   `include "sfh_tb_tests_recovery.svh"
   `include "sfh_tb_tests_load.svh"
+  `include "sfh_tb_tests_operation.svh"
 
   initial begin
     finished = 1'b0;
@@ -1728,6 +1729,7 @@ module sfh_tb;
         bit found;
         run_recovery_test(test_name, found);
         if (!found) run_load_test(test_name, found);
+        if (!found) run_operation_test(test_name, found);
         if (!found) fail($sformatf("unknown test %s", test_name));
       end
     endcase
