@@ -485,10 +485,14 @@ Each symbol keeps its state in two banks, and a version bit names the bank that 
 
 After the reset sweep every symbol is clean. If ``CTRL.INIT_STALE`` is set when the first frame after reset is delivered, every symbol is stale instead.
 
-Commit point
-------------
+Commit point and scan
+---------------------
 
-The commit point ``C`` is the sequence number below which every delivered message is committed. It advances with in-order fills and with the scan, and it stops at the oldest open gap. With no gap open and no walk pending, ``C`` equals ``expected``.
+The commit point ``C`` is the sequence number below which every delivered message is committed. It advances with in-order fills and with the scan, and it stops at the oldest open gap. With no gap open, no scan running and no walk pending, ``C`` equals ``expected``.
+
+The scan applies logged messages to committed state in sequence order, one sequence number at a time, starting at the scan pointer. The scan pointer equals ``C``, except that a restore can move it back below ``C`` (see `Snapshots`_). The scan runs while a real gap is open, and after the last gap has closed until the scan ends. It never passes the start of the oldest open gap and never reads a message of the cut-through frame in flight. At ``C`` it applies a message whose symbol is speculative, poisoned or restoring, and ``C`` moves on with the scan pointer. Below ``C`` it applies a message only when its symbol is restoring, and ``C`` does not move. Every other message is passed over. A message at or below its symbol's applied point changes nothing, so scanning a range again is harmless.
+
+The scan end ``T`` is the highest of these values reached in the current session: one past each fill message that was logged rather than applied, and ``expected`` at each restore. It is the new session's first sequence number after a session change.
 
 Message handling
 ----------------
@@ -500,14 +504,27 @@ The handling of each message depends on how it was delivered and on its symbol's
 * A post-gap message (beyond an open real gap) of a clean or speculative symbol is applied speculatively, and the symbol becomes speculative. For a poisoned, lagging or restoring symbol it is logged and linked. For a stale symbol it is logged.
 * A fill at ``C`` for a clean, speculative or poisoned symbol is applied to committed state, and a speculative symbol becomes poisoned. Any other fill is logged unlinked, and its symbol becomes poisoned unless it is restoring or stale.
 
-When the oldest gap closes and other gaps remain, the scan applies the logged messages of speculative, poisoned and restoring symbols to committed state in sequence order up to the next gap, and ``C`` moves there. When the last gap closes, every speculative symbol becomes clean at once (a flip) and a ``COMMIT`` record goes out. The scan then continues to ``expected``, after which every poisoned symbol becomes lagging and replays its chain (a walk). A walk's messages produce ``REPLAY`` records, and a ``SYM_COMMIT`` record when the symbol becomes clean. A restoring symbol becomes clean when the scan reaches ``C``, or poisoned if a gap is open there.
+When the oldest gap closes and other gaps remain, the scan applies the logged messages of speculative, poisoned and restoring symbols up to the next gap, and ``C`` moves there. When the last gap closes, every speculative symbol becomes clean at once (a flip) and a ``COMMIT`` record goes out. The scan then continues until the scan pointer has reached both ``C`` and ``T``, and then ends at a point where no cut-through frame is in flight. At its end ``C`` moves to ``expected``. Every poisoned or restoring symbol with a logged message at or above ``T`` then becomes lagging and replays those messages in sequence order (a walk), and every other poisoned or restoring symbol becomes clean. A walk's messages produce ``REPLAY`` records, and a ``SYM_COMMIT`` record when the symbol becomes clean.
 
 Untouched symbols resume hedging within 16 cycles of the last missing message passing the block.
 
 Snapshots
 ---------
 
-A snapshot record for a stale symbol restores its state as of ``N`` and makes it restoring, and a ``RESTORE`` record goes out. A record is discarded and counted as late (``LATE_SNAPS``) if ``N`` is older than the oldest message the replay buffer still holds, or below the highest last sequence number of any lost interval of the current session. The highest, not the one reported last, is compared because gaps can be declared lost out of order. A snapshot with ``N`` at or beyond ``expected`` is accepted, and later messages of the symbol at or below ``N`` only consume their sequence numbers. A record for a symbol that is not stale is ignored and counted in ``LATE_SNAPS`` as well.
+A snapshot record is decided at its place in the message order, after every frame forwarded before its snapshot frame. ``N`` is the snapshot frame's sequence number. A record of unknown type or locator, or of a type whose action is not ``SNAPSHOT``, is a no-op and is not counted in ``LATE_SNAPS``. Every other record is handled by the first of these rules that matches.
+
+#. If its symbol is not stale, the record is ignored and counted in ``LATE_SNAPS``.
+#. If ``N`` is below ``L``, the highest last sequence number of any lost interval of the current session, the record is late. It is discarded and counted in ``LATE_SNAPS``. The highest, not the one reported last, is compared because gaps can be declared lost out of order. ``L`` is zero after reset, and a session change sets it to the new session's first sequence number minus one, which is the last number of the session change's own lost interval.
+#. If ``N`` is older than the oldest message the replay buffer still holds, the record is late, discarded and counted in ``LATE_SNAPS``. The oldest message held, ``O``, is the larger of the first sequence number of the current session and ``H - 8192``, where ``H`` is one past the highest sequence number passed on in the current session (a message of a bad cut-through frame counts, because its row has replaced the message 8,192 below it). ``N`` is older than ``O`` when ``N + 1 < O``, because a message above ``N`` may then have been overwritten.
+#. Otherwise the record restores its symbol.
+
+A restore sets the symbol's committed state from the record as described in `Fair value`_, with applied point ``N``, makes the symbol restoring, and sends a ``RESTORE`` record. In the same step the scan pointer moves back to ``N + 1`` if it is above ``N + 1``, so that the messages the symbol logged above ``N`` and below ``C`` are applied by the scan, and ``T`` becomes at least ``expected``, so that every message the symbol logged while it was stale is scanned. A restore with no gap open starts a scan if none is running, and that scan ends as described in `Message handling`_.
+
+A restoring symbol is never speculative, and no flip changes it. Its post-gap, live and cut-through messages are logged and linked, and its fills are logged unlinked, so every message above ``N`` is applied in sequence order by the scan or, after the scan has ended, by a walk. A message of the symbol at or below ``N`` only consumes its sequence number. This covers fills older than ``N`` and, for a snapshot with ``N`` at or beyond ``expected``, the messages up to ``N`` that arrive later.
+
+While the scan pointer is below ``C``, the messages from the scan pointer up are protected as if ``C`` were there: a good frame that would move ``expected`` past the scan pointer plus 8,192 is dropped, counted in ``DROPPED``, and its range is recovered later as a gap.
+
+A ``LOST`` or ``SESSION`` record makes every symbol stale, restoring symbols included and whatever their ``N``, and the scan pointer returns to ``C``. Such a symbol needs a new snapshot.
 
 Records
 =======
