@@ -33,6 +33,9 @@ Storage
    * - sequence mirror (``expected``, four gap entries)
      - 64 + 4 x (2 + 64 + 16)
      - flops
+   * - scan pointer, scan end, lowest restorable ``N + 1``
+     - 3 x 64
+     - flops
    * - first sequence number of the cut-through frame
      - 64
      - flops
@@ -86,6 +89,12 @@ Every item is decided in one stage that reads the state flops of its symbol. The
    * - any class, no-op
      - any
      - Row written only. A no-op fill at ``C`` advances ``C``.
+   * - SNAP
+     - stale, ``N + 1`` not below the restore bound
+     - ``SNAP`` on the committed bank, kind ``RESTORE``, hedge class 0. The symbol becomes restoring. See `Restores`_.
+   * - SNAP
+     - any other
+     - Counted in ``LATE_SNAPS``. A record of unknown type or locator, or of another action, is dropped without a count.
 
 Markers
 -------
@@ -97,7 +106,22 @@ Markers
 Scan
 ----
 
-The scan reads one row per cycle from slot ``C`` while ``C`` is below the scan limit, which is the start of the oldest open gap, or the last stored fill row after the last gap has closed. For a row of a speculative, poisoned or restoring symbol it issues an ``APPLY`` on the committed bank (kind ``COMMITTED``, hedge class 3) and pops the chain head when the row is linked. Other rows are skipped without using a fair-value slot. When the scan reaches its limit with no gap open, every poisoned symbol becomes lagging, every restoring symbol becomes clean, and ``C`` moves to ``expected``.
+The scan reads one row per cycle from the scan pointer while the pointer is below the scan limit, which is the start of the oldest open gap, or the scan end ``T`` after the last gap has closed. ``T`` is raised to one past every fill row that is stored rather than applied, and to ``expected`` at every restore. The scan pointer is passed to ``sfh_spc_replay`` as its ``commit`` input, and the read pointer there runs ahead of it by the rows in the candidate queue.
+
+While the scan pointer equals ``C``, a scan row of a speculative, poisoned or restoring symbol is issued as an ``APPLY`` on the committed bank (kind ``COMMITTED``, hedge class 3), the chain head is popped when the row is linked, and both pointers advance. A scan row below ``C`` is issued only for a restoring symbol, and only the scan pointer advances. Other rows are skipped without using a fair-value slot. A scan candidate whose sequence number is no longer the scan pointer is dropped.
+
+The scan ends once the last gap has closed, the scan pointer has reached both ``C`` and ``T``, no scan read is in flight and no cut-through frame is active. At the end every poisoned or restoring symbol with a chain becomes lagging, every one without a chain becomes clean, and ``C`` and the scan pointer move to ``expected``.
+
+Restores
+--------
+
+A snapshot record is decided like any input item. The restore bound is one register holding the lowest ``N + 1`` that can be restored. It is raised to the end of every lost interval (to ``expected`` when the marker's count is saturated and ``expected`` is higher), set to the new ``expected`` by ``SESSION``, set to the first message's sequence number after reset, and raised to ``n - 8191`` by every row write of sequence ``n``, which is computed when the item is registered. A record whose ``N + 1`` is below the bound, or whose symbol is not stale, is only counted.
+
+A restore issues one ``SNAP`` item with the record's bid, ask and tick on the committed bank, so ``sfh_fv`` sets the book, reseeds ``fv`` and sets the applied point to ``N``. In the same decision the symbol becomes restoring, ``T`` is raised to ``expected`` and the scan is marked running. When ``N + 1`` is below the scan pointer, the pointer moves back to ``N + 1`` and ``flush`` is raised for one cycle. The flush empties the candidate queue and resynchronizes the read pointer to the scan pointer, and it also frees every walk context, so the walking bits of all symbols are cleared with it and the lagging symbols are picked again and restart from their chain heads. A restarted walk reads the committed bank for its first row again, so nothing it built before is used.
+
+No chain links a restoring symbol's rows below ``C``, because rows logged while a symbol is stale are written unlinked and the rows linked after its restore lie at or above ``C``. The rescan therefore never pops a chain head. ``LOST`` and ``SESSION`` set the scan pointer to the new ``C``.
+
+``spc_walk_low`` is also kept at or below the scan pointer, so the arbiter drops a frame that would overwrite a row the rescan has not read yet.
 
 Walks
 -----
@@ -146,7 +170,7 @@ Scan rows, walk rows, start steps and finish steps share one read stage and are 
 Limitations
 -----------
 
-Snapshot restores are not built. Every snapshot record is counted in ``LATE_SNAPS`` and changes nothing, so a stale symbol stays stale until reset. The restoring state is handled wherever it appears in the tables above. The walk rule for a new gap makes the symbol poisoned rather than speculative for the rest of its chain, which commits the same values later and sends ``COMMITTED`` records for those rows instead of ``SPECULATIVE`` ones.
+A restore that moves the scan pointer back restarts every running walk from its chain head. The walk rule for a new gap makes the symbol poisoned rather than speculative for the rest of its chain, which commits the same values later and sends ``COMMITTED`` records for those rows instead of ``SPECULATIVE`` ones.
 
 One chain reads at most one row every 2 cycles. A single remaining walk therefore fills only half of the slots that live items leave free.
 

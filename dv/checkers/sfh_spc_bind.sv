@@ -9,6 +9,8 @@ bind sfh_spc sfh_spc_chk u_chk (
     .fvi_sym          (fvi_sym),
     .fvi_seq          (fvi_seq),
     .fvi_kind         (fvi_kind),
+    .fvi_price        (fvi_price),
+    .fvi_size         (fvi_size),
     .out_accept       (out_accept),
     .fv_host_slot_req (fv_host_slot_req),
     .out_host_slot_req(out_host_slot_req),
@@ -25,5 +27,15 @@ bind sfh_spc sfh_spc_chk u_chk (
     .append           (do_append),
     .append_linked    (l_cv),
     .append_slot      (s1_slot),
-    .append_tail      (l_tail)
+    .append_tail      (l_tail),
+    .walks_restart    (flush),
+    .restore          (restore),
+    .restore_state    (l_st),
+    .restore_n        (s1_seq),
+    .scan_pointer     (scan_q),
+    .state_write      (st_we),
+    .state_new        (st_new),
+    .state_from_input (l_take),
+    .input_state      (l_st),
+    .replay_state     (r_st)
 );

@@ -9,6 +9,8 @@ module sfh_spc_chk (
     fvi_sym,
     fvi_seq,
     fvi_kind,
+    fvi_price,
+    fvi_size,
     out_accept,
     fv_host_slot_req,
     out_host_slot_req,
@@ -25,7 +27,17 @@ module sfh_spc_chk (
     append,
     append_linked,
     append_slot,
-    append_tail
+    append_tail,
+    walks_restart,
+    restore,
+    restore_state,
+    restore_n,
+    scan_pointer,
+    state_write,
+    state_new,
+    state_from_input,
+    input_state,
+    replay_state
 );
 
   `include "sfh_params.vh"
@@ -40,6 +52,8 @@ module sfh_spc_chk (
   input logic [SFH_SYM_W-1:0] fvi_sym;
   input logic [SFH_SEQ_W-1:0] fvi_seq;
   input logic [SFH_RK_W-1:0] fvi_kind;
+  input logic [SFH_PRICE_W-1:0] fvi_price;
+  input logic [SFH_QTY_W-1:0] fvi_size;
   input logic out_accept;
   input logic fv_host_slot_req;
   input logic out_host_slot_req;
@@ -57,6 +71,16 @@ module sfh_spc_chk (
   input logic append_linked;
   input logic [SFH_SLOT_W-1:0] append_slot;
   input logic [SFH_SLOT_W-1:0] append_tail;
+  input logic walks_restart;
+  input logic restore;
+  input logic [SFH_SST_W-1:0] restore_state;
+  input logic [SFH_SEQ_W-1:0] restore_n;
+  input logic [SFH_SEQ_W-1:0] scan_pointer;
+  input logic state_write;
+  input logic [SFH_SST_W-1:0] state_new;
+  input logic state_from_input;
+  input logic [SFH_SST_W-1:0] input_state;
+  input logic [SFH_SST_W-1:0] replay_state;
 
   localparam int HOST_SLOT_LIMIT = 8;
 
@@ -115,7 +139,7 @@ module sfh_spc_chk (
         replay_seen[fvi_sym] <= 1'b1;
         replay_last[fvi_sym] <= fvi_seq;
       end
-      if (stale_all) begin
+      if (stale_all || walks_restart) begin
         replay_seen <= '0;
       end
     end
@@ -167,5 +191,56 @@ module sfh_spc_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
     append && append_linked |-> append_step != '0 && !append_step[SFH_SLOT_W-1])
   else $error("sfh_spc: chain append out of sequence order");
+
+  // snapshot restores
+  assert property (@(posedge clk) disable iff (!rst_n) restore |-> restore_state == SFH_SST_STALE)
+  else $error("sfh_spc: RESTORE for a symbol that is not stale");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    restore |=> session || stale_all || scan_pointer <= $past(
+      restore_n
+  ) + 64'd1)
+  else $error("sfh_spc: scan pointer above N+1 after a restore");
+
+  assert property (@(posedge clk) disable iff (!rst_n) scan_pointer <= spc_commit)
+  else $error("sfh_spc: scan pointer above the commit point");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    state_write && state_new == SFH_SST_SPEC |->
+      (state_from_input ? input_state : replay_state) inside {SFH_SST_CLEAN, SFH_SST_SPEC})
+  else $error("sfh_spc: symbol made speculative from a state other than clean or speculative");
+
+  // lost intervals seen on the item stream bound every accepted snapshot from below
+  logic [SFH_SEQ_W-1:0] lost_high;
+  logic lost_high_known;
+  wire lost_item = fvi_valid && fvi_op == 3'd3 && fvi_kind == SFH_RK_LOST;
+  wire session_item = fvi_valid && fvi_op == 3'd3 && fvi_kind == SFH_RK_SESSION;
+  wire [SFH_SEQ_W-1:0] lost_item_end = fvi_seq + {48'd0, fvi_price[SFH_COUNT_W-1:0]};
+  wire [SFH_SEQ_W-1:0] session_first = {16'd0, fvi_size[15:0], fvi_price};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lost_high <= '0;
+      lost_high_known <= 1'b1;
+    end else begin
+      if (fvi_valid && fvi_op == 3'd2) begin
+        assert (fvi_kind == SFH_RK_RESTORE)
+        else $error("sfh_spc: snapshot item with record kind %0d", fvi_kind);
+        assert (!lost_high_known || fvi_seq + 64'd1 >= lost_high)
+        else
+          $error(
+              "sfh_spc: RESTORE as of %0d below the lost interval ending at %0d", fvi_seq, lost_high
+          );
+      end
+      if (lost_item && lost_item_end > lost_high) begin
+        lost_high <= lost_item_end;
+        if (&fvi_price[SFH_COUNT_W-1:0]) lost_high_known <= 1'b0;
+      end
+      if (session_item) begin
+        lost_high <= session_first;
+        lost_high_known <= 1'b1;
+      end
+    end
+  end
 
 endmodule

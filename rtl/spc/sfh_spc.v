@@ -71,6 +71,7 @@ module sfh_spc (
   // fair-value ops and hedge classes
   localparam [2:0] OP_APPLY = 3'd0;
   localparam [2:0] OP_READ = 3'd1;
+  localparam [2:0] OP_SNAP = 3'd2;
   localparam [2:0] OP_MARK = 3'd3;
   localparam [1:0] HDG_NONE = 2'd0;
   localparam [1:0] HDG_NOW = 2'd1;
@@ -92,6 +93,7 @@ module sfh_spc (
   localparam integer PTR_W = 2 * SFH_SLOT_W;
   localparam integer HOST_W = 4;
   localparam [SFH_SEQ_W-1:0] ONE = 1;
+  localparam [SFH_SEQ_W:0] HELD_BACK = {{(SFH_SEQ_W + 1 - 32) {1'b0}}, SFH_REPLAY_DEPTH - 1};
 
   integer g;
 
@@ -113,6 +115,7 @@ module sfh_spc (
   reg [SFH_ITEM_W-1:0] s1_q;
   reg [SFH_SEQ_W-1:0] s1_end_q;
   reg [SFH_SEQ_W-1:0] s1_next_q;
+  reg [SFH_SEQ_W-1:0] s1_back_q;
 
   wire frame_busy;
   wire l_take;
@@ -133,12 +136,14 @@ module sfh_spc (
   wire [  SFH_SEQ_W-1:0] in_mk_seq = in_data[SFH_ITEM_MARKER_LSB+SFH_MK_SEQ_LSB+:SFH_SEQ_W];
   wire [SFH_COUNT_W-1:0] in_mk_count = in_data[SFH_ITEM_MARKER_LSB+SFH_MK_COUNT_LSB+:SFH_COUNT_W];
   wire [  SFH_SEQ_W-1:0] in_seq = in_data[SFH_ITEM_SEQ_LSB+:SFH_SEQ_W];
+  wire [    SFH_SEQ_W:0] in_back = {1'b0, in_seq} - HELD_BACK;
 
   always @(posedge clk) begin
     if (load) begin
       s1_q <= in_data;
       s1_end_q <= in_mk_seq + {{(SFH_SEQ_W - SFH_COUNT_W) {1'b0}}, in_mk_count};
       s1_next_q <= in_seq + ONE;
+      s1_back_q <= in_back[SFH_SEQ_W] ? {SFH_SEQ_W{1'b0}} : in_back[SFH_SEQ_W-1:0];
     end
   end
 
@@ -164,6 +169,8 @@ module sfh_spc (
   wire s1_noop = (s1_action == SFH_ACT_NOOP) || (s1_action == SFH_ACT_SNAPSHOT) ||
       s1_flags[SFH_IFLAG_UNKNOWN_TYPE] || s1_flags[SFH_IFLAG_UNKNOWN_LOC];
   wire [SFH_SLOT_W-1:0] s1_slot = s1_seq[SFH_SLOT_W-1:0];
+  wire s1_snap_rec = (s1_action == SFH_ACT_SNAPSHOT) && !s1_flags[SFH_IFLAG_UNKNOWN_TYPE] &&
+      !s1_flags[SFH_IFLAG_UNKNOWN_LOC];
 
   // sequence mirror
   reg [SFH_SEQ_W-1:0] expected_q;
@@ -172,6 +179,9 @@ module sfh_spc (
   reg [SFH_SEQ_W-1:0] oldest_q;
   reg mirror_new_q;
   reg [SFH_SEQ_W-1:0] commit_q;
+  reg [SFH_SEQ_W-1:0] scan_q;
+  reg [SFH_SEQ_W-1:0] restore_low_q;
+  reg session_based_q;
   reg scanning_q;
   reg [SFH_SEQ_W-1:0] scan_to_q;
   reg cut_active_q;
@@ -224,6 +234,8 @@ module sfh_spc (
   reg flip_spec;
   reg make_stale;
   reg scan_end;
+  reg restore;
+  reg flush;
   wire wk_set;
   wire [SFH_SYM_W-1:0] wk_set_sym;
   wire [SFH_SYM_W-1:0] rp_sym;
@@ -252,6 +264,7 @@ module sfh_spc (
       .wk_set_sym  (wk_set_sym),
       .wk_clr      (wk_clr),
       .wk_clr_sym  (rp_sym),
+      .wk_clear    (flush),
       .verdict_good(verdict_good),
       .prov_clear  (prov_clear),
       .flip_spec   (flip_spec),
@@ -346,7 +359,6 @@ module sfh_spc (
   reg [SFH_SLOT_W-1:0] link_next;
   reg r_pop;
   reg [CTX_OP_W-1:0] ctx_op;
-  reg flush;
   reg rollback;
   wire rp_valid;
   wire [SRC_W-1:0] rp_src;
@@ -387,7 +399,7 @@ module sfh_spc (
       .tail_slot  (ptr_tail),
       .scan_on    (scan_on),
       .scan_limit (scan_limit),
-      .commit     (commit_q),
+      .commit     (scan_q),
       .expected   (expected_q),
       .pick_valid (pick_valid),
       .pick_sym   (pick_sym),
@@ -474,7 +486,8 @@ module sfh_spc (
   assign l_take = s1_valid && d_go && !frame_busy && !burst_tail_q && !l_hold;
   wire r_take = rp_valid && d_go && !frame_busy && !l_take;
   wire b_take = b_valid && d_go;
-  wire scan_left = commit_q < scan_to_q;
+  wire scan_behind = scan_q != commit_q;
+  wire scan_left = scan_behind || scan_q < scan_to_q;
   wire end_take = d_go && !frame_busy && !l_take && !r_take && scanning_q && !any_gap &&
       !mirror_new_q && !scan_left && !cut_active_q && !scan_busy;
 
@@ -483,14 +496,20 @@ module sfh_spc (
   wire l_stale = l_st == SFH_SST_STALE;
   wire r_replayable = r_st == SFH_SST_SPEC || r_st == SFH_SST_POISONED || r_st == SFH_SST_RESTORING;
   wire r_lagging = r_st == SFH_SST_LAGGING;
+  wire r_restoring = r_st == SFH_SST_RESTORING;
   wire at_commit = s1_seq == commit_q;
-  wire rp_at_commit = rp_seq == commit_q;
+  wire rp_at_scan = rp_seq == scan_q;
+  wire snap_late = s1_next_q < restore_low_q;
+  wire scan_back = s1_next_q < scan_q;
   wire rp_beyond_gap = any_gap && rp_seq >= oldest_q;
   wire rp_noop = rp_row[SFH_ROW_ACTION_LSB+:SFH_ACTION_W] == SFH_ACT_NOOP;
   wire [SFH_SLOT_W-1:0] head_off = l_head - bad_first_q;
   wire head_in_bad = {3'd0, head_off} < bad_count_q;
   wire other_gap_open = |(gap_open_q & ~(4'b0001 << mk_gap));
   wire lost_at_commit = mk_seq <= commit_q;
+
+  // a saturated count understates a long interval, which lies below expected
+  wire [SFH_SEQ_W-1:0] lost_end = (&mk_count && expected_q > s1_end_q) ? expected_q : s1_end_q;
   wire cut_first = l_take && !s1_marker && s1_class == SFH_CLASS_PROV && s1_flags[SFH_IFLAG_FIRST];
 
   // the mirror of expected is zero until the first frame ends, so the verdict takes the frame's
@@ -514,6 +533,7 @@ module sfh_spc (
   reg [1:0] i_hedge;
   reg do_append;
   reg commit_inc;
+  reg scan_inc;
   reg commit_lost;
   reg commit_end;
   reg scan_to_fill;
@@ -521,6 +541,7 @@ module sfh_spc (
   reg gap_set;
   reg last_closed;
   reg session;
+  reg lost_mark;
   reg cut_set;
   reg evt_replayed;
   reg evt_walk;
@@ -553,6 +574,7 @@ module sfh_spc (
     flip_spec = 1'b0;
     make_stale = 1'b0;
     scan_end = 1'b0;
+    restore = 1'b0;
     ptr_we = 1'b0;
     ptr_sym = s1_sym;
     ptr_head = l_head;
@@ -572,6 +594,7 @@ module sfh_spc (
     b_pop = 1'b0;
     do_append = 1'b0;
     commit_inc = 1'b0;
+    scan_inc = 1'b0;
     commit_lost = 1'b0;
     commit_end = 1'b0;
     scan_to_fill = 1'b0;
@@ -579,6 +602,7 @@ module sfh_spc (
     gap_set = 1'b0;
     last_closed = 1'b0;
     session = 1'b0;
+    lost_mark = 1'b0;
     cut_set = 1'b0;
     evt_replayed = 1'b0;
     evt_walk = 1'b0;
@@ -642,6 +666,7 @@ module sfh_spc (
             i_kind = SFH_RK_COMMIT;
           end
           if (mk_gap_state == SFH_GAP_LOST) begin
+            lost_mark = 1'b1;
             make_stale = 1'b1;
             flush = 1'b1;
             commit_lost = lost_at_commit;
@@ -671,8 +696,19 @@ module sfh_spc (
     end else if (l_take) begin
       row_we = s1_class != SFH_CLASS_SNAP;
       if (s1_class == SFH_CLASS_SNAP) begin
-        // snapshot restores are not built, so every record is counted as late
-        evt_late_snap = 1'b1;
+        if (s1_snap_rec && (!l_stale || snap_late)) begin
+          evt_late_snap = 1'b1;
+        end else if (s1_snap_rec) begin
+          // a restore below the scan pointer rereads from N+1, and the flush also restarts walks
+          restore = 1'b1;
+          flush = scan_back;
+          issue = 1'b1;
+          op = OP_SNAP;
+          i_kind = SFH_RK_RESTORE;
+          st_we = 1'b1;
+          st_new = SFH_SST_RESTORING;
+          st_prov = 1'b0;
+        end
       end else if (s1_noop) begin
         commit_inc   = s1_class == SFH_CLASS_FILL && at_commit;
         scan_to_fill = s1_class == SFH_CLASS_FILL && !at_commit;
@@ -764,10 +800,12 @@ module sfh_spc (
       i_hedge = HDG_SUPPRESS;
       case (rp_src)
         SRC_SCAN: begin
-          // a read ahead of a commit point that moved is dropped
-          if (rp_at_commit) begin
-            commit_inc = 1'b1;
-            if (r_replayable && !rp_noop) begin
+          // a read ahead of a scan pointer that moved is dropped, and below C only restoring
+          // symbols are applied
+          if (rp_at_scan) begin
+            scan_inc   = scan_behind;
+            commit_inc = !scan_behind;
+            if ((scan_behind ? r_restoring : r_replayable) && !rp_noop) begin
               issue = 1'b1;
               evt_replayed = 1'b1;
               if (r_cv && r_head == rp_slot) begin
@@ -874,6 +912,9 @@ module sfh_spc (
       bad_count_q <= {SFH_COUNT_W{1'b0}};
       walk_new_q <= 2'd0;
       walk_low_q <= {SFH_SEQ_W{1'b0}};
+      scan_q <= {SFH_SEQ_W{1'b0}};
+      restore_low_q <= {SFH_SEQ_W{1'b0}};
+      session_based_q <= 1'b0;
     end else begin
       oldest_q <= oldest_c;
       mirror_new_q <= gap_set || session;
@@ -911,6 +952,12 @@ module sfh_spc (
       if (scan_to_fill && s1_next_q > scan_to_q) begin
         scan_to_q <= s1_next_q;
       end
+      if (restore) begin
+        scanning_q <= 1'b1;
+        if (expected_q > scan_to_q) begin
+          scan_to_q <= expected_q;
+        end
+      end
 
       if (session) begin
         expected_q <= {{(SFH_SEQ_W - SFH_FV_W) {1'b0}}, mk_low};
@@ -935,13 +982,44 @@ module sfh_spc (
       if (scan_end && !walks_pending) begin
         walk_low_q <= commit_q;
       end
+
+      // scan pointer, equal to C unless a restore moved it back
+      if (session) begin
+        scan_q <= {{(SFH_SEQ_W - SFH_FV_W) {1'b0}}, mk_low};
+      end else if (make_stale) begin
+        scan_q <= (commit_lost && s1_end_q > commit_q) ? s1_end_q : commit_q;
+      end else if (restore && scan_back) begin
+        scan_q <= s1_next_q;
+      end else if (scan_inc) begin
+        scan_q <= scan_q + ONE;
+      end else if (commit_inc && !scan_behind) begin
+        scan_q <= commit_q + ONE;
+      end else if (commit_end || (!any_gap && !scanning_q)) begin
+        scan_q <= expected_q;
+      end
+
+      // lowest N+1 a snapshot may have: past every lost interval and every overwritten row
+      if (session) begin
+        restore_low_q   <= {{(SFH_SEQ_W - SFH_FV_W) {1'b0}}, mk_low};
+        session_based_q <= 1'b1;
+      end else if (lost_mark) begin
+        if (lost_end > restore_low_q) begin
+          restore_low_q <= lost_end;
+        end
+      end else if (row_we && !session_based_q) begin
+        restore_low_q   <= s1_seq;
+        session_based_q <= 1'b1;
+      end else if (row_we && s1_back_q > restore_low_q) begin
+        restore_low_q <= s1_back_q;
+      end
     end
   end
 
   assign spc_commit = commit_q;
   assign spc_walks_pending = walks_pending;
-  assign spc_walk_low = !walks_pending ? commit_q : (ctx_busy && ctx_low < walk_low_q) ?
+  wire [SFH_SEQ_W-1:0] walk_low = !walks_pending ? commit_q : (ctx_busy && ctx_low < walk_low_q) ?
       ctx_low : walk_low_q;
+  assign spc_walk_low = (scan_q < walk_low) ? scan_q : walk_low;
 
   // fair-value item
   wire fire = issue && d_go;

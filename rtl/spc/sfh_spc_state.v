@@ -22,6 +22,7 @@ module sfh_spc_state (
     wk_set_sym,
     wk_clr,
     wk_clr_sym,
+    wk_clear,
     verdict_good,
     prov_clear,
     flip_spec,
@@ -58,6 +59,7 @@ module sfh_spc_state (
   input wire [SFH_SYM_W-1:0] wk_set_sym;
   input wire wk_clr;
   input wire [SFH_SYM_W-1:0] wk_clr_sym;
+  input wire wk_clear;
   input wire verdict_good;
   input wire prov_clear;
   input wire flip_spec;
@@ -121,7 +123,7 @@ module sfh_spc_state (
                 st_q[s*SFH_SST_W+:SFH_SST_W] <= cv_q[s] ? SFH_SST_LAGGING : SFH_SST_CLEAN;
               end
             end
-            if (wk_clr && wk_clr_sym == s) begin
+            if (wk_clear || (wk_clr && wk_clr_sym == s)) begin
               wk_q[s] <= 1'b0;
             end else if (wk_set && wk_set_sym == s) begin
               wk_q[s] <= 1'b1;
