@@ -504,6 +504,11 @@ When the oldest gap closes and other gaps remain, the scan applies the logged me
 
 Untouched symbols resume hedging within 16 cycles of the last missing message passing the block.
 
+Walk finish
+-----------
+
+A walk that has caught up with the live stream finishes within a bound, however often its symbol trades. Let symbol ``X`` be lagging, and let ``F`` be a cut-through frame with a good ``VERDICT`` record and a kept message count ``n`` (value bits 15:0 of that record). If the ``REPLAY`` record of the last message of ``X`` below the first sequence number of ``F`` goes out before the ``VERDICT`` record of ``F``, the ``SYM_COMMIT`` record of ``X`` goes out at most ``n + 16`` cycles after that ``VERDICT`` record, and ``X`` is clean from that record on. Cycles in which ``m_rec_tready`` is low are not counted, and neither is one cycle for each table write accepted in that time. Live messages wait while a walk finishes, so the records of other symbols can be delayed by as much.
+
 Snapshots
 ---------
 

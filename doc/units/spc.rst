@@ -104,7 +104,7 @@ Walks
 
 Lagging symbols are picked for a free walk context by a pipelined priority pick over their state bits. There are four walk contexts. A new context first sends a start step through the candidate queue. At the state-bit stage the start step checks that the symbol is still lagging with a chain and loads the head and tail slots into the context. The sequence number of the head is counted back from ``expected`` by its slot difference over the next two cycles.
 
-Each context then chases its chain through the second copy of the link store. Reading a row of slot ``s`` reads the replay buffer bank and the link of ``s`` in the same cycle. In the next cycle the link becomes the context's next slot, and its sequence number is the previous one with the low 13 bits replaced by the new slot and the upper bits incremented when the slot wrapped. The row of the next slot is read in the cycle after that. The link store output reaches a read address only through the next-slot register and the context multiplexer.
+Each context then chases its chain through the second copy of the link store at one row per cycle. Reading the row of slot ``s`` reads the replay buffer bank and the link of ``s`` in the same cycle. In the next cycle the link store output is the next slot ``n``, and it addresses the replay buffer bank and the link store directly, so the row of ``n`` and its link are read one cycle after those of ``s``.
 
 .. list-table::
    :header-rows: 1
@@ -113,43 +113,53 @@ Each context then chases its chain through the second copy of the link store. Re
      - Walk context
      - Candidate path
    * - 0
-     - row and link of slot ``s`` read, ``s`` becomes the last row read
+     - row and link of ``s`` read, ``s`` becomes the last row read
      - entry for ``s`` enters the read stage
    * - 1
-     - link of ``s`` returns, next slot and its sequence number registered
-     - row of ``s`` in the read stage, moved to the candidate register or queue
+     - link of ``s`` returns and is the address of the row and link of ``n``
+     - row of ``s`` in the read stage, moved to the candidate register or queue, entry for ``n`` enters the read stage
    * - 2
-     - row of the next slot read (cycle 0 of the next row)
+     - link of ``n`` returns and addresses the next row
      - row of ``s`` decided at the state-bit stage when no live item takes the slot
 
-One chain thus reads a row every 2 cycles, and two running contexts are enough to offer a row in every cycle. A row is read only when its sequence number is below ``expected``, so a walk never passes a row of the cut-through frame in flight. Rows reach the state-bit stage in chain order. The first row reads the committed bank and writes the other bank, later rows read and write the other bank (kind ``REPLAY``, hedge class 3).
+The link store output is used as an address in the cycle it returns only when all of the following hold. Otherwise it is kept in the context's next-slot register and read from there in a later cycle.
 
-The link of a row is used only if the row was not the chain tail when it was read. Each context keeps its own copy of the tail, written from every chain-pointer write of its symbol (appends and undo entries). The copy is current one cycle after the write, which is also the first cycle in which the link store returns the link written with it.
+* ``s`` was not the chain tail when it was read. This is compared with the context's tail copy in cycle 0 and registered.
+* ``n`` lies below the mirror of ``expected``. Because ``s`` lies below it and no row is more than 8,192 numbers behind it, this holds exactly when ``n`` lies in the circular slot range from ``s`` (excluded) to the low 13 bits of the mirror (excluded), or that range is the whole ring. Two 13-bit compares of ``n`` against flops decide it.
+* The context wins the read stage, and the bank of ``n`` is not written by the live row of that cycle.
 
-Once a context has read its tail row, it sends a finish step behind it. At the state-bit stage the finish step compares the tail with the last row read. If they are equal, it flips ``ver``, the symbol becomes clean, and a ``READ`` of the new committed bank goes out with kind ``SYM_COMMIT`` and hedge class 1. If a row was appended meanwhile, the finish step does nothing, and the context reads the link of its last row again and continues. Such a link read takes the link port ahead of the row reads of other contexts.
+The path from the link store to the next read address is thus the fakeregfile clock-to-output time (218 ps in the ASAP7 library), the wrapper's row and lane multiplexers, a 2:1 multiplexer with the next-slot register, the read-stage request multiplexer and the bank's write-or-read address multiplexer, and the address pins of the link store and of one replay bank (16 macros each, 50 ps setup). The two range compares and the bank-conflict bit join the read enables beside it. Every other select on the path comes from flops, and no adder or 64-bit compare is on it. The sequence number of ``n`` (that of ``s`` with the low 13 bits replaced by ``n`` and the upper bits incremented when ``n`` is not above ``s``) is formed from the same output in the read stage, with the increment taken from flops, and feeds only registers.
 
-Read requests are served in fixed priority: the scan first, then walk context 0 before context 3. Start and finish steps take one candidate slot each and are decided between other contexts' rows. The priority makes the first walk finish first, which matters because a walk under steady live traffic can finish only in the short time between a ``FRAME_END`` and the next append to its symbol.
+Rows reach the state-bit stage in chain order. The first row reads the committed bank and writes the other bank, later rows read and write the other bank (kind ``REPLAY``, hedge class 3).
+
+Each context keeps its own copy of the tail, written from every chain-pointer write of its symbol (appends and undo entries). The copy is current one cycle after the write, which is also the first cycle in which the link store returns the link written with it. When a row has been appended after the tail row was read, the context reads the link of its last row again (a relink), which takes the link port ahead of the row reads, and the chase continues from the returned slot.
+
+In the cycle after a context has read its tail row, it sends a finish step. At the state-bit stage the finish step compares the tail with the last row read. If they are equal, it flips ``ver``, the symbol becomes clean, and a ``READ`` of the new committed bank goes out with kind ``SYM_COMMIT`` and hedge class 1. If a row was appended meanwhile, the finish step does nothing and the context relinks.
+
+A symbol with a message in most frames would rarely let a finish step find its tail unchanged, so a walk that has caught up is closed by a hold. A running context is caught up when it has read every row of its chain below the mirror of ``expected``: its next row is known and lies at or beyond the mirror, or it has read its tail, and no link read that could return a row below the mirror is in flight. When a ``FRAME_END`` other than a bad verdict is decided, every caught-up context becomes closing. From the next cycle, and while any context is closing, every live item (messages and markers) is held at the state-bit stage, and closing contexts read ahead of the scan and of the other contexts. No row can then be appended to a closing chain, and every row left on it lies below the new mirror of ``expected``, so the context reads them at one per cycle, its finish step finds the tail unchanged and flips. A context stops closing when its walk ends for any reason.
+
+The finish takes a bounded number of cycles. Let the ``FRAME_END`` of frame ``F`` with ``n`` kept messages be decided in cycle 0. At most four entries of other contexts or the scan are ahead in the read stage, the queue and the candidate register, because a read is made only while at most two wait. The closing contexts then have at most ``n`` rows to read (those of ``F``), at most one relink each and at most four finish steps, and their first read is made by cycle 2. No live row write takes a bank and every decision slot goes to a replay candidate, so one entry is decided per cycle, two cycles after its read. The last finish step is decided by cycle ``n + 12``, counting only cycles in which the state-bit stage may issue (``out_accept`` high and no slot left empty for a table write). The interface states ``n + 16`` cycles from the ``VERDICT`` record to the ``SYM_COMMIT`` record. A walk that is not yet caught up at a ``FRAME_END`` does not close there, and live items keep their priority until it is.
 
 A walk ends at its flip, at the gap rule below, or when its symbol is no longer lagging. Its context then drains: entries of that context still in the queue leave the candidate register without a decision, and the context is free when none is left. On a bad verdict every running context drops a next slot that came from a link read, and no context reads rows or links until the undo log has been unwound. The chase then resumes from the last row read, which lies below ``expected`` and therefore outside the rejected frame.
 
-Walks keep running while a real gap is open. A walk row at or beyond the start of the oldest real gap is not applied. If the walk has built anything, the symbol flips there, so every row below the gap is committed, and a ``READ`` of the new committed bank goes out in the same decision with kind ``SYM_COMMIT``, hedge class 1 and the sequence number of the last row applied. Because it is issued in the flip's own decision, the record precedes every later record of the symbol, such as the ``COMMITTED`` record of a fill at ``C``. The flip is counted in ``WALKS`` like a finished walk. The symbol becomes poisoned with that row as its chain head, and the scan and a later walk apply the rest once the gap fills. A walk that has built nothing stops there without a flip or a record.
+Walks keep running while a real gap is open. A walk row at or beyond the start of the oldest real gap is not applied. If the walk has built anything, the symbol flips there, so every row below the gap is committed, and a ``READ`` of the new committed bank goes out in the same decision with kind ``SYM_COMMIT``, hedge class 1 and the sequence number of the last row applied. Because it is issued in the flip's own decision, the record precedes every later record of the symbol, such as the ``COMMITTED`` record of a fill at ``C``. The flip is counted in ``WALKS`` like a finished walk. The symbol becomes poisoned with that row as its chain head, and the scan and a later walk apply the rest once the gap fills. A walk that has built nothing stops there without a flip or a record. A closing walk that meets the gap rule ends there as well.
 
 ``spc_walk_low`` is a lower bound. It is ``C`` at the end of the scan that made the oldest pending walks lagging, or the last row applied by a running walk when that is lower, and it is ``spc_commit`` when no walk is pending.
 
 Slot scheduler
 --------------
 
-A live item takes the fair-value slot when one is ready. Every other slot goes to the scan or a walk, except that one slot is left empty for each host table write request. The replay buffer banks are single-port, so a scan or walk read waits when the live row write of the same cycle uses its bank. Issue stops while ``out_accept`` is low.
+A live item takes the fair-value slot when one is ready, except while a walk is closing, when every live item waits. Every other slot goes to the scan or a walk, except that one slot is left empty for each host table write request. The replay buffer banks are single-port, so a scan or walk read waits when the live row write of the same cycle uses its bank. Issue stops while ``out_accept`` is low.
 
-Scan rows, walk rows, start steps and finish steps share one read stage and are read ahead into a queue of up to five candidates behind the candidate register. A new read is made only while at most two entries wait in the queue and the read stage. A scan candidate whose sequence number is no longer ``C`` when it is decided is dropped.
+Scan rows, walk rows, start steps and finish steps share one read stage and are read ahead into a queue of up to five candidates behind the candidate register. A new read is made only while at most two entries wait in the queue and the read stage. A relink takes the link port ahead of every row read. The read stage then serves closing contexts first, then the scan, then the other contexts, each group from context 0 to context 3. A scan candidate whose sequence number is no longer ``C`` when it is decided is dropped.
 
 Limitations
 -----------
 
 Snapshot restores are not built. Every snapshot record is counted in ``LATE_SNAPS`` and changes nothing, so a stale symbol stays stale until reset. The restoring state is handled wherever it appears in the tables above. The walk rule for a new gap makes the symbol poisoned rather than speculative for the rest of its chain, which commits the same values later and sends ``COMMITTED`` records for those rows instead of ``SPECULATIVE`` ones.
 
-One chain reads at most one row every 2 cycles. A single remaining walk therefore fills only half of the slots that live items leave free.
+While a walk closes, live items wait for up to ``n + 16`` cycles, once per walk. A frame arriving in that time can exceed the latency target, and a gap in B-wait whose missing range arrives then stays suppressed for as much longer.
 
-A walk finishes only when its finish step finds no row appended since its tail row was read. While every frame carries messages of the walking symbol, the walk catches up with the frame in flight, waits at ``expected``, and replays each frame's rows after its ``FRAME_END`` at the live rate of the symbol until a frame leaves a gap. The replay rate measured from the first to the last ``REPLAY`` record includes this catch-up time. ``make test-top`` (test ``replay_rate``, seed 23) measures 0.625 ``REPLAY`` records per cycle against the required 0.6.
+A walk that trails the live stream of its symbol replays that symbol's rows at the rate its live items leave free, and the replay rate measured from the first to the last ``REPLAY`` record includes this catch-up time.
 
 A finish step that finds an appended row and a start step for a symbol that is no longer lagging each take a candidate slot without issuing an item.
