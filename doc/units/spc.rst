@@ -128,17 +128,17 @@ The link store output is used as an address in the cycle it returns only when al
 * ``n`` lies below the mirror of ``expected``. Because ``s`` lies below it and no row is more than 8,192 numbers behind it, this holds exactly when ``n`` lies in the circular slot range from ``s`` (excluded) to the low 13 bits of the mirror (excluded), or that range is the whole ring. Two 13-bit compares of ``n`` against flops decide it.
 * The context wins the read stage, and the bank of ``n`` is not written by the live row of that cycle.
 
-The path from the link store to the next read address is thus the fakeregfile clock-to-output time (218 ps in the ASAP7 library), the wrapper's row and lane multiplexers, a 2:1 multiplexer with the next-slot register, the read-stage request multiplexer and the bank's write-or-read address multiplexer, and the address pins of the link store and of one replay bank (16 macros each, 50 ps setup). The two range compares and the bank-conflict bit join the read enables beside it. Every other select on the path comes from flops, and no adder or 64-bit compare is on it. The sequence number of ``n`` (that of ``s`` with the low 13 bits replaced by ``n`` and the upper bits incremented when ``n`` is not above ``s``) is formed from the same output in the read stage, with the increment taken from flops, and feeds only registers.
+The path from the link store to the next read address is thus the fakeregfile clock-to-output time (218 ps in the ASAP7 library), the wrapper's row and lane multiplexers, a 2:1 multiplexer with the next-slot register, the read-stage request multiplexer and the banks' write-or-read address multiplexers, and the address pins of the link store and of both replay banks (48 macros, 50 ps setup). Both banks are reached because bit 0 of the same output chooses the bank. The two range compares and the bank-conflict bit join the read enables beside it. Every other select on the path comes from flops, and no adder or 64-bit compare is on it. The sequence number of ``n`` (that of ``s`` with the low 13 bits replaced by ``n`` and the upper bits incremented when ``n`` is not above ``s``) is formed from the same output in the read stage, with the increment taken from flops, and feeds only registers.
 
 Rows reach the state-bit stage in chain order. The first row reads the committed bank and writes the other bank, later rows read and write the other bank (kind ``REPLAY``, hedge class 3).
 
-Each context keeps its own copy of the tail, written from every chain-pointer write of its symbol (appends and undo entries). The copy is current one cycle after the write, which is also the first cycle in which the link store returns the link written with it. When a row has been appended after the tail row was read, the context reads the link of its last row again (a relink), which takes the link port ahead of the row reads, and the chase continues from the returned slot.
+Each context keeps its own copy of the tail, written from every chain-pointer write of its symbol (appends and undo entries). The copy is current one cycle after the write, which is also the first cycle in which the link store returns the link written with it. When a row has been appended after the tail row was read, the context reads the link of its last row again (a relink), and the chase continues from the returned slot. A relink takes the link port ahead of every row read, so it is made in the cycle after the append unless another relink or the undo log is being served.
 
-In the cycle after a context has read its tail row, it sends a finish step. At the state-bit stage the finish step compares the tail with the last row read. If they are equal, it flips ``ver``, the symbol becomes clean, and a ``READ`` of the new committed bank goes out with kind ``SYM_COMMIT`` and hedge class 1. If a row was appended meanwhile, the finish step does nothing and the context relinks.
+In the cycle after a context has read its tail row, it sends a finish step that carries the slot of that row. At the state-bit stage the finish step flips only if the chain tail still equals the slot it carries. An unchanged tail means that nothing was appended after the tail row was read, so no row can have been read after it either. The flip changes ``ver``, the symbol becomes clean, and a ``READ`` of the new committed bank goes out with kind ``SYM_COMMIT`` and hedge class 1. A finish step that finds another tail does nothing, because the append has already started a relink, and the context sends a new finish step when it reaches the new tail.
 
-A symbol with a message in most frames would rarely let a finish step find its tail unchanged, so a walk that has caught up is closed by a hold. A running context is caught up when it has read every row of its chain below the mirror of ``expected``: its next row is known and lies at or beyond the mirror, or it has read its tail, and no link read that could return a row below the mirror is in flight. When a ``FRAME_END`` other than a bad verdict is decided, every caught-up context becomes closing. From the next cycle, and while any context is closing, every live item (messages and markers) is held at the state-bit stage, and closing contexts read ahead of the scan and of the other contexts. No row can then be appended to a closing chain, and every row left on it lies below the new mirror of ``expected``, so the context reads them at one per cycle, its finish step finds the tail unchanged and flips. A context stops closing when its walk ends for any reason.
+A symbol with a message in most frames would rarely let a finish step find its tail unchanged, so a walk that has caught up is closed by a hold. A running context whose head is known is caught up unless it holds a next slot below the mirror of ``expected``, a link returns in that cycle with a slot below the mirror (the range compare above), or it has a relink pending from before the previous ``FRAME_END``. When a ``FRAME_END`` other than a bad verdict is decided, every caught-up context becomes closing. From the next cycle, a live message of a closing symbol is held at the state-bit stage until that walk has ended, so no row can be appended to a closing chain, and every row left on it lies below the new mirror. Other live items keep their priority, except that while any context is closing, a live item waits one cycle after another live item whenever a replay candidate is ready, so replay candidates get at least every other slot. Closing contexts read ahead of the scan and the other contexts, in the order in which they became closing, and no other read is made in a cycle in which a closing context has a row or finish step to read. The closing context reads its remaining rows, its finish step finds the tail unchanged, and it flips. A context stops closing when its walk ends for any reason.
 
-The finish takes a bounded number of cycles. Let the ``FRAME_END`` of frame ``F`` with ``n`` kept messages be decided in cycle 0. At most four entries of other contexts or the scan are ahead in the read stage, the queue and the candidate register, because a read is made only while at most two wait. The closing contexts then have at most ``n`` rows to read (those of ``F``), at most one relink each and at most four finish steps, and their first read is made by cycle 2. No live row write takes a bank and every decision slot goes to a replay candidate, so one entry is decided per cycle, two cycles after its read. The last finish step is decided by cycle ``n + 12``, counting only cycles in which the state-bit stage may issue (``out_accept`` high and no slot left empty for a table write). The interface states ``n + 16`` cycles from the ``VERDICT`` record to the ``SYM_COMMIT`` record. A walk that is not yet caught up at a ``FRAME_END`` does not close there, and live items keep their priority until it is.
+The finish takes a bounded number of cycles. Let the ``FRAME_END`` of frame ``F`` with ``n`` kept messages be decided in cycle 0, and count only cycles in which the state-bit stage may issue (``out_accept`` high and no slot left empty for a table write). At most four entries are ahead in the read stage, the queue and the candidate register, because a read is made only while at most two wait. The closing contexts then have at most ``n`` rows (those of ``F``) and one finish step each to read. Another context or the scan can read only in a cycle in which no closing context has a request, which happens at most once after each relink. Replay candidates are decided in at least every other cycle, two cycles after their read, and a read blocked by a live row write is made up in the cycle after it. The last finish step of a context closed at ``F`` is therefore decided by cycle ``2n + 32``. The interface states ``2n + 40`` cycles from the ``VERDICT`` record to the ``SYM_COMMIT`` record. A walk that is not yet caught up at a ``FRAME_END`` does not close there.
 
 A walk ends at its flip, at the gap rule below, or when its symbol is no longer lagging. Its context then drains: entries of that context still in the queue leave the candidate register without a decision, and the context is free when none is left. On a bad verdict every running context drops a next slot that came from a link read, and no context reads rows or links until the undo log has been unwound. The chase then resumes from the last row read, which lies below ``expected`` and therefore outside the rejected frame.
 
@@ -149,16 +149,16 @@ Walks keep running while a real gap is open. A walk row at or beyond the start o
 Slot scheduler
 --------------
 
-A live item takes the fair-value slot when one is ready, except while a walk is closing, when every live item waits. Every other slot goes to the scan or a walk, except that one slot is left empty for each host table write request. The replay buffer banks are single-port, so a scan or walk read waits when the live row write of the same cycle uses its bank. Issue stops while ``out_accept`` is low.
+A live item takes the fair-value slot when one is ready. While a walk is closing, a live message of its symbol waits, and a live item that follows another live item waits one cycle when a replay candidate is ready. Every other slot goes to the scan or a walk, except that one slot is left empty for each host table write request. The replay buffer banks are single-port, so a scan or walk read waits when the live row write of the same cycle uses its bank. Issue stops while ``out_accept`` is low.
 
-Scan rows, walk rows, start steps and finish steps share one read stage and are read ahead into a queue of up to five candidates behind the candidate register. A new read is made only while at most two entries wait in the queue and the read stage. A relink takes the link port ahead of every row read. The read stage then serves closing contexts first, then the scan, then the other contexts, each group from context 0 to context 3. A scan candidate whose sequence number is no longer ``C`` when it is decided is dropped.
+Scan rows, walk rows, start steps and finish steps share one read stage and are read ahead into a queue of up to five candidates behind the candidate register. A new read is made only while at most two entries wait in the queue and the read stage. A relink takes the link port ahead of every row read. The read stage then serves closing contexts first, oldest closing first, then the scan, then the other contexts from context 0 to context 3. A scan candidate whose sequence number is no longer ``C`` when it is decided is dropped.
 
 Limitations
 -----------
 
 Snapshot restores are not built. Every snapshot record is counted in ``LATE_SNAPS`` and changes nothing, so a stale symbol stays stale until reset. The restoring state is handled wherever it appears in the tables above. The walk rule for a new gap makes the symbol poisoned rather than speculative for the rest of its chain, which commits the same values later and sends ``COMMITTED`` records for those rows instead of ``SPECULATIVE`` ones.
 
-While a walk closes, live items wait for up to ``n + 16`` cycles, once per walk. A frame arriving in that time can exceed the latency target, and a gap in B-wait whose missing range arrives then stays suppressed for as much longer.
+While a walk closes, a live message of its symbol and every item behind it wait until the flip, once per walk. A frame whose first message is of that symbol can then exceed the latency target, and the same holds for the missing range of a gap in B-wait. The other live items lose at most every other slot during the closing.
 
 A walk that trails the live stream of its symbol replays that symbol's rows at the rate its live items leave free, and the replay rate measured from the first to the last ``REPLAY`` record includes this catch-up time.
 

@@ -9,6 +9,9 @@ const
   NSYM : 2;
   NGAP : 2;
   CTMAX : 2;
+  -- clocks from a good verdict to the flip of every walk it closed: the rows
+  -- of that frame and one finish step per symbol
+  CLOSE_MAX : CTMAX + NSYM;
 
 type
   seq_t : 0..MAXSEQ;
@@ -74,6 +77,8 @@ var
   head : array [sym_t] of ptr_t;
   tail : array [sym_t] of ptr_t;
   walk_ptr : array [sym_t] of ptr_t;
+  closing : array [sym_t] of boolean;
+  close_age : array [sym_t] of 0..CLOSE_MAX;
   row_written : array [seq_t] of boolean;
   row_linked : array [seq_t] of boolean;
   row_sym : array [seq_t] of sym_t;
@@ -238,11 +243,23 @@ begin
   endif;
 end;
 
+procedure end_closing(s : sym_t);
+begin
+  closing[s] := false;
+  undefine close_age[s];
+end;
+
 procedure make_stale(s : sym_t);
 begin
   clear_chain(s);
   st[s] := st_stale;
   built[s] := false;
+  end_closing(s);
+end;
+
+function any_closing() : boolean;
+begin
+  return exists s : sym_t do closing[s] endexists;
 end;
 
 -- state-bit stage for a message
@@ -356,6 +373,13 @@ begin
         if prov[s] then
           ver[s] := 1 - ver[s];
         endif;
+        -- a walk that has read every row below the frame closes: live items
+        -- wait until it has flipped
+        if st[s] = st_lagging
+           & (walk_ptr[s] = none() | walk_ptr[s] >= ct_first) then
+          closing[s] := true;
+          close_age[s] := 0;
+        endif;
       else
         if undo_valid[s] then
           -- unlink the appends of the rejected frame, and empty the chain
@@ -382,6 +406,7 @@ begin
             st[s] := st_clean;
             built[s] := false;
             clear_chain(s);
+            end_closing(s);
           endif;
         endif;
       endif;
@@ -497,12 +522,22 @@ begin
   endif;
   built[s] := true;
   walk_ptr[s] := next_row[n];
-  if walk_ptr[s] = none() then
-    ver[s] := 1 - ver[s];
-    st[s] := st_clean;
-    built[s] := false;
-    clear_chain(s);
-  endif;
+end;
+
+-- finish step: the walk has read its tail and nothing was appended since
+procedure walk_finish(s : sym_t);
+begin
+  assert built[s] "walk finishes without a row replayed";
+  ver[s] := 1 - ver[s];
+  st[s] := st_clean;
+  built[s] := false;
+  clear_chain(s);
+  end_closing(s);
+end;
+
+function walk_at_tail(s : sym_t) : boolean;
+begin
+  return st[s] = st_lagging & walk_ptr[s] = none();
 end;
 
 function walk_ready(s : sym_t) : boolean;
@@ -585,6 +620,8 @@ begin
     head[s] := MAXSEQ + 1;
     tail[s] := MAXSEQ + 1;
     walk_ptr[s] := MAXSEQ + 1;
+    closing[s] := false;
+    undefine close_age[s];
     undo_valid[s] := false;
     undefine undo_tail[s];
     bank[s][0] := 0;
@@ -781,10 +818,16 @@ begin
   if !scanning & !gap_open() then
     scan_to := scan_ptr;
   endif;
+  for s : sym_t do
+    if closing[s] then
+      assert close_age[s] < CLOSE_MAX "closing walk not finished within the bound";
+      close_age[s] := close_age[s] + 1;
+    endif;
+  endfor;
 end;
 
 rule "clock, live item"
-  inq_valid
+  inq_valid & !any_closing()
 ==>
 begin
   advance();
@@ -795,7 +838,7 @@ begin
 end;
 
 rule "clock, scan"
-  !inq_valid & (scanning | gap_open()) & scan_ptr < scan_limit()
+  !inq_valid & !any_closing() & (scanning | gap_open()) & scan_ptr < scan_limit()
   & !(ct_active & scan_ptr >= ct_first)
 ==>
 begin
@@ -805,7 +848,7 @@ begin
 end;
 
 rule "clock, scan ends"
-  !inq_valid & scanning & !gap_open() & scan_ptr >= scan_to & !ct_active
+  !inq_valid & !any_closing() & scanning & !gap_open() & scan_ptr >= scan_to & !ct_active
 ==>
 begin
   advance();
@@ -815,17 +858,45 @@ end;
 
 ruleset s : sym_t do
   rule "clock, walk"
-    !inq_valid & walk_ready(s) & !scanning
+    !inq_valid & !any_closing() & walk_ready(s) & !scanning
   ==>
   begin
     advance();
     walk_step(s);
     canonical();
   end;
+
+  rule "clock, walk finish"
+    !inq_valid & !any_closing() & walk_at_tail(s) & !scanning
+  ==>
+  begin
+    advance();
+    walk_finish(s);
+    canonical();
+  end;
+
+  -- a closing walk takes every slot, ahead of live items and the scan
+  rule "clock, closing walk"
+    closing[s] & walk_ready(s)
+  ==>
+  begin
+    advance();
+    walk_step(s);
+    canonical();
+  end;
+
+  rule "clock, closing walk finish"
+    closing[s] & walk_at_tail(s)
+  ==>
+  begin
+    advance();
+    walk_finish(s);
+    canonical();
+  end;
 endruleset;
 
 rule "clock, idle"
-  !inq_valid & !pipe_empty()
+  !inq_valid & !any_closing() & !pipe_empty()
 ==>
 begin
   advance();
@@ -881,6 +952,9 @@ cover "stored fill waits for the scan"
 
 cover "walk in progress"
   exists s : sym_t do st[s] = st_lagging & built[s] endexists;
+
+cover "live item held while a walk closes"
+  inq_valid & exists s : sym_t do closing[s] & walk_ptr[s] != MAXSEQ + 1 endexists;
 
 cover "restoring symbol under scan"
   scanning & exists s : sym_t do st[s] = st_restoring endexists;

@@ -869,6 +869,36 @@ static void sc_replay_rate(void) {
   live(350, 100, 0);
 }
 
+/* one symbol, so the fill leaves a single chain of about 2,000 rows */
+static void sc_replay_chain(void) {
+  uint64_t gf, gc;
+  start(1100);
+  pace = 0;
+  live(20, 0, 0);
+  gap(4);
+  gf = last_gap_first;
+  gc = last_gap_count;
+  live(480, 0, 0);
+  fill_chunks(gf, gc, 2, 1, 0);
+  pace = 3;
+  live(420, 100, 0);
+}
+
+/* two symbols, each in nearly every frame, with cut-through frames at the line rate */
+static void sc_busy_finish(void) {
+  uint64_t gf, gc;
+  start(900);
+  pace = 0;
+  live(20, 0, 0);
+  gap(4);
+  gf = last_gap_first;
+  gc = last_gap_count;
+  live(300, 0, 0);
+  fill_chunks(gf, gc, 2, 1, 0);
+  pace = 3;
+  live(400, 0, 0);
+}
+
 /* DPI */
 
 int spc_arb_build(const char *test, unsigned seed) {
@@ -896,6 +926,8 @@ int spc_arb_build(const char *test, unsigned seed) {
     setup(seed, s, 1 + below(12));
     sc_random();
   } else if (!strcmp(test, "replay_rate")) setup(seed, 32, 8), sc_replay_rate();
+  else if (!strcmp(test, "replay_chain")) setup(seed, 1, 8), sc_replay_chain();
+  else if (!strcmp(test, "busy_finish")) setup(seed, 2, 8), sc_busy_finish();
   else fail("unknown test %s", test);
   if (!failed) finish_epoch();
   if (!failed) {

@@ -13,6 +13,7 @@ module tb_sfh_spc;
   localparam int STALL_LIMIT = 50000;
   localparam real MIN_REPLAY_RATE = 0.6;
   localparam real MIN_LIVE_RATE = 0.2;
+  localparam int FINISH_SLACK = 16;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -151,6 +152,7 @@ module tb_sfh_spc;
   bit need_live_in_walk;
   bit need_bad_in_walk;
   bit need_gap_in_walk;
+  bit check_finish;
 
   longint unsigned cycle = 0;
   longint unsigned max_cycles;
@@ -343,6 +345,12 @@ module tb_sfh_spc;
   int unsigned n_kind[16];
   int unsigned n_evt[SFH_BLOCK_CNT];
 
+  // walk finish rule of the interface: cycle by which each caught-up symbol must commit
+  longint unsigned finish_due[int];
+  int unsigned finish_armed;
+  int unsigned finish_met;
+  longint signed finish_margin = 64'sh7FFF_FFFF_FFFF_FFFF;
+
   function automatic longint unsigned rec_key(int e, logic [63:0] seq);
     return (longint'(e) << 48) | longint'(seq - spc_arb_epoch_start(e));
   endfunction
@@ -486,6 +494,20 @@ module tb_sfh_spc;
                rec_sym
                ));
         if (!e.good) bad_verdicts++;
+        if (e.good && check_finish) begin
+          for (int s = 0; s < SFH_NUM_SYMBOLS; s++) begin
+            longint unsigned seq_before;
+            longint unsigned value_before;
+            longint unsigned key;
+            if (replay_q[s].size() == 0 || finish_due.exists(s)) continue;
+            key = replay_q[s][replay_q[s].size()-1];
+            if (spc_arb_before(epoch, s, e.seq, seq_before, value_before) != 1) continue;
+            if (last_rec.exists(key) && last_rec[key].seq == seq_before) begin
+              finish_due[s] = cycle + longint'(e.value[15:0]) + FINISH_SLACK;
+              finish_armed++;
+            end
+          end
+        end
         if (e.good) begin
           foreach (prov_q[i]) begin
             check_final(prov_q[i].rec, "PROVISIONAL after a good VERDICT");
@@ -573,6 +595,12 @@ module tb_sfh_spc;
           end
         end
         replay_q[rec_sym].delete();
+        if (finish_due.exists(int'(rec_sym))) begin
+          longint signed margin = longint'(finish_due[int'(rec_sym)]) - longint'(cycle);
+          if (margin < finish_margin) finish_margin = margin;
+          finish_met++;
+          finish_due.delete(int'(rec_sym));
+        end
         if (spc_arb_expect(
                 epoch, rec_seq, known, noop, has, sym, value
             ) != 0 || known == 0 || noop != 0 || has == 0 || sym != int'(rec_sym))
@@ -657,6 +685,12 @@ module tb_sfh_spc;
              ));
       accept_low_run = out_accept === 1'b1 ? 0 : accept_low_run + 1;
       if (rec_valid === 1'b1) take_record();
+      foreach (finish_due[s])
+      if (finish_due[s] < cycle) begin
+        fail($sformatf("symbol %0d caught up with its walk but has no SYM_COMMIT by cycle %0d",
+                       s, finish_due[s]));
+        finish_due.delete(s);
+      end
       for (int b = 0; b < SFH_BLOCK_CNT; b++) if (spc_block_evt[b] === 1'b1) n_evt[b]++;
 
       if (slot_due.size() > 0 && fvi_valid === 1'b0 && slot_due[0] - SLOT_WINDOW < cycle)
@@ -921,6 +955,8 @@ module tb_sfh_spc;
       fail("no bad cut-through frame while walks were pending");
     if (go() && need_gap_in_walk && gap_in_walk == 0)
       fail("no gap opened while walks were pending");
+    if (go() && check_finish && finish_met == 0)
+      fail("no walk caught up with a cut-through frame before it finished");
   endtask
 
   task automatic configure();
@@ -930,7 +966,7 @@ module tb_sfh_spc;
     host_req_per_mille = 2;
     measure_rate = 1'b0;
     {need_bad_verdict, need_correction, need_commit, need_walk, need_lost, need_session} = '0;
-    {need_live_in_walk, need_bad_in_walk, need_gap_in_walk} = '0;
+    {need_live_in_walk, need_bad_in_walk, need_gap_in_walk, check_finish} = '0;
     scenario = test_name;
     case (test_name)
       "cut_through": begin
@@ -975,6 +1011,23 @@ module tb_sfh_spc;
       "replay_rate": begin
         need_walk = 1'b1;
         measure_rate = 1'b1;
+        idle_pct = 0;
+        accept_low_pct = 0;
+        host_req_per_mille = 0;
+      end
+      "replay_chain": begin
+        need_walk = 1'b1;
+        need_live_in_walk = 1'b1;
+        measure_rate = 1'b1;
+        check_finish = 1'b1;
+        idle_pct = 0;
+        accept_low_pct = 0;
+        host_req_per_mille = 0;
+      end
+      "busy_finish": begin
+        need_walk = 1'b1;
+        need_live_in_walk = 1'b1;
+        check_finish = 1'b1;
         idle_pct = 0;
         accept_low_pct = 0;
         host_req_per_mille = 0;
@@ -1064,7 +1117,7 @@ module tb_sfh_spc;
     if (failed) $display("FAIL spc_%s: seed %0d: %s", test_name, seed, fail_reason);
     else
       $display(
-          "PASS spc_%s (seed %0d, %0d items, %0d records, %0d commits, %0d walks, %0d corrections%s)",
+          "PASS spc_%s (seed %0d, %0d items, %0d records, %0d commits, %0d walks, %0d corrections%s%s)",
           test_name,
           seed,
           n_items,
@@ -1072,7 +1125,9 @@ module tb_sfh_spc;
           n_kind[SFH_RK_COMMIT],
           n_kind[SFH_RK_SYM_COMMIT],
           n_kind[SFH_RK_CORRECTION],
-          measure_rate ? {", ", reason} : ""
+          measure_rate ? {", ", reason} : "",
+          check_finish ? $sformatf(", %0d finishes bounded, least margin %0d cycles", finish_met,
+                                   finish_margin) : ""
       );
     $finish;
   end
