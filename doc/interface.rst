@@ -507,7 +507,7 @@ Untouched symbols resume hedging within 16 cycles of the last missing message pa
 Walk finish
 -----------
 
-A walk that has caught up with the live stream finishes within a bound, however often its symbol trades. Let symbol ``X`` be lagging, and let ``F`` be a cut-through frame with a good ``VERDICT`` record and a kept message count ``n`` (value bits 15:0 of that record). If the ``REPLAY`` record of the last message of ``X`` below the first sequence number of ``F`` goes out before the ``VERDICT`` record of ``F``, the ``SYM_COMMIT`` record of ``X`` goes out at most ``2n + 40`` cycles after that ``VERDICT`` record, and ``X`` is clean from that record on. Not counted are the cycles in which ``m_rec_tready`` is low, the 40 cycles after each run of them, and one cycle for each table write accepted in that time. A message of ``X`` that arrives before the ``SYM_COMMIT`` record waits, and the messages behind it wait with it.
+A walk that has caught up with the live stream finishes within a bound, however often its symbol trades. Let symbol ``X`` be lagging, and let ``F`` be a cut-through frame with a good ``VERDICT`` record and a kept message count ``n`` (value bits 15:0 of that record). If the ``REPLAY`` record of the last message of ``X`` below the first sequence number of ``F`` goes out before the ``VERDICT`` record of ``F``, the ``SYM_COMMIT`` record of ``X`` goes out at most ``2n + 40`` cycles after that ``VERDICT`` record, and ``X`` is clean from that record on. Not counted are the cycles in which ``m_rec_tready`` is low, the 40 cycles after each run of them, and one cycle for each table write accepted in that time. The bound does not apply when a bad ``VERDICT``, ``LOST`` or ``SESSION`` record goes out between the two records. A message of ``X`` that arrives before the ``SYM_COMMIT`` record waits, and the messages behind it wait with it.
 
 Snapshots
 ---------

@@ -78,6 +78,15 @@ fair-value pipeline has a read stage and a write stage with forwarding on
 symbol and physical bank. Live items have priority, then the scan, then the
 walks, and the choice between walks is free.
 
+A walk reads one row per clock. When it has read its tail it sends a finish
+step that carries the tail slot, and rows it reads later are decided after
+that step. The finish step flips the symbol only if the chain tail still
+equals the slot it carries. At a good verdict every walk that has read all
+its rows below the frame becomes closing. A live message of a closing
+symbol then waits, a live item that follows another live item waits while a
+closing walk has work, and closing walks go ahead of the scan and the other
+walks.
+
 A bank holds the number of the last message applied to it. Each write
 carries the value its message expects to find, which is the in-order
 predecessor of that symbol for the committed bank and the last message of
@@ -102,6 +111,9 @@ Ownership                                      a provisional write never meets a
                                                a committed path (fill, scan, snapshot) and a
                                                speculative path (provisional, post-gap, walk)
 Provisional bit                                no provisional bit is set while a gap is open
+Walk finish                                    a finish step that flips leaves no row of the chain
+                                               unread, and a closing walk flips within
+                                               2 x (frame length + symbols) clocks of its verdict
 Chains                                         appended in increasing order, head never past tail,
                                                the scan only pops a chain head
 Deadlock                                       every state has a successor
@@ -109,8 +121,9 @@ Deadlock                                       every state has a successor
 
 Cover points confirm two open gaps with a speculative symbol, a stored fill
 waiting for the scan, a walk in progress, a restoring symbol under scan, a
-provisional frame appending to a walking symbol, and a same-symbol write
-forwarded to the read stage.
+provisional frame appending to a walking symbol, a same-symbol write
+forwarded to the read stage, a live message of a closing symbol held, and a
+finish step that finds the tail moved.
 
 Results
 -------
@@ -148,6 +161,11 @@ snapshot. The symbol of a message is fixed by its number.
 
 The speculation model has one-message gaps, no B-wait and no line B, so it
 never opens a gap while a walk is pending, and decision 6 is not checked.
+A walk step reads and decides its row in one clock. The read stage, the
+candidate queue and the link store latency of the one-row-per-cycle chase
+are not modelled, so the order of a finish step and the rows read after it
+is imposed rather than checked, and the bound is in model clocks, not the
+cycles of the interface.
 The replay buffer does not wrap and has no window limit. The pipeline has
 two stages instead of the full depth of sfh_fv, so only the forwarding
 between adjacent stages is checked. Snapshot records reach sfh_spc only when
@@ -205,6 +223,14 @@ the plan. They belong in the specification.
 #. The scan and the walks never read a row of the cut-through frame in
    flight, and the rows of a rejected frame are never read before the
    retransmission rewrites them.
+#. A finish step carries the slot of the tail row it was sent for and flips
+   only if the chain tail still equals it. The model checks this rule, but
+   the case that needs it, a newer row read ahead and queued behind the
+   finish step, lies in the read stage, which the model leaves out.
+#. A walk closes only at a good verdict that finds it caught up, and from
+   then on the next live message of its symbol waits for the flip. Holding
+   it at an earlier point could wait on a row of the frame in flight, whose
+   verdict is behind the held message.
 
 Test cases from the counterexamples
 -----------------------------------

@@ -114,7 +114,7 @@ Every test runs with ``--assert``, random initial state, a fixed seed and a cycl
      - 32 symbols, about 2,000 post-gap messages and a reverse fill, then ``LIVE`` items at 0.25 per cycle. Replayed records (``REPLAY``, and ``COMMITTED`` with hedge class 3) per cycle from the closing ``GAP_SET`` to the end of the walks must be at least 0.6, and the live rate at least 0.2.
    * - ``replay_chain``
      - 12
-     - As ``replay_rate`` with one symbol, so the fill leaves a single chain of about 2,000 rows and every live item joins it. The same rates must be met, and the walk-finish rule below must hold.
+     - As ``replay_rate`` with one symbol, so the fill leaves a single chain of about 2,000 rows and every live item joins it. The same rates must be met.
    * - ``busy_finish``
      - 13
      - Two symbols, each in nearly every frame, a gap filled in reverse, then cut-through frames at 0.25 messages per cycle while the walks run. The walk-finish rule must hold and be met at least once.

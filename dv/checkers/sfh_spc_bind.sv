@@ -25,5 +25,11 @@ bind sfh_spc sfh_spc_chk u_chk (
     .append           (do_append),
     .append_linked    (l_cv),
     .append_slot      (s1_slot),
-    .append_tail      (l_tail)
+    .append_tail      (l_tail),
+    .walk_row         (u_replay.walk_row),
+    .walk_row_seq     (u_replay.row_seq_next),
+    .walk_closing     (u_replay.closing),
+    .frame_end_take   (walk_frame_end),
+    .frame_count      (mk_count),
+    .issue_open       (d_go && !frame_busy)
 );

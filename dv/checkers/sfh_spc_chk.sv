@@ -25,7 +25,13 @@ module sfh_spc_chk (
     append,
     append_linked,
     append_slot,
-    append_tail
+    append_tail,
+    walk_row,
+    walk_row_seq,
+    walk_closing,
+    frame_end_take,
+    frame_count,
+    issue_open
 );
 
   `include "sfh_params.vh"
@@ -57,6 +63,12 @@ module sfh_spc_chk (
   input logic append_linked;
   input logic [SFH_SLOT_W-1:0] append_slot;
   input logic [SFH_SLOT_W-1:0] append_tail;
+  input logic walk_row;
+  input logic [SFH_SEQ_W-1:0] walk_row_seq;
+  input logic [3:0] walk_closing;
+  input logic frame_end_take;
+  input logic [SFH_COUNT_W-1:0] frame_count;
+  input logic issue_open;
 
   localparam int HOST_SLOT_LIMIT = 8;
 
@@ -167,5 +179,40 @@ module sfh_spc_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
     append && append_linked |-> append_step != '0 && !append_step[SFH_SLOT_W-1])
   else $error("sfh_spc: chain append out of sequence order");
+
+  // walk chase and closing
+  localparam int CLOSE_SLACK = 32;
+
+  assert property (@(posedge clk) disable iff (!rst_n) walk_row |-> walk_row_seq < expected)
+  else $error("sfh_spc: walk read a row at or above expected");
+
+  logic [SFH_COUNT_W-1:0] close_frame_count;
+  logic [SFH_COUNT_W-1:0] close_count[4];
+  int unsigned close_age[4];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      close_frame_count <= '0;
+      for (int c = 0; c < 4; c++) close_age[c] <= 0;
+    end else begin
+      if (frame_end_take) close_frame_count <= frame_count;
+      for (int c = 0; c < 4; c++) begin
+        if (!walk_closing[c]) begin
+          close_age[c]   <= 0;
+          close_count[c] <= frame_end_take ? frame_count : close_frame_count;
+        end else if (issue_open) begin
+          assert (close_age[c] < 2 * int'(close_count[c]) + CLOSE_SLACK)
+          else
+            $error(
+                "sfh_spc: walk context %0d still closing %0d issue cycles after a frame of %0d",
+                c,
+                close_age[c],
+                close_count[c]
+            );
+          close_age[c] <= close_age[c] + 1;
+        end
+      end
+    end
+  end
 
 endmodule

@@ -9,9 +9,10 @@ const
   NSYM : 2;
   NGAP : 2;
   CTMAX : 2;
-  -- clocks from a good verdict to the flip of every walk it closed: the rows
-  -- of that frame and one finish step per symbol
-  CLOSE_MAX : CTMAX + NSYM;
+  -- clocks from a good verdict to the flip of a walk it closed: the rows of
+  -- that frame and one finish step per symbol, each of which may wait one
+  -- clock behind a live item
+  CLOSE_MAX : 2 * (CTMAX + NSYM);
 
 type
   seq_t : 0..MAXSEQ;
@@ -79,6 +80,9 @@ var
   walk_ptr : array [sym_t] of ptr_t;
   closing : array [sym_t] of boolean;
   close_age : array [sym_t] of 0..CLOSE_MAX;
+  fin_pend : array [sym_t] of boolean;
+  fin_slot : array [sym_t] of ptr_t;
+  last_live : boolean;
   row_written : array [seq_t] of boolean;
   row_linked : array [seq_t] of boolean;
   row_sym : array [seq_t] of sym_t;
@@ -249,12 +253,19 @@ begin
   undefine close_age[s];
 end;
 
+procedure end_finish(s : sym_t);
+begin
+  fin_pend[s] := false;
+  undefine fin_slot[s];
+end;
+
 procedure make_stale(s : sym_t);
 begin
   clear_chain(s);
   st[s] := st_stale;
   built[s] := false;
   end_closing(s);
+  end_finish(s);
 end;
 
 function any_closing() : boolean;
@@ -407,6 +418,7 @@ begin
             built[s] := false;
             clear_chain(s);
             end_closing(s);
+            end_finish(s);
           endif;
         endif;
       endif;
@@ -524,15 +536,20 @@ begin
   walk_ptr[s] := next_row[n];
 end;
 
--- finish step: the walk has read its tail and nothing was appended since
+-- finish step at the state-bit stage: it flips only if the tail is still the
+-- row it was sent for
 procedure walk_finish(s : sym_t);
 begin
-  assert built[s] "walk finishes without a row replayed";
-  ver[s] := 1 - ver[s];
-  st[s] := st_clean;
-  built[s] := false;
-  clear_chain(s);
-  end_closing(s);
+  if st[s] = st_lagging & tail[s] = fin_slot[s] then
+    assert walk_ptr[s] = none() "finish step flips with a row unread";
+    assert built[s] "walk finishes without a row replayed";
+    ver[s] := 1 - ver[s];
+    st[s] := st_clean;
+    built[s] := false;
+    clear_chain(s);
+    end_closing(s);
+  endif;
+  end_finish(s);
 end;
 
 function walk_at_tail(s : sym_t) : boolean;
@@ -545,6 +562,28 @@ begin
   return st[s] = st_lagging & walk_ptr[s] != none()
          & !(ct_active & walk_ptr[s] >= ct_first);
 end;
+
+-- a closing walk has a row or a finish step to decide, or a finish to send
+function closing_ready() : boolean;
+begin
+  return exists s : sym_t do
+    closing[s] & ((walk_ready(s) & !fin_pend[s]) | fin_pend[s] | walk_at_tail(s))
+  endexists;
+end;
+
+-- the live item waits: its symbol is closing, or it follows a live item
+-- while a closing walk has work
+function live_waits() : boolean;
+begin
+  return (inq.kind = it_msg & closing[inq.sym])
+         | (last_live & closing_ready());
+end;
+
+function live_goes() : boolean;
+begin
+  return inq_valid & !live_waits();
+end;
+
 
 -- one cycle of the pipeline
 function committed_path(p : path_t) : boolean;
@@ -622,11 +661,14 @@ begin
     walk_ptr[s] := MAXSEQ + 1;
     closing[s] := false;
     undefine close_age[s];
+    fin_pend[s] := false;
+    undefine fin_slot[s];
     undo_valid[s] := false;
     undefine undo_tail[s];
     bank[s][0] := 0;
     bank[s][1] := 0;
   endfor;
+  last_live := false;
   expd := 0;
   scan_ptr := 0;
   scan_to := 0;
@@ -818,6 +860,7 @@ begin
   if !scanning & !gap_open() then
     scan_to := scan_ptr;
   endif;
+  last_live := false;
   for s : sym_t do
     if closing[s] then
       assert close_age[s] < CLOSE_MAX "closing walk not finished within the bound";
@@ -827,7 +870,7 @@ begin
 end;
 
 rule "clock, live item"
-  inq_valid & !any_closing()
+  live_goes()
 ==>
 begin
   advance();
@@ -835,10 +878,11 @@ begin
   inq_valid := false;
   undefine inq;
   canonical();
+  last_live := any_closing();
 end;
 
 rule "clock, scan"
-  !inq_valid & !any_closing() & (scanning | gap_open()) & scan_ptr < scan_limit()
+  !live_goes() & !closing_ready() & (scanning | gap_open()) & scan_ptr < scan_limit()
   & !(ct_active & scan_ptr >= ct_first)
 ==>
 begin
@@ -848,7 +892,7 @@ begin
 end;
 
 rule "clock, scan ends"
-  !inq_valid & !any_closing() & scanning & !gap_open() & scan_ptr >= scan_to & !ct_active
+  !live_goes() & !closing_ready() & scanning & !gap_open() & scan_ptr >= scan_to & !ct_active
 ==>
 begin
   advance();
@@ -858,7 +902,7 @@ end;
 
 ruleset s : sym_t do
   rule "clock, walk"
-    !inq_valid & !any_closing() & walk_ready(s) & !scanning
+    !live_goes() & !closing_ready() & walk_ready(s) & !fin_pend[s] & !scanning
   ==>
   begin
     advance();
@@ -866,8 +910,16 @@ ruleset s : sym_t do
     canonical();
   end;
 
-  rule "clock, walk finish"
-    !inq_valid & !any_closing() & walk_at_tail(s) & !scanning
+  rule "walk sends its finish step"
+    walk_at_tail(s) & !fin_pend[s]
+  ==>
+  begin
+    fin_pend[s] := true;
+    fin_slot[s] := tail[s];
+  end;
+
+  rule "clock, finish step"
+    !live_goes() & fin_pend[s] & (closing[s] | !closing_ready())
   ==>
   begin
     advance();
@@ -875,28 +927,19 @@ ruleset s : sym_t do
     canonical();
   end;
 
-  -- a closing walk takes every slot, ahead of live items and the scan
+  -- a closing walk reads ahead of the scan and the other walks
   rule "clock, closing walk"
-    closing[s] & walk_ready(s)
+    !live_goes() & closing[s] & walk_ready(s) & !fin_pend[s]
   ==>
   begin
     advance();
     walk_step(s);
-    canonical();
-  end;
-
-  rule "clock, closing walk finish"
-    closing[s] & walk_at_tail(s)
-  ==>
-  begin
-    advance();
-    walk_finish(s);
     canonical();
   end;
 endruleset;
 
 rule "clock, idle"
-  !inq_valid & !any_closing() & !pipe_empty()
+  !inq_valid & !closing_ready() & !pipe_empty()
 ==>
 begin
   advance();
@@ -953,8 +996,11 @@ cover "stored fill waits for the scan"
 cover "walk in progress"
   exists s : sym_t do st[s] = st_lagging & built[s] endexists;
 
-cover "live item held while a walk closes"
-  inq_valid & exists s : sym_t do closing[s] & walk_ptr[s] != MAXSEQ + 1 endexists;
+cover "live item of a closing symbol held"
+  inq_valid & inq.kind = it_msg & closing[inq.sym];
+
+cover "finish step finds the tail moved"
+  exists s : sym_t do fin_pend[s] & st[s] = st_lagging & tail[s] != fin_slot[s] endexists;
 
 cover "restoring symbol under scan"
   scanning & exists s : sym_t do st[s] = st_restoring endexists;

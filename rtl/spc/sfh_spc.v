@@ -360,6 +360,8 @@ module sfh_spc (
   wire ctx_busy;
   wire scan_busy;
   wire [SFH_SEQ_W-1:0] ctx_low;
+  wire walk_frame_end = l_take && s1_marker && mk_kind == SFH_MK_FRAME_END;
+  wire walk_hold;
 
   wire scan_on = (scanning_q || any_gap) && !mirror_new_q;
   wire [SFH_SEQ_W-1:0] scan_limit = any_gap ? oldest_q : scan_to_q;
@@ -413,7 +415,12 @@ module sfh_spc (
       .next_sym   (r_next_sym),
       .ctx_busy   (ctx_busy),
       .scan_busy  (scan_busy),
-      .ctx_low    (ctx_low)
+      .ctx_low    (ctx_low),
+      .frame_end  (walk_frame_end),
+      .live_take  (l_take),
+      .live_marker(s1_marker),
+      .live_sym   (s1_sym),
+      .walk_hold  (walk_hold)
   );
 
   // touched list and undo log of the cut-through frame
@@ -470,7 +477,7 @@ module sfh_spc (
 
   // decision stage
   wire d_go = run_q && out_accept && !host_gap;
-  wire l_hold = !s1_marker && s1_class == SFH_CLASS_FILL && l_st == SFH_SST_LAGGING;
+  wire l_hold = (!s1_marker && s1_class == SFH_CLASS_FILL && l_st == SFH_SST_LAGGING) || walk_hold;
   assign l_take = s1_valid && d_go && !frame_busy && !burst_tail_q && !l_hold;
   wire r_take = rp_valid && d_go && !frame_busy && !l_take;
   wire b_take = b_valid && d_go;

@@ -38,7 +38,12 @@ module sfh_spc_replay (
     next_sym,
     ctx_busy,
     scan_busy,
-    ctx_low
+    ctx_low,
+    frame_end,
+    live_take,
+    live_marker,
+    live_sym,
+    walk_hold
 );
 
   `include "sfh_params.vh"
@@ -103,6 +108,11 @@ module sfh_spc_replay (
   output wire ctx_busy;
   output wire scan_busy;
   output reg [SFH_SEQ_W-1:0] ctx_low;
+  input wire frame_end;
+  input wire live_take;
+  input wire live_marker;
+  input wire [SFH_SYM_W-1:0] live_sym;
+  output wire walk_hold;
 
   localparam integer BANK_ADDR_W = SFH_SLOT_W - 1;
   localparam integer BANK_DEPTH = SFH_REPLAY_DEPTH / 2;
@@ -112,6 +122,7 @@ module sfh_spc_replay (
   localparam integer CNT_W = 3;
   localparam integer HIGH_W = SFH_SEQ_W - SFH_SLOT_W;
   localparam [SFH_SEQ_W-1:0] ONE = 1;
+  localparam [HIGH_W-1:0] HIGH_ONE = 1;
 
   integer c;
 
@@ -125,23 +136,30 @@ module sfh_spc_replay (
   reg [NUM_CTX-1:0] cbuilt_q;
   reg [SFH_SEQ_W-1:0] clast_seq_q[0:NUM_CTX-1];
 
-  // chase position: the next row to read, and the last row read
+  // chase position: a next row kept for later, and the last row read
   reg [NUM_CTX-1:0] chave_q;
   reg [SFH_SLOT_W-1:0] cnext_q[0:NUM_CTX-1];
   reg [SFH_SEQ_W-1:0] cnext_seq_q[0:NUM_CTX-1];
   reg [NUM_CTX-1:0] cread_q;
-  reg [SFH_SLOT_W-1:0] clink_q[0:NUM_CTX-1];
-  reg [SFH_SEQ_W-1:0] clink_seq_q[0:NUM_CTX-1];
+  reg [SFH_SLOT_W-1:0] crow_q[0:NUM_CTX-1];
+  reg [SFH_SEQ_W-1:0] crow_seq_q[0:NUM_CTX-1];
 
   // sequence number of the head, a slot difference and then one subtract
   reg [1:0] cpend_q[0:NUM_CTX-1];
   reg [SFH_SEQ_W-1:0] cbase_q[0:NUM_CTX-1];
   reg [SFH_SLOT_W:0] cdelta_q[0:NUM_CTX-1];
 
-  // chase read in flight
+  // closing walks, the order in which they closed, and relinks left over a frame end
+  wire [NUM_CTX-1:0] closing;
+  reg [NUM_CTX-1:0] colder[0:NUM_CTX-1];
+  reg [NUM_CTX-1:0] clate;
+
+  // link read in flight: the row whose link returns and its upper sequence bits
   reg lk_valid_q;
   reg lk_ok_q;
   reg [CTX_W-1:0] lk_ctx_q;
+  reg [SFH_SLOT_W-1:0] lk_row_q;
+  reg [HIGH_W-1:0] lk_high_q;
 
   // scan read pointer
   reg [SFH_SEQ_W-1:0] scan_rd_q;
@@ -164,29 +182,42 @@ module sfh_spc_replay (
 
   wire row_bank = row_slot[0];
   wire clear = flush || kill;
+  wire [SFH_SLOT_W-1:0] chase_rdata;
 
-  // requests of each context
-  reg [NUM_CTX-1:0] row_ok;
+  // link returning this cycle, used as the next read address when it lies below expected
+  wire [SFH_SLOT_W-1:0] exp_slot = expected[SFH_SLOT_W-1:0];
+  wire arr_above = chase_rdata > lk_row_q;
+  wire arr_below = chase_rdata < exp_slot;
+  wire lk_row_low = lk_row_q < exp_slot;
+  wire arr_in_range = (lk_row_q == exp_slot) || (lk_row_low ? (arr_above && arr_below) :
+      (arr_above || arr_below));
+  wire [HIGH_W-1:0] arr_high = arr_above ? lk_high_q : lk_high_q + HIGH_ONE;
+  wire [SFH_SEQ_W-1:0] arr_seq = {arr_high, chase_rdata};
+
+  // requests of each context, from flops only
+  reg [NUM_CTX-1:0] arrive;
+  reg [NUM_CTX-1:0] row_tent;
   reg [NUM_CTX-1:0] start_ok;
   reg [NUM_CTX-1:0] fin_ok;
   reg [NUM_CTX-1:0] relink_ok;
-  reg [NUM_CTX-1:0] ctx_ok;
-  reg [NUM_CTX-1:0] waiting;
+  reg [NUM_CTX-1:0] caught;
 
   always @(*) begin
     for (c = 0; c < NUM_CTX; c = c + 1) begin
-      waiting[c] = lk_valid_q && lk_ok_q && lk_ctx_q == c[CTX_W-1:0];
-      row_ok[c] = cst_q[c] == CST_RUN && chave_q[c] && !hold && (cnext_seq_q[c] < expected) &&
-          !(row_we && row_bank == cnext_q[c][0]);
+      arrive[c] = lk_valid_q && lk_ok_q && lk_ctx_q == c[CTX_W-1:0] && cst_q[c] == CST_RUN;
+      row_tent[c] = cst_q[c] == CST_RUN && !hold &&
+          (chave_q[c] ? cnext_seq_q[c] < expected : arrive[c]);
       start_ok[c] = cst_q[c] == CST_START && !cstart_q[c];
-      fin_ok[c] = cst_q[c] == CST_RUN && cread_q[c] && !chave_q[c] && !waiting[c] && !hold &&
-          !cfin_q[c] && clink_q[c] == ctail_q[c];
-      relink_ok[c] = cst_q[c] == CST_RUN && cread_q[c] && !chave_q[c] && !waiting[c] && !hold &&
-          clink_q[c] != ctail_q[c];
+      fin_ok[c] = cst_q[c] == CST_RUN && cread_q[c] && !chave_q[c] && !arrive[c] && !hold &&
+          !cfin_q[c] && crow_q[c] == ctail_q[c];
+      relink_ok[c] = cst_q[c] == CST_RUN && cread_q[c] && !chave_q[c] && !arrive[c] && !hold &&
+          crow_q[c] != ctail_q[c];
+      caught[c] = cst_q[c] == CST_RUN && cpend_q[c] == 2'd0 && (cread_q[c] || chave_q[c]) &&
+          !(chave_q[c] && cnext_seq_q[c] < expected) && !(arrive[c] && arr_in_range) && !clate[c];
     end
   end
 
-  // a chase read of a parked context takes the link port ahead of the row reads
+  // a relink takes the link port ahead of every row read, closing contexts first
   reg relink;
   reg [CTX_W-1:0] relink_ctx;
 
@@ -194,37 +225,65 @@ module sfh_spc_replay (
     relink = 1'b0;
     relink_ctx = {CTX_W{1'b0}};
     for (c = NUM_CTX - 1; c >= 0; c = c - 1) begin
-      if (relink_ok[c]) begin
+      if (relink_ok[c] && !closing[c] && !(|(relink_ok & closing))) begin
         relink = 1'b1;
         relink_ctx = c[CTX_W-1:0];
       end
     end
-    ctx_ok = (row_ok & {NUM_CTX{!relink}}) | start_ok | fin_ok;
-  end
-
-  // request choice, the scan first
-  reg scan_req;
-  reg walk_req;
-  reg [CTX_W-1:0] walk_ctx;
-  wire room = (q_cnt_q + {{QUEUE_ADDR_W{1'b0}}, p1_valid_q}) <= 3'd2;
-
-  always @(*) begin
-    scan_req = scan_on && !resync_q && room && !clear && (scan_rd_q < scan_limit) &&
-        !(row_we && row_bank == scan_rd_q[0]);
-    walk_req = 1'b0;
-    walk_ctx = {CTX_W{1'b0}};
     for (c = NUM_CTX - 1; c >= 0; c = c - 1) begin
-      if (ctx_ok[c]) begin
-        walk_req = room && !clear && !rollback && !scan_req;
-        walk_ctx = c[CTX_W-1:0];
+      if (relink_ok[c] && closing[c]) begin
+        relink = 1'b1;
+        relink_ctx = c[CTX_W-1:0];
       end
     end
   end
 
-  wire walk_row = walk_req && row_ok[walk_ctx];
-  wire [SRC_W-1:0] walk_src = row_ok[walk_ctx] ? SRC_ROW : start_ok[walk_ctx] ? SRC_START : SRC_FIN;
-  wire [SFH_SLOT_W-1:0] walk_slot = row_ok[walk_ctx] ? cnext_q[walk_ctx] : clink_q[walk_ctx];
-  wire [SFH_SEQ_W-1:0] walk_seq = row_ok[walk_ctx] ? cnext_seq_q[walk_ctx] : clink_seq_q[walk_ctx];
+  // closing contexts first, oldest first, then the scan, then the other contexts
+  reg [NUM_CTX-1:0] close_req;
+  reg [NUM_CTX-1:0] close_best;
+  reg [NUM_CTX-1:0] other_req;
+  reg close_want;
+  reg pick;
+  reg [CTX_W-1:0] pick_ctx;
+  reg scan_req;
+  wire room = (q_cnt_q + {{QUEUE_ADDR_W{1'b0}}, p1_valid_q}) <= 3'd2;
+
+  always @(*) begin
+    close_want = |(closing & (row_tent | fin_ok));
+    close_req = closing & ((row_tent & {NUM_CTX{!relink}}) | fin_ok);
+    other_req = ~closing & ((row_tent & {NUM_CTX{!relink}}) | start_ok | fin_ok);
+    for (c = 0; c < NUM_CTX; c = c + 1) begin
+      close_best[c] = close_req[c] && !(|(colder[c] & close_req));
+    end
+    scan_req = scan_on && !resync_q && room && !clear && !close_want && (scan_rd_q < scan_limit) &&
+        !(row_we && row_bank == scan_rd_q[0]);
+    pick = 1'b0;
+    pick_ctx = {CTX_W{1'b0}};
+    for (c = NUM_CTX - 1; c >= 0; c = c - 1) begin
+      if (close_best[c] || (other_req[c] && !close_want && !scan_req)) begin
+        pick = 1'b1;
+        pick_ctx = c[CTX_W-1:0];
+      end
+    end
+    for (c = NUM_CTX - 1; c >= 0; c = c - 1) begin
+      if (close_best[c]) begin
+        pick_ctx = c[CTX_W-1:0];
+      end
+    end
+  end
+
+  // the link store output reaches the addresses through one 2:1 multiplexer
+  wire pick_row = row_tent[pick_ctx] && !relink;
+  wire pick_kept = chave_q[pick_ctx];
+  wire [SFH_SLOT_W-1:0] row_slot_next = pick_kept ? cnext_q[pick_ctx] : chase_rdata;
+  wire [SFH_SEQ_W-1:0] row_seq_next = pick_kept ? cnext_seq_q[pick_ctx] : arr_seq;
+  wire walk_go = pick && room && !clear && !rollback;
+  wire row_late_ok = (pick_kept || arr_in_range) && !(row_we && row_bank == row_slot_next[0]);
+  wire walk_row = walk_go && pick_row && row_late_ok;
+  wire walk_req = walk_go && (!pick_row || row_late_ok);
+  wire [SRC_W-1:0] walk_src = pick_row ? SRC_ROW : start_ok[pick_ctx] ? SRC_START : SRC_FIN;
+  wire [SFH_SLOT_W-1:0] walk_slot = pick_row ? row_slot_next : crow_q[pick_ctx];
+  wire [SFH_SEQ_W-1:0] walk_seq = pick_row ? row_seq_next : crow_seq_q[pick_ctx];
   wire issue = scan_req || walk_req;
   wire issue_row = scan_req || walk_row;
   wire [SFH_SLOT_W-1:0] issue_slot = scan_req ? scan_rd_q[SFH_SLOT_W-1:0] : walk_slot;
@@ -327,8 +386,7 @@ module sfh_spc_replay (
 
   // link store, one copy for the candidate in rp and one for the walk chase
   wire [SFH_SLOT_W-1:0] link_rdata;
-  wire [SFH_SLOT_W-1:0] chase_rdata;
-  wire [SFH_SLOT_W-1:0] chase_addr = relink ? clink_q[relink_ctx] : cnext_q[walk_ctx];
+  wire [SFH_SLOT_W-1:0] chase_addr = relink_go ? crow_q[relink_ctx] : row_slot_next;
   reg link_fwd_q;
   reg [SFH_SLOT_W-1:0] link_fwd_slot_q;
   reg [SFH_SLOT_W-1:0] link_fwd_next_q;
@@ -391,7 +449,7 @@ module sfh_spc_replay (
     end else begin
       p1_valid_q <= issue;
       p1_src_q   <= scan_req ? SRC_SCAN : walk_src;
-      p1_ctx_q   <= walk_ctx;
+      p1_ctx_q   <= pick_ctx;
       p1_slot_q  <= issue_slot;
       p1_seq_q   <= scan_req ? scan_rd_q : walk_seq;
       if (clear) begin
@@ -435,16 +493,21 @@ module sfh_spc_replay (
   assign wk_set = assign_ctx;
   assign wk_set_sym = pick_sym;
 
-  // chase read results
+  // chase read in flight; a row read at its tail leaves no usable link
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lk_valid_q <= 1'b0;
       lk_ok_q <= 1'b0;
       lk_ctx_q <= {CTX_W{1'b0}};
+      lk_row_q <= {SFH_SLOT_W{1'b0}};
+      lk_high_q <= {HIGH_W{1'b0}};
     end else begin
-      lk_valid_q <= (walk_row || relink_go) && !clear;
-      lk_ok_q <= relink || (cnext_q[walk_ctx] != ctail_q[walk_ctx]);
-      lk_ctx_q <= relink ? relink_ctx : walk_ctx;
+      lk_valid_q <= walk_row || relink_go;
+      lk_ok_q <= relink_go || (row_slot_next != ctail_q[pick_ctx]);
+      lk_ctx_q <= relink_go ? relink_ctx : pick_ctx;
+      lk_row_q <= relink_go ? crow_q[relink_ctx] : row_slot_next;
+      lk_high_q <= relink_go ? crow_seq_q[relink_ctx][SFH_SEQ_W-1:SFH_SLOT_W] :
+          row_seq_next[SFH_SEQ_W-1:SFH_SLOT_W];
     end
   end
 
@@ -462,8 +525,8 @@ module sfh_spc_replay (
         clast_seq_q[c] <= {SFH_SEQ_W{1'b0}};
         cnext_q[c] <= {SFH_SLOT_W{1'b0}};
         cnext_seq_q[c] <= {SFH_SEQ_W{1'b0}};
-        clink_q[c] <= {SFH_SLOT_W{1'b0}};
-        clink_seq_q[c] <= {SFH_SEQ_W{1'b0}};
+        crow_q[c] <= {SFH_SLOT_W{1'b0}};
+        crow_seq_q[c] <= {SFH_SEQ_W{1'b0}};
         cpend_q[c] <= 2'd0;
         cbase_q[c] <= {SFH_SEQ_W{1'b0}};
         cdelta_q[c] <= {(SFH_SLOT_W + 1) {1'b0}};
@@ -476,7 +539,7 @@ module sfh_spc_replay (
     end else begin
       for (c = 0; c < NUM_CTX; c = c + 1) begin
         // entries in flight
-        ccnt_q[c] <= ccnt_q[c] + {{(CNT_W - 1) {1'b0}}, walk_req && walk_ctx == c[CTX_W-1:0]} -
+        ccnt_q[c] <= ccnt_q[c] + {{(CNT_W - 1) {1'b0}}, walk_req && pick_ctx == c[CTX_W-1:0]} -
             {{(CNT_W - 1) {1'b0}}, rp_leave && rp_ctx == c[CTX_W-1:0]};
         if (cst_q[c] == CST_DRAIN && ccnt_q[c] == {CNT_W{1'b0}}) begin
           cst_q[c] <= CST_FREE;
@@ -494,27 +557,25 @@ module sfh_spc_replay (
           chave_q[c] <= 1'b1;
         end
 
-        // a row read also reads its link, used unless the row was the tail
-        if (walk_req && walk_ctx == c[CTX_W-1:0]) begin
+        // a returning link not read at once is kept
+        if (arrive[c] && !rollback) begin
+          chave_q[c] <= 1'b1;
+          cnext_q[c] <= chase_rdata;
+          cnext_seq_q[c] <= arr_seq;
+        end
+
+        // a read request of this context
+        if (walk_req && pick_ctx == c[CTX_W-1:0]) begin
           if (walk_src == SRC_ROW) begin
             chave_q[c] <= 1'b0;
             cread_q[c] <= 1'b1;
-            clink_q[c] <= cnext_q[c];
-            clink_seq_q[c] <= cnext_seq_q[c];
+            crow_q[c] <= row_slot_next;
+            crow_seq_q[c] <= row_seq_next;
           end else if (walk_src == SRC_START) begin
             cstart_q[c] <= 1'b1;
           end else begin
             cfin_q[c] <= 1'b1;
           end
-        end
-        if (lk_valid_q && lk_ok_q && lk_ctx_q == c[CTX_W-1:0] && cst_q[c] == CST_RUN &&
-            !rollback) begin
-          chave_q[c] <= 1'b1;
-          cnext_q[c] <= chase_rdata;
-          cnext_seq_q[c] <= {
-            clink_seq_q[c][SFH_SEQ_W-1:SFH_SLOT_W] + {{(HIGH_W - 1) {1'b0}}, chase_rdata <= clink_q[c]},
-            chase_rdata
-          };
         end
 
         // a row past the last one read may belong to the rejected frame, so it is read again
@@ -572,6 +633,73 @@ module sfh_spc_replay (
 
   assign ctx_busy = (cst_q[0] != CST_FREE) || (cst_q[1] != CST_FREE) || (cst_q[2] != CST_FREE) ||
       (cst_q[3] != CST_FREE);
+
+`ifndef SFH_NO_SPEC
+  // closing walks: set at a frame end that finds them caught up, cleared when the walk ends
+  reg [NUM_CTX-1:0] close_q;
+  reg live_take_q;
+  wire close_now = frame_end && !rollback && !clear;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      close_q <= {NUM_CTX{1'b0}};
+      clate <= {NUM_CTX{1'b0}};
+      live_take_q <= 1'b0;
+      for (c = 0; c < NUM_CTX; c = c + 1) begin
+        colder[c] <= {NUM_CTX{1'b0}};
+      end
+    end else begin
+      live_take_q <= live_take;
+      for (c = 0; c < NUM_CTX; c = c + 1) begin
+        if (close_now && caught[c] && !close_q[c]) begin
+          close_q[c] <= 1'b1;
+          colder[c] <= close_q;
+        end
+
+        // a relink still pending at a frame end may now point below expected
+        if (relink_go && relink_ctx == c[CTX_W-1:0]) begin
+          clate[c] <= 1'b0;
+        end else if (close_now && relink_ok[c]) begin
+          clate[c] <= 1'b1;
+        end
+
+        if (clear || (d_walk && rp_ctx == c[CTX_W-1:0] && d_op == CTX_FREE) ||
+            cst_q[c] != CST_RUN) begin
+          close_q[c] <= 1'b0;
+          clate[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign closing = close_q;
+
+  // a live message of a closing symbol waits, and live items leave every other slot to replay
+  reg hold_sym;
+
+  always @(*) begin
+    hold_sym = 1'b0;
+    for (c = 0; c < NUM_CTX; c = c + 1) begin
+      if (close_q[c] && cst_q[c] == CST_RUN && csym_q[c] == live_sym) begin
+        hold_sym = 1'b1;
+      end
+    end
+  end
+
+  assign walk_hold = (!live_marker && hold_sym) || (|close_q && live_take_q && rp_valid);
+`else
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clate <= {NUM_CTX{1'b0}};
+      for (c = 0; c < NUM_CTX; c = c + 1) begin
+        colder[c] <= {NUM_CTX{1'b0}};
+      end
+    end
+  end
+
+  assign closing   = {NUM_CTX{1'b0}};
+  assign walk_hold = 1'b0;
+`endif
 
   // lowest row a running walk may still read, registered
   reg [SFH_SEQ_W-1:0] low_c;

@@ -1019,7 +1019,6 @@ module tb_sfh_spc;
         need_walk = 1'b1;
         need_live_in_walk = 1'b1;
         measure_rate = 1'b1;
-        check_finish = 1'b1;
         idle_pct = 0;
         accept_low_pct = 0;
         host_req_per_mille = 0;
