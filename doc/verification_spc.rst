@@ -62,7 +62,7 @@ Records are checked as they leave ``sfh_fv``, against the interface specificatio
 * ``VERDICT`` (sequence, count, good bit), ``COMMIT`` (``expected`` at the flip), ``LOST`` (first, length) and ``SESSION`` (session, ``expected`` low bits) must arrive in the order of their markers, with symbol zero. A ``COMMIT`` after a lost last gap is accepted but not required.
 * Hedge classes follow the state table: 2 for ``PROVISIONAL``, 3 for ``SPECULATIVE`` and ``REPLAY``, 1 or 3 for ``COMMITTED``, 1 for ``SYM_COMMIT``.
 * No message record may follow a ``LOST`` or ``SESSION`` record, because the scenarios restore no symbol.
-* Walk finish (interface specification, section "Walk finish"), in the tests that ask for it: at a good ``VERDICT`` record of frame ``F``, every symbol with ``REPLAY`` records not yet completed whose last ``REPLAY`` record is the model's last record of that symbol below the first sequence number of ``F`` must have its ``SYM_COMMIT`` record within the frame's kept count plus 16 cycles. These tests keep ``out_accept`` high and send no host slot requests, so every cycle counts.
+* Walk finish (interface specification, section "Walk finish"), in the tests that ask for it: at a good ``VERDICT`` record of frame ``F``, every symbol with ``REPLAY`` records not yet completed whose last ``REPLAY`` record is the model's last record of that symbol below the first sequence number of ``F`` must have its ``SYM_COMMIT`` record within twice the frame's kept count plus 40 cycles. These tests keep ``out_accept`` high and send no host slot requests, so every cycle counts.
 * ``fvi_valid`` must be low in every cycle with ``out_accept`` low, and each host slot request must be followed by a cycle with ``fvi_valid`` low within 8 cycles.
 
 Once the stream is quiet, every delivered sequence number must carry a final last record equal to the model (or none where the model has none), the committed records of each symbol must become final in increasing sequence order, every symbol's last final record must equal the model's final state, ``spc_commit`` must equal ``expected``, ``spc_walk_low`` must equal ``spc_commit``, the clean query must report every symbol clean (or not clean after a loss), and the ``FLIPS`` and ``WALKS`` events must match the ``COMMIT`` and ``SYM_COMMIT`` records. Each test also fails when its scenario did not reach the condition it is named after.

@@ -59,7 +59,8 @@ TOP_TESTS_default := $(TOP_TESTS) $(TOP_TESTS_RECOVERY) $(TOP_TESTS_LOAD)
 # builds with a top-level run, each with its own testbench binary
 TOP_BUILDS := default
 
-TOP_TIME_LIMIT := 120
+# a guard against a hung simulator only, since the cycle watchdog ends every test; tests share the cores
+TOP_TIME_LIMIT := 600
 
 .PHONY: test-top tb-build $(addprefix tb-build-,$(BUILDS)) $(addprefix test-top-,$(BUILDS))
 

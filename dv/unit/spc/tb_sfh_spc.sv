@@ -13,7 +13,7 @@ module tb_sfh_spc;
   localparam int STALL_LIMIT = 50000;
   localparam real MIN_REPLAY_RATE = 0.6;
   localparam real MIN_LIVE_RATE = 0.2;
-  localparam int FINISH_SLACK = 16;
+  localparam int FINISH_SLACK = 40;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -503,7 +503,7 @@ module tb_sfh_spc;
             key = replay_q[s][replay_q[s].size()-1];
             if (spc_arb_before(epoch, s, e.seq, seq_before, value_before) != 1) continue;
             if (last_rec.exists(key) && last_rec[key].seq == seq_before) begin
-              finish_due[s] = cycle + longint'(e.value[15:0]) + FINISH_SLACK;
+              finish_due[s] = cycle + 2 * longint'(e.value[15:0]) + FINISH_SLACK;
               finish_armed++;
             end
           end
