@@ -128,7 +128,7 @@ Walks
 
 Lagging symbols are picked for a free walk context by a pipelined priority pick over their state bits. There are four walk contexts. A new context first sends a start step through the candidate queue. At the state-bit stage the start step checks that the symbol is still lagging with a chain and loads the head and tail slots into the context. The sequence number of the head is counted back from ``expected`` by its slot difference over the next two cycles.
 
-Each context then chases its chain through the second copy of the link store. Reading a row of slot ``s`` reads the replay buffer bank and the link of ``s`` in the same cycle. In the next cycle the link becomes the context's next slot, and its sequence number is the previous one with the low 13 bits replaced by the new slot and the upper bits incremented when the slot wrapped. The row of the next slot is read in the cycle after that. The link store output reaches a read address only through the next-slot register and the context multiplexer.
+Each context then chases its chain through the second copy of the link store at one row per cycle. Reading the row of slot ``s`` reads the replay buffer bank and the link of ``s`` in the same cycle. In the next cycle the link store output is the next slot ``n``, and it addresses the replay buffer bank and the link store directly, so the row of ``n`` and its link are read one cycle after those of ``s``.
 
 .. list-table::
    :header-rows: 1
@@ -137,43 +137,53 @@ Each context then chases its chain through the second copy of the link store. Re
      - Walk context
      - Candidate path
    * - 0
-     - row and link of slot ``s`` read, ``s`` becomes the last row read
+     - row and link of ``s`` read, ``s`` becomes the last row read
      - entry for ``s`` enters the read stage
    * - 1
-     - link of ``s`` returns, next slot and its sequence number registered
-     - row of ``s`` in the read stage, moved to the candidate register or queue
+     - link of ``s`` returns and is the address of the row and link of ``n``
+     - row of ``s`` in the read stage, moved to the candidate register or queue, entry for ``n`` enters the read stage
    * - 2
-     - row of the next slot read (cycle 0 of the next row)
+     - link of ``n`` returns and addresses the next row
      - row of ``s`` decided at the state-bit stage when no live item takes the slot
 
-One chain thus reads a row every 2 cycles, and two running contexts are enough to offer a row in every cycle. A row is read only when its sequence number is below ``expected``, so a walk never passes a row of the cut-through frame in flight. Rows reach the state-bit stage in chain order. The first row reads the committed bank and writes the other bank, later rows read and write the other bank (kind ``REPLAY``, hedge class 3).
+The link store output is used as an address in the cycle it returns only when all of the following hold. Otherwise it is kept in the context's next-slot register and read from there in a later cycle.
 
-The link of a row is used only if the row was not the chain tail when it was read. Each context keeps its own copy of the tail, written from every chain-pointer write of its symbol (appends and undo entries). The copy is current one cycle after the write, which is also the first cycle in which the link store returns the link written with it.
+* ``s`` was not the chain tail when it was read. This is compared with the context's tail copy in cycle 0 and registered.
+* ``n`` lies below the mirror of ``expected``. Because ``s`` lies below it and no row is more than 8,192 numbers behind it, this holds exactly when ``n`` lies in the circular slot range from ``s`` (excluded) to the low 13 bits of the mirror (excluded), or that range is the whole ring. Two 13-bit compares of ``n`` against flops decide it.
+* The context wins the read stage, and the bank of ``n`` is not written by the live row of that cycle.
 
-Once a context has read its tail row, it sends a finish step behind it. At the state-bit stage the finish step compares the tail with the last row read. If they are equal, it flips ``ver``, the symbol becomes clean, and a ``READ`` of the new committed bank goes out with kind ``SYM_COMMIT`` and hedge class 1. If a row was appended meanwhile, the finish step does nothing, and the context reads the link of its last row again and continues. Such a link read takes the link port ahead of the row reads of other contexts.
+The path from the link store to the next read address is thus the fakeregfile clock-to-output time (218 ps in the ASAP7 library), the wrapper's row and lane multiplexers, a 2:1 multiplexer with the next-slot register, the read-stage request multiplexer and the banks' write-or-read address multiplexers, and the address pins of the link store and of both replay banks (48 macros, 50 ps setup). Both banks are reached because bit 0 of the same output chooses the bank. The two range compares and the bank-conflict bit join the read enables beside it. Every other select on the path comes from flops, and no adder or 64-bit compare is on it. The sequence number of ``n`` (that of ``s`` with the low 13 bits replaced by ``n`` and the upper bits incremented when ``n`` is not above ``s``) is formed from the same output in the read stage, with the increment taken from flops, and feeds only registers.
 
-Read requests are served in fixed priority: the scan first, then walk context 0 before context 3. Start and finish steps take one candidate slot each and are decided between other contexts' rows. The priority makes the first walk finish first, which matters because a walk under steady live traffic can finish only in the short time between a ``FRAME_END`` and the next append to its symbol.
+Rows reach the state-bit stage in chain order. The first row reads the committed bank and writes the other bank, later rows read and write the other bank (kind ``REPLAY``, hedge class 3).
+
+Each context keeps its own copy of the tail, written from every chain-pointer write of its symbol (appends and undo entries). The copy is current one cycle after the write, which is also the first cycle in which the link store returns the link written with it. When a row has been appended after the tail row was read, the context reads the link of its last row again (a relink), and the chase continues from the returned slot. A relink takes the link port ahead of every row read, so it is made in the cycle after the append unless another relink or the undo log is being served.
+
+In the cycle after a context has read its tail row, it sends a finish step that carries the slot of that row. At the state-bit stage the finish step flips only if the chain tail still equals the slot it carries. An unchanged tail means that nothing was appended after the tail row was read, so no row can have been read after it either. The flip changes ``ver``, the symbol becomes clean, and a ``READ`` of the new committed bank goes out with kind ``SYM_COMMIT`` and hedge class 1. A finish step that finds another tail does nothing, because the append has already started a relink, and the context sends a new finish step when it reaches the new tail.
+
+A symbol with a message in most frames would rarely let a finish step find its tail unchanged, so a walk that has caught up is closed by a hold. A running context whose head is known is caught up unless it holds a next slot below the mirror of ``expected``, a link returns in that cycle with a slot below the mirror (the range compare above), or it has a relink pending from before the previous ``FRAME_END``. When a ``FRAME_END`` other than a bad verdict is decided, every caught-up context becomes closing. From the next cycle, a live message of a closing symbol is held at the state-bit stage until that walk has ended, so no row can be appended to a closing chain, and every row left on it lies below the new mirror. Other live items keep their priority, except that while any context is closing, a live item waits one cycle after another live item whenever a replay candidate is ready, so replay candidates get at least every other slot. Closing contexts read ahead of the scan and the other contexts, in the order in which they became closing, and no other read is made in a cycle in which a closing context has a row or finish step to read. The closing context reads its remaining rows, its finish step finds the tail unchanged, and it flips. A context stops closing when its walk ends for any reason.
+
+The finish takes a bounded number of cycles. Let the ``FRAME_END`` of frame ``F`` with ``n`` kept messages be decided in cycle 0, and count only cycles in which the state-bit stage may issue (``out_accept`` high and no slot left empty for a table write). At most four entries are ahead in the read stage, the queue and the candidate register, because a read is made only while at most two wait. The closing contexts then have at most ``n`` rows (those of ``F``) and one finish step each to read. Another context or the scan can read only in a cycle in which no closing context has a request, which happens at most once after each relink. Replay candidates are decided in at least every other cycle, two cycles after their read, and a read blocked by a live row write is made up in the cycle after it. The last finish step of a context closed at ``F`` is therefore decided by cycle ``2n + 32``. The interface states ``2n + 40`` cycles from the ``VERDICT`` record to the ``SYM_COMMIT`` record. A walk that is not yet caught up at a ``FRAME_END`` does not close there.
 
 A walk ends at its flip, at the gap rule below, or when its symbol is no longer lagging. Its context then drains: entries of that context still in the queue leave the candidate register without a decision, and the context is free when none is left. On a bad verdict every running context drops a next slot that came from a link read, and no context reads rows or links until the undo log has been unwound. The chase then resumes from the last row read, which lies below ``expected`` and therefore outside the rejected frame.
 
-Walks keep running while a real gap is open. A walk row at or beyond the start of the oldest real gap is not applied. If the walk has built anything, the symbol flips there, so every row below the gap is committed, and a ``READ`` of the new committed bank goes out in the same decision with kind ``SYM_COMMIT``, hedge class 1 and the sequence number of the last row applied. Because it is issued in the flip's own decision, the record precedes every later record of the symbol, such as the ``COMMITTED`` record of a fill at ``C``. The flip is counted in ``WALKS`` like a finished walk. The symbol becomes poisoned with that row as its chain head, and the scan and a later walk apply the rest once the gap fills. A walk that has built nothing stops there without a flip or a record.
+Walks keep running while a real gap is open. A walk row at or beyond the start of the oldest real gap is not applied. If the walk has built anything, the symbol flips there, so every row below the gap is committed, and a ``READ`` of the new committed bank goes out in the same decision with kind ``SYM_COMMIT``, hedge class 1 and the sequence number of the last row applied. Because it is issued in the flip's own decision, the record precedes every later record of the symbol, such as the ``COMMITTED`` record of a fill at ``C``. The flip is counted in ``WALKS`` like a finished walk. The symbol becomes poisoned with that row as its chain head, and the scan and a later walk apply the rest once the gap fills. A walk that has built nothing stops there without a flip or a record. A closing walk that meets the gap rule ends there as well.
 
 ``spc_walk_low`` is a lower bound. It is ``C`` at the end of the scan that made the oldest pending walks lagging, or the last row applied by a running walk when that is lower, and it is ``spc_commit`` when no walk is pending.
 
 Slot scheduler
 --------------
 
-A live item takes the fair-value slot when one is ready. Every other slot goes to the scan or a walk, except that one slot is left empty for each host table write request. The replay buffer banks are single-port, so a scan or walk read waits when the live row write of the same cycle uses its bank. Issue stops while ``out_accept`` is low.
+A live item takes the fair-value slot when one is ready. While a walk is closing, a live message of its symbol waits, and a live item that follows another live item waits one cycle when a replay candidate is ready. Every other slot goes to the scan or a walk, except that one slot is left empty for each host table write request. The replay buffer banks are single-port, so a scan or walk read waits when the live row write of the same cycle uses its bank. Issue stops while ``out_accept`` is low.
 
-Scan rows, walk rows, start steps and finish steps share one read stage and are read ahead into a queue of up to five candidates behind the candidate register. A new read is made only while at most two entries wait in the queue and the read stage. A scan candidate whose sequence number is no longer ``C`` when it is decided is dropped.
+Scan rows, walk rows, start steps and finish steps share one read stage and are read ahead into a queue of up to five candidates behind the candidate register. A new read is made only while at most two entries wait in the queue and the read stage. A relink takes the link port ahead of every row read. The read stage then serves closing contexts first, oldest closing first, then the scan, then the other contexts from context 0 to context 3. A scan candidate whose sequence number is no longer ``C`` when it is decided is dropped.
 
 Limitations
 -----------
 
 A restore that moves the scan pointer back restarts every running walk from its chain head. The walk rule for a new gap makes the symbol poisoned rather than speculative for the rest of its chain, which commits the same values later and sends ``COMMITTED`` records for those rows instead of ``SPECULATIVE`` ones.
 
-One chain reads at most one row every 2 cycles. A single remaining walk therefore fills only half of the slots that live items leave free.
+While a walk closes, a live message of its symbol and every item behind it wait until the flip, once per walk. A frame whose first message is of that symbol can then exceed the latency target, and the same holds for the missing range of a gap in B-wait. The other live items lose at most every other slot during the closing.
 
-A walk finishes only when its finish step finds no row appended since its tail row was read. While every frame carries messages of the walking symbol, the walk catches up with the frame in flight, waits at ``expected``, and replays each frame's rows after its ``FRAME_END`` at the live rate of the symbol until a frame leaves a gap. The replay rate measured from the first to the last ``REPLAY`` record includes this catch-up time. ``make test-top`` (test ``replay_rate``, seed 23) measures 0.625 ``REPLAY`` records per cycle against the required 0.6.
+A walk that trails the live stream of its symbol replays that symbol's rows at the rate its live items leave free, and the replay rate measured from the first to the last ``REPLAY`` record includes this catch-up time.
 
 A finish step that finds an appended row and a start step for a symbol that is no longer lagging each take a candidate slot without issuing an item.

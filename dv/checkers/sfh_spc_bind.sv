@@ -37,5 +37,11 @@ bind sfh_spc sfh_spc_chk u_chk (
     .state_new        (st_new),
     .state_from_input (l_take),
     .input_state      (l_st),
-    .replay_state     (r_st)
+    .replay_state     (r_st),
+    .walk_row         (u_replay.walk_row),
+    .walk_row_seq     (u_replay.row_seq_next),
+    .walk_closing     (u_replay.closing),
+    .frame_end_take   (walk_frame_end),
+    .frame_count      (mk_count),
+    .issue_open       (d_go && !frame_busy)
 );

@@ -9,6 +9,10 @@ const
   NSYM : 2;
   NGAP : 2;
   CTMAX : 2;
+  -- clocks from a good verdict to the flip of a walk it closed: the rows of
+  -- that frame and one finish step per symbol, each of which may wait one
+  -- clock behind a live item
+  CLOSE_MAX : 2 * (CTMAX + NSYM);
 
 type
   seq_t : 0..MAXSEQ;
@@ -74,6 +78,11 @@ var
   head : array [sym_t] of ptr_t;
   tail : array [sym_t] of ptr_t;
   walk_ptr : array [sym_t] of ptr_t;
+  closing : array [sym_t] of boolean;
+  close_age : array [sym_t] of 0..CLOSE_MAX;
+  fin_pend : array [sym_t] of boolean;
+  fin_slot : array [sym_t] of ptr_t;
+  last_live : boolean;
   row_written : array [seq_t] of boolean;
   row_linked : array [seq_t] of boolean;
   row_sym : array [seq_t] of sym_t;
@@ -238,11 +247,30 @@ begin
   endif;
 end;
 
+procedure end_closing(s : sym_t);
+begin
+  closing[s] := false;
+  undefine close_age[s];
+end;
+
+procedure end_finish(s : sym_t);
+begin
+  fin_pend[s] := false;
+  undefine fin_slot[s];
+end;
+
 procedure make_stale(s : sym_t);
 begin
   clear_chain(s);
   st[s] := st_stale;
   built[s] := false;
+  end_closing(s);
+  end_finish(s);
+end;
+
+function any_closing() : boolean;
+begin
+  return exists s : sym_t do closing[s] endexists;
 end;
 
 -- state-bit stage for a message
@@ -356,6 +384,13 @@ begin
         if prov[s] then
           ver[s] := 1 - ver[s];
         endif;
+        -- a walk that has read every row below the frame closes: live items
+        -- wait until it has flipped
+        if st[s] = st_lagging
+           & (walk_ptr[s] = none() | walk_ptr[s] >= ct_first) then
+          closing[s] := true;
+          close_age[s] := 0;
+        endif;
       else
         if undo_valid[s] then
           -- unlink the appends of the rejected frame, and empty the chain
@@ -382,6 +417,8 @@ begin
             st[s] := st_clean;
             built[s] := false;
             clear_chain(s);
+            end_closing(s);
+            end_finish(s);
           endif;
         endif;
       endif;
@@ -497,12 +534,27 @@ begin
   endif;
   built[s] := true;
   walk_ptr[s] := next_row[n];
-  if walk_ptr[s] = none() then
+end;
+
+-- finish step at the state-bit stage: it flips only if the tail is still the
+-- row it was sent for
+procedure walk_finish(s : sym_t);
+begin
+  if st[s] = st_lagging & tail[s] = fin_slot[s] then
+    assert walk_ptr[s] = none() "finish step flips with a row unread";
+    assert built[s] "walk finishes without a row replayed";
     ver[s] := 1 - ver[s];
     st[s] := st_clean;
     built[s] := false;
     clear_chain(s);
+    end_closing(s);
   endif;
+  end_finish(s);
+end;
+
+function walk_at_tail(s : sym_t) : boolean;
+begin
+  return st[s] = st_lagging & walk_ptr[s] = none();
 end;
 
 function walk_ready(s : sym_t) : boolean;
@@ -510,6 +562,28 @@ begin
   return st[s] = st_lagging & walk_ptr[s] != none()
          & !(ct_active & walk_ptr[s] >= ct_first);
 end;
+
+-- a closing walk has a row or a finish step to decide, or a finish to send
+function closing_ready() : boolean;
+begin
+  return exists s : sym_t do
+    closing[s] & ((walk_ready(s) & !fin_pend[s]) | fin_pend[s] | walk_at_tail(s))
+  endexists;
+end;
+
+-- the live item waits: its symbol is closing, or it follows a live item
+-- while a closing walk has work
+function live_waits() : boolean;
+begin
+  return (inq.kind = it_msg & closing[inq.sym])
+         | (last_live & closing_ready());
+end;
+
+function live_goes() : boolean;
+begin
+  return inq_valid & !live_waits();
+end;
+
 
 -- one cycle of the pipeline
 function committed_path(p : path_t) : boolean;
@@ -585,11 +659,16 @@ begin
     head[s] := MAXSEQ + 1;
     tail[s] := MAXSEQ + 1;
     walk_ptr[s] := MAXSEQ + 1;
+    closing[s] := false;
+    undefine close_age[s];
+    fin_pend[s] := false;
+    undefine fin_slot[s];
     undo_valid[s] := false;
     undefine undo_tail[s];
     bank[s][0] := 0;
     bank[s][1] := 0;
   endfor;
+  last_live := false;
   expd := 0;
   scan_ptr := 0;
   scan_to := 0;
@@ -781,10 +860,17 @@ begin
   if !scanning & !gap_open() then
     scan_to := scan_ptr;
   endif;
+  last_live := false;
+  for s : sym_t do
+    if closing[s] then
+      assert close_age[s] < CLOSE_MAX "closing walk not finished within the bound";
+      close_age[s] := close_age[s] + 1;
+    endif;
+  endfor;
 end;
 
 rule "clock, live item"
-  inq_valid
+  live_goes()
 ==>
 begin
   advance();
@@ -792,10 +878,11 @@ begin
   inq_valid := false;
   undefine inq;
   canonical();
+  last_live := any_closing();
 end;
 
 rule "clock, scan"
-  !inq_valid & (scanning | gap_open()) & scan_ptr < scan_limit()
+  !live_goes() & !closing_ready() & (scanning | gap_open()) & scan_ptr < scan_limit()
   & !(ct_active & scan_ptr >= ct_first)
 ==>
 begin
@@ -805,7 +892,7 @@ begin
 end;
 
 rule "clock, scan ends"
-  !inq_valid & scanning & !gap_open() & scan_ptr >= scan_to & !ct_active
+  !live_goes() & !closing_ready() & scanning & !gap_open() & scan_ptr >= scan_to & !ct_active
 ==>
 begin
   advance();
@@ -815,7 +902,34 @@ end;
 
 ruleset s : sym_t do
   rule "clock, walk"
-    !inq_valid & walk_ready(s) & !scanning
+    !live_goes() & !closing_ready() & walk_ready(s) & !fin_pend[s] & !scanning
+  ==>
+  begin
+    advance();
+    walk_step(s);
+    canonical();
+  end;
+
+  rule "walk sends its finish step"
+    walk_at_tail(s) & !fin_pend[s]
+  ==>
+  begin
+    fin_pend[s] := true;
+    fin_slot[s] := tail[s];
+  end;
+
+  rule "clock, finish step"
+    !live_goes() & fin_pend[s] & (closing[s] | !closing_ready())
+  ==>
+  begin
+    advance();
+    walk_finish(s);
+    canonical();
+  end;
+
+  -- a closing walk reads ahead of the scan and the other walks
+  rule "clock, closing walk"
+    !live_goes() & closing[s] & walk_ready(s) & !fin_pend[s]
   ==>
   begin
     advance();
@@ -825,7 +939,7 @@ ruleset s : sym_t do
 endruleset;
 
 rule "clock, idle"
-  !inq_valid & !pipe_empty()
+  !inq_valid & !closing_ready() & !pipe_empty()
 ==>
 begin
   advance();
@@ -881,6 +995,12 @@ cover "stored fill waits for the scan"
 
 cover "walk in progress"
   exists s : sym_t do st[s] = st_lagging & built[s] endexists;
+
+cover "live item of a closing symbol held"
+  inq_valid & inq.kind = it_msg & closing[inq.sym];
+
+cover "finish step finds the tail moved"
+  exists s : sym_t do fin_pend[s] & st[s] = st_lagging & tail[s] != fin_slot[s] endexists;
 
 cover "restoring symbol under scan"
   scanning & exists s : sym_t do st[s] = st_restoring endexists;
