@@ -233,7 +233,28 @@ Within a good frame, a message whose type is unknown or whose locator is not in 
 Line FIFOs
 ----------
 
-Lines A and B have no backpressure. Each line's frame FIFO holds 8,192 bytes of message area (512 words of 16 bytes) and 16 frames. On lines A and B, a frame whose message area or descriptor does not fit when its sequenced header has been parsed is discarded whole. None of its bytes is written, and it is counted in ``FIFO_OVF`` at its end unless its FCS is bad. The recovery stream deasserts ``s_r_tready`` instead and loses nothing.
+Every accepted frame is stored in its line's frame FIFO, which holds frames (one descriptor each) and words of 16 bytes of message area. A frame takes ``ceil((UDP length - 8 - HDR_LEN) / 16)`` words. Its words and its descriptor are taken when its sequenced header has been parsed and given back when the frame is forwarded or dropped.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 20 30
+
+   * - FIFO
+     - Frames
+     - Words
+     - When full
+   * - line A, line B
+     - 256
+     - 1,024
+     - frame dropped
+   * - recovery stream
+     - 16
+     - 512
+     - ``s_r_tready`` low
+
+Lines A and B have no backpressure. On these lines, a frame whose words or descriptor do not fit when its sequenced header has been parsed is discarded whole. None of its bytes is written, and it is counted in ``FIFO_OVF`` at its end unless its FCS is bad. The recovery stream deasserts ``s_r_tready`` instead and loses nothing.
+
+The line FIFOs are sized for the B-wait hold. A line that delivers frames back to back, one beat in every cycle, loses no frame to ``FIFO_OVF`` while one gap waits in B-wait for any ``BWAIT`` up to 1,024 cycles, provided the record stream is not stalled. This holds for frames of any length, from the shortest frame that reaches the FIFO (7 beats, a sequenced header of 8 bytes and one empty message) to the longest (191 beats, 92 words). The sizing covers the hold itself plus two maximum frames (382 cycles), which is the time to receive and check the frame that opens the gap and to finish a frame of another line that is being forwarded when B-wait ends. After the hold, the held frames are forwarded faster than the line delivers new ones, so the FIFO drains while the line carries at most one message per cycle.
 
 Sequencing
 ==========
@@ -605,6 +626,15 @@ A hedge is considered for every message record of a clean symbol that becomes fi
      - reserved
      - zero
 
+Pending decisions
+-----------------
+
+The gate opens for a symbol when ``CTRL.HEDGE_EN`` is set, the symbol is clean, and no gap has been open or in B-wait and no dropped range outstanding for 32 cycles. A symbol that was suppressed only by a gap stays clean throughout. Otherwise it becomes clean at the flip (its ``COMMIT`` record) or at the end of its walk (its ``SYM_COMMIT`` record).
+
+Every pending decision is evaluated within 16 x N + 4,096 cycles after the gate opens for its symbol, where N is the number of symbols with a pending decision during that time. N is at most 4,096, so no pending decision waits more than 69,632 cycles. The bound holds at any record rate, including a record in every cycle, as long as the gate stays open for the symbol. Pending decisions take at most one gate slot in 16 away from new records while the record rate is that high.
+
+At the ports the bound can be checked from the later of the ``COMMIT`` or ``SYM_COMMIT`` record that makes the symbol clean, the record of the message that closed the last gap, and the APB write that set ``HEDGE_EN``. An evaluation whose fair value is outside the band around the reference produces a hedge. A symbol that becomes clean without a record (a restoring symbol whose scan has ended) is evaluated within the same bound after the next ``COMMIT``, ``SYM_COMMIT`` or ``RESTORE`` record, or after the next time the last gap closes.
+
 Gap requests
 ============
 
@@ -722,7 +752,7 @@ Registers are 32 bits wide. Reads of undefined bits return zero, writes to read-
      - ``BWAIT``
      - RW
      - 470
-     - B-wait in cycles, at most 1,024.
+     - B-wait in cycles, at most 1,024. The line FIFOs hold a B-wait of up to 1,024 cycles at full line rate (see `Line FIFOs`_).
    * - 0x005C
      - ``REQ_TIMEOUT``
      - RW
