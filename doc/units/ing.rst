@@ -19,7 +19,7 @@ Ingress
    * - ``sfh_ing_store``
      - Realignment of the message area into 16-byte words, the two frame FIFO banks
    * - ``sfh_ing_desc``
-     - Descriptor FIFO, word reservation, per-entry end status and written words
+     - Descriptor FIFO on an ``sfh_ram_1r1w``, word reservation, end status and written words
 
 Pipeline
 ========
@@ -79,7 +79,9 @@ Descriptor push and reservation
 
 The header's last byte is frame byte ``41 + tag + HDR_LEN``, in beat 6 or later. In stage 1 of that beat the descriptor is pushed if no header check failed and the frame fits. The frame's words, ``ceil((total length - 28 - HDR_LEN) / 16)``, are reserved at the push, starting at the FIFO tail, and returned whole when the arbiter pops the entry. On lines A and B a frame that does not fit (words or descriptor entry) is not pushed and none of its bytes is written. It is counted in ``FIFO_OVF`` at its end unless a bad FCS takes precedence.
 
-The descriptor FIFO is a 16-entry ``sfh_fifo``. Beside it, flops per entry hold the written words and the end status. Only the entry of the frame being received is updated, so the head entry keeps its status while later frames arrive.
+The descriptors are kept in an ``sfh_ram_1r1w`` whose entry holds the descriptor, the good bit and the written words. The entry is written at the push, and written again whole at the end of the frame with its end status, from a copy of the descriptor kept in flops. The two writes never meet, because the next frame's push comes at its beat 6 or later, at least six cycles after the end status. The frame being received keeps its written words in a register, and ``hd_done`` is low exactly while the head entry is that frame. Only the entry of the frame being received is updated, so the head entry keeps its status while later frames arrive.
+
+The RAM is read every cycle at the entry that will be the head in the next cycle. When that entry is written in the same cycle, the RAM returns the old word, so the written word is forwarded from a register instead. A descriptor pushed into an empty FIFO is therefore on ``hd_*`` in the next cycle, as with a FIFO in flops, and the cut-through latency is unchanged.
 
 When ``hd_pop`` releases the entry of the frame still being received, its words return to the free space at once and the writes of its remaining beats are suppressed. The frame is still walked and counted at its end.
 
@@ -88,7 +90,46 @@ Message area
 
 The message area starts at frame byte ``S = 42 + tag + HDR_LEN`` and ends before ``E = 14 + tag + total length``, so Ethernet padding is never written. Message byte ``8g`` to ``8g + 7`` forms group ``g``. With ``S`` not a multiple of 8, a group takes its first bytes from the previous beat and the rest from the current one, a funnel shift by ``S mod 8``. Steady state writes one group per beat, so two beats fill a 16-byte word.
 
-In the beat holding the last payload byte two groups can complete: the group formed with the previous beat, and a last group lying wholly in this beat. They may belong to different words. The frame FIFO is therefore built as two ``sfh_ram_1r1w`` banks of 512 x 64, even groups in the low bank and odd groups in the high bank, each with its own write port. A read returns both banks at one address as one 128-bit word. Bytes of a word past the message area are undefined.
+In the beat holding the last payload byte two groups can complete: the group formed with the previous beat, and a last group lying wholly in this beat. They may belong to different words. The frame FIFO is therefore built as two ``sfh_ram_1r1w`` banks of 64 bits, even groups in the low bank and odd groups in the high bank, each with its own write port. A read returns both banks at one address as one 128-bit word. Bytes of a word past the message area are undefined.
+
+The read address from the arbiter has ``SFH_FIFO_ADDR_W`` (9) bits and wraps at 512 words, which is smaller than the line FIFO. The arbiter reads only the head frame, and a frame has at most 92 words, so the ingress restores the upper address bit from the head frame's start: it is the start's upper bit, incremented when the 9-bit address is below the start's low bits.
+
+FIFO sizes
+==========
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 16 16 46
+
+   * - Instance
+     - Descriptors
+     - Words
+     - RAM wrappers
+   * - line A, line B
+     - 256
+     - 1,024
+     - descriptors 256 x 181, frame FIFO 2 x (1,024 x 64)
+   * - recovery
+     - 16
+     - 512
+     - descriptors 16 x 180 (flops), frame FIFO 2 x (512 x 64)
+
+The sizes are set in ``sfh_params.vh`` (``SFH_LINE_*`` for lines A and B, ``SFH_FIFO_WORDS`` and ``SFH_DESC_DEPTH`` for the recovery stream). A descriptor entry is 1 snapshot bit, 64 session bits, 64 sequence bits, 16 count bits, 11 payload bits, the start address (10 bits on the lines, 9 on the recovery stream), 7 word-count bits, the good bit and 7 written-word bits. The recovery stream applies backpressure, so its FIFO only has to keep a frame in flight while the next one arrives.
+
+The line FIFOs are sized for the B-wait hold at full line rate, a beat in every cycle with no idle cycle between frames.
+
+* The shortest frame that reaches the FIFO has 14 bytes of Ethernet header, 20 of IPv4, 8 of UDP, the shortest sequenced header of 8 bytes and one message with an empty body (2 bytes), 52 bytes in 7 beats. No frame is pushed before its beat 6, so every descriptor stands for at least 7 beats. With the reset ``HDR_LEN`` of 20 and 16-byte messages the shortest frame is 80 bytes in 10 beats.
+* The longest frame is 1,522 bytes in 191 beats. Its message area is at most 1,472 - 8 = 1,464 bytes, or 92 words.
+* A frame of ``w`` words has a message area of at least ``16(w - 1) + 1`` bytes and so at least ``2w + 5`` beats. A frame of ``b`` beats never takes more than ``(b - 5) / 2`` words, fewer than one word per two cycles.
+
+The hold lasts from the first beat of the frame that opens the gap to the pop of that frame after B-wait. It is made up of that frame (191 cycles at most), its end status and the gap opening (7), ``BWAIT`` (1,024 at most), the frame of another line that the arbiter may be forwarding when B-wait ends (97), and the selection and reading of the held frame (97). This is ``BWAIT`` plus about two maximum frames, 1,416 cycles, taken as 1,424. The frames held at its end are every frame pushed within it:
+
+* descriptors: one per 7 beats, ``floor((1,424 - 7) / 7) + 1 = 203``, against 256,
+* words: fewer than ``(1,424 - 7) / 2 = 708`` for the frames received whole, plus up to 92 for the last frame, whose words are reserved at its header, 800 against 1,024. Maximum frames alone fill ``8 x 92 = 736`` words.
+
+The earlier 16 descriptors held 112 cycles of shortest frames, and 512 words hold a hold of about 850 cycles of long frames, which limits ``BWAIT`` to about 450. Both limits were below the register's range.
+
+After the hold the arbiter forwards a held frame of ``w`` words in ``w + 5`` cycles, against the ``2w + 5`` beats or more that the line took to deliver it, so the backlog drains as long as the message path keeps up (one message per cycle). With shortest frames it drains by one frame every 42 cycles, so a full backlog of 203 frames takes about 8,500 cycles. The sizing covers one hold that starts with an empty FIFO. A second hold that starts before the backlog of the first has drained can still overflow.
 
 Length walk
 ===========
@@ -129,7 +170,7 @@ The derived layout registers (message start, header end beat, payload end, words
 Reset
 =====
 
-Every control flop is reset by ``rst_n``: frame tracking, stage 1 valid bits, the walk, descriptor pointers, free words (512), entry status and the counter pulses. Beat data, the header window and the frame FIFO banks are not reset, because each is qualified by a valid bit or by the descriptor state. No RAM of this unit needs the sweep.
+Every control flop is reset by ``rst_n``: frame tracking, stage 1 valid bits, the walk, descriptor pointers and count, free words, the written words of the current frame, the forwarding flag and the counter pulses. Beat data, the header window, the descriptor copy, the descriptor RAM and the frame FIFO banks are not reset, because each is qualified by a valid bit or by the descriptor state. No RAM of this unit needs the sweep.
 
 Configuration
 =============

@@ -1,5 +1,9 @@
 bind sfh_ing sfh_ing_chk #(
-    .LINE(LINE)
+    .LINE  (LINE),
+    .WORDS (FIFO_WORDS),
+    .ADDR_W(FIFO_ADDR_W),
+    .DEPTH (DESC_DEPTH),
+    .IDX_W (DESC_ADDR_W)
 ) u_chk (
     .clk       (clk),
     .rst_n     (rst_n),
@@ -32,5 +36,10 @@ bind sfh_ing sfh_ing_chk #(
     .lo_addr   (u_store.lo_addr),
     .hi_we     (u_store.hi_we),
     .hi_addr   (u_store.hi_addr),
+    .head_start(head_start),
+    .rd_addr_full(rd_addr_full),
+    .end_write (u_desc.end_write),
+    .ram_we    (u_desc.ram_we),
+    .head_is_cur(u_desc.head_is_cur),
     .line_evt  (line_evt)
 );

@@ -1,5 +1,9 @@
 module sfh_ing_chk #(
-    parameter int LINE = 0
+    parameter int LINE = 0,
+    parameter int WORDS = 512,
+    parameter int ADDR_W = 9,
+    parameter int DEPTH = 16,
+    parameter int IDX_W = 4
 ) (
     input logic        clk,
     input logic        rst_n,
@@ -20,18 +24,23 @@ module sfh_ing_chk #(
     input logic        rd_en,
     input logic [ 8:0] rd_addr,
     input logic        push,
-    input logic [ 4:0] desc_count,
-    input logic [ 9:0] free_words,
+    input logic [IDX_W:0] desc_count,
+    input logic [ADDR_W:0] free_words,
     input logic [ 6:0] push_words,
     input logic        overflow,
     input logic        cur_open,
     input logic        emit,
     input logic [ 6:0] words_done,
-    input logic [ 8:0] wr_base,
+    input logic [ADDR_W-1:0] wr_base,
     input logic        lo_we,
-    input logic [ 8:0] lo_addr,
+    input logic [ADDR_W-1:0] lo_addr,
     input logic        hi_we,
-    input logic [ 8:0] hi_addr,
+    input logic [ADDR_W-1:0] head_start,
+    input logic [ADDR_W-1:0] rd_addr_full,
+    input logic        end_write,
+    input logic        ram_we,
+    input logic        head_is_cur,
+    input logic [ADDR_W-1:0] hi_addr,
     input logic [15:0] line_evt
 );
 
@@ -45,21 +54,33 @@ module sfh_ing_chk #(
   localparam int WORD_SHIFT = 4;
 
   logic [SFH_FIFO_ADDR_W-1:0] rd_offset;
-  logic [SFH_FIFO_ADDR_W-1:0] lo_offset;
-  logic [SFH_FIFO_ADDR_W-1:0] hi_offset;
+  logic [ADDR_W-1:0] lo_offset;
+  logic [ADDR_W-1:0] hi_offset;
+  logic [ADDR_W-1:0] rd_full_offset;
   logic [SFH_PAYLOAD_LEN_W:0] bytes_round;
   logic head_open;
 
   assign rd_offset   = rd_addr - hd_start;
   assign lo_offset   = lo_addr - wr_base;
   assign hi_offset   = hi_addr - wr_base;
+  assign rd_full_offset = rd_addr_full - head_start;
   assign bytes_round = {1'b0, hd_bytes} + (SFH_WORD_BYTES - 1);
 
   // descriptor fifo
   a_push_room :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> desc_count < SFH_DESC_DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> desc_count < DEPTH);
   a_count_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) desc_count <= SFH_DESC_DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n) desc_count <= DEPTH);
+
+  // one write port serves the push and the end status, which never meet
+  a_push_end_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(push && end_write));
+  a_write_port :
+  assert property (@(posedge clk) disable iff (!rst_n) ram_we == (push || end_write));
+  a_end_not_after_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) end_write |-> cur_open);
+  a_cur_in_fifo :
+  assert property (@(posedge clk) disable iff (!rst_n) head_is_cur |-> hd_valid);
   a_pop_valid :
   assert property (@(posedge clk) disable iff (!rst_n) hd_pop |-> hd_valid);
   a_valid_count :
@@ -67,7 +88,9 @@ module sfh_ing_chk #(
 
   // frame fifo words
   a_free_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) free_words <= SFH_FIFO_WORDS);
+  assert property (@(posedge clk) disable iff (!rst_n) free_words <= WORDS);
+  a_free_count_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) !hd_valid |-> free_words == WORDS);
   a_push_fits :
   assert property (@(posedge clk) disable iff (!rst_n) push |-> push_words <= free_words);
   a_head_words :
@@ -76,6 +99,9 @@ module sfh_ing_chk #(
   a_read_inside :
   assert property (@(posedge clk) disable iff (!rst_n)
       rd_en |-> hd_valid && (rd_offset < head_words));
+  a_read_full_inside :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_en |-> rd_full_offset < head_words);
   a_avail_bound :
   assert property (@(posedge clk) disable iff (!rst_n) hd_valid |-> hd_avail <= head_words);
   a_good_complete :

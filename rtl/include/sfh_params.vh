@@ -280,3 +280,9 @@ localparam integer SFH_BC_WALKS = 12;
 localparam integer SFH_BC_WINDOW = 13;
 localparam integer SFH_BC_NO_ENTRY = 14;
 localparam integer SFH_BC_SESSIONS = 15;
+
+// frame fifos of lines A and B, sized for a full B-wait hold
+localparam integer SFH_LINE_FIFO_WORDS = 1024;
+localparam integer SFH_LINE_FIFO_ADDR_W = 10;
+localparam integer SFH_LINE_DESC_DEPTH = 256;
+localparam integer SFH_LINE_DESC_ADDR_W = 8;

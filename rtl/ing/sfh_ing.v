@@ -47,10 +47,16 @@ module sfh_ing #(
   localparam integer LANES = SFH_AXIS_KEEP_W;
   localparam integer POS_W = 12;
   localparam integer START_W = 7;
-  localparam integer FREE_W = SFH_FIFO_ADDR_W + 1;
   localparam [BEAT_W-1:0] BEAT_MAX = {BEAT_W{1'b1}};
   localparam [POS_W-1:0] FRAME_LAST_POS = SFH_FRAME_MAX_BYTES[POS_W-1:0] - 1'b1;
   localparam integer IS_RECOVERY = (LINE == 2) ? 1 : 0;
+
+  // the recovery stream waits instead of dropping, so it keeps the small fifo
+  localparam integer FIFO_WORDS = (IS_RECOVERY != 0) ? SFH_FIFO_WORDS : SFH_LINE_FIFO_WORDS;
+  localparam integer FIFO_ADDR_W = (IS_RECOVERY != 0) ? SFH_FIFO_ADDR_W : SFH_LINE_FIFO_ADDR_W;
+  localparam integer DESC_DEPTH = (IS_RECOVERY != 0) ? SFH_DESC_DEPTH : SFH_LINE_DESC_DEPTH;
+  localparam integer DESC_ADDR_W = (IS_RECOVERY != 0) ? SFH_DESC_ADDR_W : SFH_LINE_DESC_ADDR_W;
+  localparam integer FREE_W = FIFO_ADDR_W + 1;
 
   input wire clk;
   input wire rst_n;
@@ -111,12 +117,13 @@ module sfh_ing #(
 
   wire fits;
   wire push_now;
-  wire [SFH_FIFO_ADDR_W-1:0] tail;
+  wire [FIFO_ADDR_W-1:0] tail;
   wire cur_open;
-  wire [SFH_FIFO_ADDR_W-1:0] cur_start;
+  wire [FIFO_ADDR_W-1:0] cur_start;
+  wire [FIFO_ADDR_W-1:0] head_start;
   wire [SFH_FRAME_WORDS_W-1:0] head_words;
   wire [FREE_W-1:0] free_words;
-  wire [SFH_DESC_ADDR_W:0] desc_count;
+  wire [DESC_ADDR_W:0] desc_count;
   // observed by the bound checker only
   wire unused_chk = ^{head_words, free_words, desc_count};
   wire overrun;
@@ -316,7 +323,12 @@ module sfh_ing #(
     end
   end
 
-  sfh_ing_desc u_desc (
+  sfh_ing_desc #(
+      .WORDS (FIFO_WORDS),
+      .ADDR_W(FIFO_ADDR_W),
+      .DEPTH (DESC_DEPTH),
+      .IDX_W (DESC_ADDR_W)
+  ) u_desc (
       .clk          (clk),
       .rst_n        (rst_n),
       .push_words   (msg_words),
@@ -341,7 +353,7 @@ module sfh_ing #(
       .hd_first     (hd_first),
       .hd_count     (hd_count),
       .hd_bytes     (hd_bytes),
-      .hd_start     (hd_start),
+      .hd_start     (head_start),
       .hd_avail     (hd_avail),
       .hd_done      (hd_done),
       .hd_good      (hd_good),
@@ -353,9 +365,30 @@ module sfh_ing #(
 
   // message area into the frame fifo, dropped once the frame is popped
   wire wr_ok = push_now || cur_open;
-  wire [SFH_FIFO_ADDR_W-1:0] wr_base = push_now ? tail : cur_start;
+  wire [FIFO_ADDR_W-1:0] wr_base = push_now ? tail : cur_start;
 
-  sfh_ing_store u_store (
+  // the arbiter reads only the head frame, with an address of SFH_FIFO_ADDR_W bits that wraps;
+  // a frame is shorter than that wrap, so the upper bits follow from the head frame's start
+  wire [FIFO_ADDR_W-1:0] rd_addr_full;
+  assign hd_start = head_start[SFH_FIFO_ADDR_W-1:0];
+
+  generate
+    if (FIFO_ADDR_W > SFH_FIFO_ADDR_W) begin : g_addr_restore
+      localparam integer UPPER_W = FIFO_ADDR_W - SFH_FIFO_ADDR_W;
+      localparam [UPPER_W-1:0] UPPER_ONE = 1;
+      wire wrapped = rd_addr < head_start[SFH_FIFO_ADDR_W-1:0];
+      wire [UPPER_W-1:0] upper = head_start[FIFO_ADDR_W-1:SFH_FIFO_ADDR_W] +
+          (wrapped ? UPPER_ONE : {UPPER_W{1'b0}});
+      assign rd_addr_full = {upper, rd_addr};
+    end else begin : g_addr_same
+      assign rd_addr_full = rd_addr;
+    end
+  endgenerate
+
+  sfh_ing_store #(
+      .WORDS (FIFO_WORDS),
+      .ADDR_W(FIFO_ADDR_W)
+  ) u_store (
       .clk        (clk),
       .rst_n      (rst_n),
       .s1_valid   (s1_valid_q),
@@ -370,7 +403,7 @@ module sfh_ing #(
       .emit       (emit),
       .words_done (words_done),
       .rd_en      (rd_en),
-      .rd_addr    (rd_addr),
+      .rd_addr    (rd_addr_full),
       .rd_data    (rd_data)
   );
 

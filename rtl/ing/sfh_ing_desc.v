@@ -1,4 +1,9 @@
-module sfh_ing_desc (
+module sfh_ing_desc #(
+    parameter integer WORDS  = 512,
+    parameter integer ADDR_W = 9,
+    parameter integer DEPTH  = 16,
+    parameter integer IDX_W  = 4
+) (
     clk,
     rst_n,
     push_words,
@@ -35,10 +40,12 @@ module sfh_ing_desc (
 
   `include "sfh_params.vh"
 
-  localparam integer FREE_W = SFH_FIFO_ADDR_W + 1;
+  localparam integer FREE_W = ADDR_W + 1;
   localparam integer DESC_W = 1 + SFH_SESSION_W + SFH_SEQ_W + SFH_COUNT_W + SFH_PAYLOAD_LEN_W +
-      SFH_FIFO_ADDR_W + SFH_FRAME_WORDS_W;
-  localparam [FREE_W-1:0] ALL_WORDS = SFH_FIFO_WORDS[FREE_W-1:0];
+      ADDR_W + SFH_FRAME_WORDS_W;
+  localparam integer ENTRY_W = DESC_W + 1 + SFH_FRAME_WORDS_W;
+  localparam [FREE_W-1:0] ALL_WORDS = WORDS[FREE_W-1:0];
+  localparam [IDX_W:0] FULL_COUNT = DEPTH[IDX_W:0];
 
   input wire clk;
   input wire rst_n;
@@ -52,10 +59,10 @@ module sfh_ing_desc (
   input wire [SFH_COUNT_W-1:0] push_count;
   input wire [SFH_PAYLOAD_LEN_W-1:0] push_bytes;
   input wire [SFH_FRAME_WORDS_W-1:0] push_avail;
-  output wire [SFH_FIFO_ADDR_W-1:0] tail;
+  output wire [ADDR_W-1:0] tail;
 
   output wire cur_open;
-  output wire [SFH_FIFO_ADDR_W-1:0] cur_start;
+  output wire [ADDR_W-1:0] cur_start;
   input wire avail_upd;
   input wire [SFH_FRAME_WORDS_W-1:0] avail_words;
   input wire end_upd;
@@ -67,7 +74,7 @@ module sfh_ing_desc (
   output wire [SFH_SEQ_W-1:0] hd_first;
   output wire [SFH_COUNT_W-1:0] hd_count;
   output wire [SFH_PAYLOAD_LEN_W-1:0] hd_bytes;
-  output wire [SFH_FIFO_ADDR_W-1:0] hd_start;
+  output wire [ADDR_W-1:0] hd_start;
   output wire [SFH_FRAME_WORDS_W-1:0] hd_avail;
   output wire hd_done;
   output wire hd_good;
@@ -75,53 +82,81 @@ module sfh_ing_desc (
 
   output wire [SFH_FRAME_WORDS_W-1:0] head_words;
   output wire [FREE_W-1:0] free_words;
-  output wire [SFH_DESC_ADDR_W:0] desc_count;
+  output wire [IDX_W:0] desc_count;
 
-  wire [DESC_W-1:0] head;
-  wire empty;
-  wire full;
-
-  reg [SFH_DESC_ADDR_W-1:0] wr_idx_q;
-  reg [SFH_DESC_ADDR_W-1:0] rd_idx_q;
+  reg [IDX_W-1:0] wr_idx_q;
+  reg [IDX_W-1:0] rd_idx_q;
+  reg [IDX_W:0] count_q;
   reg [FREE_W-1:0] free_q;
-  reg [SFH_FIFO_ADDR_W-1:0] tail_q;
+  reg [ADDR_W-1:0] tail_q;
   reg cur_live_q;
-  reg [SFH_DESC_ADDR_W-1:0] cur_idx_q;
-  reg [SFH_FIFO_ADDR_W-1:0] cur_start_q;
-  reg [SFH_DESC_DEPTH-1:0] done_q;
-  reg [SFH_DESC_DEPTH-1:0] good_q;
-  reg [SFH_DESC_DEPTH*SFH_FRAME_WORDS_W-1:0] avail_q;
+  reg [IDX_W-1:0] cur_idx_q;
+  reg [ADDR_W-1:0] cur_start_q;
+  reg [DESC_W-1:0] cur_desc_q;
+  reg [SFH_FRAME_WORDS_W-1:0] cur_avail_q;
+  reg bypass_q;
+  reg [ENTRY_W-1:0] bypass_entry_q;
 
+  wire empty = (count_q == {(IDX_W + 1) {1'b0}});
+  wire full = (count_q == FULL_COUNT);
   wire do_push = push && !full;
   wire do_pop = hd_pop && !empty;
-  wire pop_cur = do_pop && cur_live_q && (rd_idx_q == cur_idx_q);
+  wire head_is_cur = cur_live_q && (rd_idx_q == cur_idx_q);
+  wire pop_cur = do_pop && head_is_cur;
   assign cur_open = cur_live_q && !pop_cur;
 
   assign fits = ({{(FREE_W - SFH_FRAME_WORDS_W) {1'b0}}, push_words} <= free_q) && !full;
 
-  sfh_fifo #(
-      .WIDTH (DESC_W),
-      .DEPTH (SFH_DESC_DEPTH),
-      .ADDR_W(SFH_DESC_ADDR_W)
-  ) u_desc_fifo (
-      .clk(clk),
-      .rst_n(rst_n),
-      .push(do_push),
-      .push_data({
-        push_snapshot, push_session, push_first, push_count, push_bytes, tail_q, push_words
-      }),
-      .pop(do_pop),
-      .head(head),
-      .empty(empty),
-      .full(full),
-      .count(desc_count)
+  // entry ram, written at the push and again with the end status of the frame
+  wire [DESC_W-1:0] push_desc = {
+    push_snapshot, push_session, push_first, push_count, push_bytes, tail_q, push_words
+  };
+  wire end_write = cur_open && end_upd;
+  wire [SFH_FRAME_WORDS_W-1:0] final_avail = (cur_open && avail_upd) ? avail_words : cur_avail_q;
+  wire ram_we = do_push || end_write;
+  wire [IDX_W-1:0] ram_waddr = do_push ? wr_idx_q : cur_idx_q;
+  wire [ENTRY_W-1:0] ram_wdata = do_push ? {push_desc, 1'b0, push_avail} :
+      {cur_desc_q, end_good, final_avail};
+  wire [IDX_W-1:0] ram_raddr = do_pop ? rd_idx_q + 1'b1 : rd_idx_q;
+  wire [ENTRY_W-1:0] ram_rdata;
+
+  sfh_ram_1r1w #(
+      .DEPTH (DEPTH),
+      .WIDTH (ENTRY_W),
+      .ADDR_W(IDX_W)
+  ) u_entries (
+      .clk  (clk),
+      .re   (1'b1),
+      .raddr(ram_raddr),
+      .rdata(ram_rdata),
+      .we   (ram_we),
+      .waddr(ram_waddr),
+      .wdata(ram_wdata)
   );
 
-  assign {hd_snapshot, hd_session, hd_first, hd_count, hd_bytes, hd_start, head_words} = head;
+  // the ram returns the old word when the head entry is written, so that write is forwarded
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bypass_q <= 1'b0;
+    end else begin
+      bypass_q <= ram_we && (ram_waddr == ram_raddr);
+    end
+  end
+
+  always @(posedge clk) begin
+    bypass_entry_q <= ram_wdata;
+  end
+
+  wire [ENTRY_W-1:0] head = bypass_q ? bypass_entry_q : ram_rdata;
+  wire head_good;
+  wire [SFH_FRAME_WORDS_W-1:0] head_avail;
+
+  assign {hd_snapshot, hd_session, hd_first, hd_count, hd_bytes, hd_start, head_words, head_good,
+          head_avail} = head;
   assign hd_valid = !empty;
-  assign hd_done = done_q[rd_idx_q];
-  assign hd_good = good_q[rd_idx_q];
-  assign hd_avail = avail_q[rd_idx_q*SFH_FRAME_WORDS_W+:SFH_FRAME_WORDS_W];
+  assign hd_done = !head_is_cur;
+  assign hd_good = head_good;
+  assign hd_avail = head_is_cur ? cur_avail_q : head_avail;
 
   // free space, reserved whole at the push and returned whole at the pop
   wire [FREE_W-1:0] push_take = do_push ? {{(FREE_W - SFH_FRAME_WORDS_W) {1'b0}}, push_words} :
@@ -131,20 +166,26 @@ module sfh_ing_desc (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_idx_q <= {SFH_DESC_ADDR_W{1'b0}};
-      rd_idx_q <= {SFH_DESC_ADDR_W{1'b0}};
+      wr_idx_q <= {IDX_W{1'b0}};
+      rd_idx_q <= {IDX_W{1'b0}};
+      count_q <= {(IDX_W + 1) {1'b0}};
       free_q <= ALL_WORDS;
-      tail_q <= {SFH_FIFO_ADDR_W{1'b0}};
+      tail_q <= {ADDR_W{1'b0}};
       cur_live_q <= 1'b0;
-      cur_idx_q <= {SFH_DESC_ADDR_W{1'b0}};
-      cur_start_q <= {SFH_FIFO_ADDR_W{1'b0}};
+      cur_idx_q <= {IDX_W{1'b0}};
+      cur_start_q <= {ADDR_W{1'b0}};
+      cur_avail_q <= {SFH_FRAME_WORDS_W{1'b0}};
     end else begin
-      free_q <= free_q - push_take + pop_give;
+      free_q  <= free_q - push_take + pop_give;
+      count_q <= count_q + {{IDX_W{1'b0}}, do_push} - {{IDX_W{1'b0}}, do_pop};
       if (do_push) begin
         wr_idx_q <= wr_idx_q + 1'b1;
-        tail_q <= tail_q + {{(SFH_FIFO_ADDR_W - SFH_FRAME_WORDS_W) {1'b0}}, push_words};
+        tail_q <= tail_q + {{(ADDR_W - SFH_FRAME_WORDS_W) {1'b0}}, push_words};
         cur_idx_q <= wr_idx_q;
         cur_start_q <= tail_q;
+        cur_avail_q <= push_avail;
+      end else if (cur_open && avail_upd) begin
+        cur_avail_q <= avail_words;
       end
       if (do_pop) begin
         rd_idx_q <= rd_idx_q + 1'b1;
@@ -157,30 +198,15 @@ module sfh_ing_desc (
     end
   end
 
-  // end status and written words, per entry
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      done_q  <= {SFH_DESC_DEPTH{1'b0}};
-      good_q  <= {SFH_DESC_DEPTH{1'b0}};
-      avail_q <= {SFH_DESC_DEPTH * SFH_FRAME_WORDS_W{1'b0}};
-    end else begin
-      if (do_push) begin
-        done_q[wr_idx_q] <= 1'b0;
-        good_q[wr_idx_q] <= 1'b0;
-        avail_q[wr_idx_q*SFH_FRAME_WORDS_W+:SFH_FRAME_WORDS_W] <= push_avail;
-      end
-      if (cur_open && avail_upd) begin
-        avail_q[cur_idx_q*SFH_FRAME_WORDS_W+:SFH_FRAME_WORDS_W] <= avail_words;
-      end
-      if (cur_open && end_upd) begin
-        done_q[cur_idx_q] <= 1'b1;
-        good_q[cur_idx_q] <= end_good;
-      end
+  always @(posedge clk) begin
+    if (do_push) begin
+      cur_desc_q <= push_desc;
     end
   end
 
   assign tail = tail_q;
   assign free_words = free_q;
   assign cur_start = cur_start_q;
+  assign desc_count = count_q;
 
 endmodule

@@ -1,4 +1,7 @@
-module sfh_ing_store (
+module sfh_ing_store #(
+    parameter integer WORDS  = 512,
+    parameter integer ADDR_W = 9
+) (
     clk,
     rst_n,
     s1_valid,
@@ -36,13 +39,13 @@ module sfh_ing_store (
   input wire s1_end_beat;
   input wire [LANE_W-1:0] start_lane;
   input wire wr_ok;
-  input wire [SFH_FIFO_ADDR_W-1:0] wr_base;
+  input wire [ADDR_W-1:0] wr_base;
 
   output wire emit;
   output wire [SFH_FRAME_WORDS_W-1:0] words_done;
 
   input wire rd_en;
-  input wire [SFH_FIFO_ADDR_W-1:0] rd_addr;
+  input wire [ADDR_W-1:0] rd_addr;
   output wire [SFH_WORD_W-1:0] rd_data;
 
   reg [SFH_AXIS_W-1:0] prev_q;
@@ -84,10 +87,9 @@ module sfh_ing_store (
   wire [SFH_AXIS_W-1:0] lo_data = odd ? trailing_data : first_data;
   wire [SFH_AXIS_W-1:0] hi_data = odd ? first_data : trailing_data;
   wire [GROUP_W-1:0] group_odd_up = group_q + 1'b1;
-  wire [SFH_FIFO_ADDR_W-1:0] lo_addr = wr_base +
-      {{(SFH_FIFO_ADDR_W - GROUP_W + 1) {1'b0}}, group_odd_up[GROUP_W-1:1]};
-  wire [SFH_FIFO_ADDR_W-1:0] hi_addr = wr_base +
-      {{(SFH_FIFO_ADDR_W - GROUP_W + 1) {1'b0}}, group_q[GROUP_W-1:1]};
+  wire [ADDR_W-1:0] lo_addr = wr_base +
+      {{(ADDR_W - GROUP_W + 1) {1'b0}}, group_odd_up[GROUP_W-1:1]};
+  wire [ADDR_W-1:0] hi_addr = wr_base + {{(ADDR_W - GROUP_W + 1) {1'b0}}, group_q[GROUP_W-1:1]};
 
   wire [GROUP_W-1:0] group_next = group_q + {{(GROUP_W - 1) {1'b0}}, regular} +
       {{(GROUP_W - 1) {1'b0}}, trailing};
@@ -106,9 +108,9 @@ module sfh_ing_store (
   assign words_done = s1_end_beat ? group_round[GROUP_W-1:1] : group_next[GROUP_W-1:1];
 
   sfh_ram_1r1w #(
-      .DEPTH (SFH_FIFO_WORDS),
+      .DEPTH (WORDS),
       .WIDTH (SFH_AXIS_W),
-      .ADDR_W(SFH_FIFO_ADDR_W)
+      .ADDR_W(ADDR_W)
   ) u_ram_lo (
       .clk  (clk),
       .re   (rd_en),
@@ -120,9 +122,9 @@ module sfh_ing_store (
   );
 
   sfh_ram_1r1w #(
-      .DEPTH (SFH_FIFO_WORDS),
+      .DEPTH (WORDS),
       .WIDTH (SFH_AXIS_W),
-      .ADDR_W(SFH_FIFO_ADDR_W)
+      .ADDR_W(ADDR_W)
   ) u_ram_hi (
       .clk  (clk),
       .re   (rd_en),
