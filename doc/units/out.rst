@@ -17,7 +17,7 @@ Output unit (sfh_out)
    * - ``sfh_out_gate``
      - Decision queue, verdict outcomes, hysteresis table, gate pipeline, band writes, hedge output.
    * - ``sfh_out_walk``
-     - Pending and walk bits of every symbol in flops, with the priority pick.
+     - Pending and walk bits of every symbol in flops, the pipelined round-robin pick and the slot share.
    * - ``sfh_out_regs``
      - APB4 slave, configuration registers, table-write buffer, status and interrupts.
    * - ``sfh_out_cnt``
@@ -162,7 +162,26 @@ A suppress operation sets the pending bit and counts ``SUPPRESSED`` while ``CTRL
 Pending walk
 ------------
 
-A walk sets the walk bit of every pending symbol. It is started by a ``COMMIT``, ``SYM_COMMIT`` or ``RESTORE`` entry at G2, and when ``gap_active`` has stayed low for 32 cycles. The delay lets the records issued before the gap closed reach the table, so a flipped symbol is evaluated against its final speculative value.
+A walk sets the walk bit of every pending symbol. It is started by a ``COMMIT``, ``SYM_COMMIT`` or ``RESTORE`` entry at G2, and when ``gap_active`` has stayed low for 32 cycles. The delay lets the records issued before the gap closed reach the table, so a flipped symbol is evaluated against its final speculative value. Walk bits are picked while ``CTRL.HEDGE_EN`` is set, the gap has been closed for 32 cycles and the sweep is over.
+
+The 4,096 walk bits form 64 groups of 64. The pick is spread over three registered steps so that no cycle works on all 4,096 bits at once.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Step
+     - Work
+   * - summary
+     - One register per group holds the OR of its walk bits. It is computed from the next value of the walk bits, so it is always exact.
+   * - choose
+     - The next group is chosen round-robin from the summaries, starting after the last chosen group, and registered. The group that waits to be loaded is masked out.
+   * - load
+     - When the group word runs out, the chosen group's 64 walk bits move into the word register and are cleared. A new group is chosen in the same cycle, so a load follows the last pick of a word without a gap.
+   * - pick
+     - The lowest bit of the word register is cleared and its symbol registered (W0).
+
+The picked symbol then goes through the clean query.
 
 .. list-table::
    :header-rows: 1
@@ -171,13 +190,27 @@ A walk sets the walk bit of every pending symbol. It is started by a ``COMMIT``,
    * - Stage
      - Work
    * - W0
-     - Pick the lowest walk bit (a 64-group OR, then the first group and the first bit in it) and clear it.
+     - Pick from the word register, as above.
    * - W1
      - ``clean_query_sym`` from the W0 flop.
    * - W2
      - ``clean_query_clean`` arrives. A clean symbol is issued at G0 ahead of the queue head and is evaluated against its last value if still pending at G2.
 
-A pick is made only while ``CTRL.HEDGE_EN`` is set, the gap has been closed for 32 cycles, the sweep is over, and the queue head cannot issue, so walks use idle gate cycles. A symbol that is not clean keeps its pending bit and waits for the next walk.
+A pick is made in every cycle in which the queue head cannot issue. In addition, when 15 cycles have passed without a pick, the next cycle picks whether or not the head is ready, so a walk advances by at least one symbol every 16 cycles. A clean symbol then takes one G0 slot from the queue, so pending decisions take at most one slot in 16 while the queue is busy. A symbol that is not clean takes no slot, keeps its pending bit and waits for the next walk.
+
+The pending bit for G2 is read at G1 and registered, with the set or clear made at G2 in the same cycle forwarded, so the 4,096-bit read is not in the G2 decision path.
+
+Pending bound
+-------------
+
+The bound of the specification follows from the pick rate and the round-robin order.
+
+* A walk started at G2 sets the walk bits one cycle later, and the summaries show them in the same cycle.
+* While a symbol's walk bit waits, its group is always eligible, so every choice moves toward that group and no group is loaded twice before it. At most 63 other groups of 64 bits and the rest of the word being picked (63 bits) come first, which is at most ``N + 64`` picks for N pending symbols.
+* Each pick takes at most 16 cycles, and W1, W2 and G0 to G3 add 6 cycles.
+* The entry that starts the walk can wait in the decision queue behind at most 1,024 entries, drained at 15 in 16 cycles, and behind the verdict of the frame in flight, at most a maximum frame and the pipeline (about 240 cycles).
+
+This gives at most ``16 x (N + 64) + 1,100 + 240 + 32 + 6`` cycles from the gate opening to the evaluation, within the specified ``16 x N + 4,096``. The bound checker follows one symbol at a time from the walk that marks it to its pick and asserts at most ``16 x (4,096 + 64) + 8`` cycles in which the walk may run.
 
 Band writes
 -----------
@@ -197,8 +230,8 @@ Hazards
      - The table read of the second misses the write of the first, so G1 and G2 forward from the registered last write.
    * - A pending bit set and cleared in one cycle
      - The set wins.
-   * - A walk bit picked while a walk starts
-     - The picked bit is set again and the symbol is visited twice, which changes nothing.
+   * - A walk starts while a group is in the word register
+     - The group's walk bits are set again and the group is chosen once more after the others, so its symbols are visited twice, which changes nothing.
    * - A new evaluation of a pending symbol
      - The evaluation clears the pending bit, since the walk would compare the same last value against the same reference.
    * - ``gap_active`` rising in the cycle after a decision
@@ -240,4 +273,4 @@ Each counter is the OR of the event pulses for its index, registered once, so a 
 Reset
 =====
 
-Every control flop is reset by ``rst_n``. The sweep starts with reset, drives ``sweep_active`` with ``sweep_addr`` counting from 0 to 4,095, and then keeps ``sweep_done`` high. During the sweep the hysteresis table is written with zeros through its write port, and ``out_accept`` is low. The queue pointers, the outcome FIFO and the pending and walk bits are flops cleared by reset, so no RAM content is trusted after reset.
+Every control flop is reset by ``rst_n``. The sweep starts with reset, drives ``sweep_active`` with ``sweep_addr`` counting from 0 to 4,095, and then keeps ``sweep_done`` high. During the sweep the hysteresis table is written with zeros through its write port, and ``out_accept`` is low. The queue pointers, the outcome FIFO, the pending and walk bits, the group summaries, the word register and the slot share counter are flops cleared by reset, so no RAM content is trusted after reset.

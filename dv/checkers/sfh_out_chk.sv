@@ -67,6 +67,22 @@ module sfh_out_chk (
     input logic [2:0] g2_op,
     input logic       g2_fire,
 
+    // pending walk
+    input logic            walk_enable,
+    input logic            walk_pick,
+    input logic            walk_word_any,
+    input logic            walk_share_due,
+    input logic            walk_refresh,
+    input logic            walk_load,
+    input logic [    63:0] walk_load_word,
+    input logic [    63:0] walk_group_any,
+    input logic [4095:0]   walk_todo,
+    input logic [4095:0]   walk_pending,
+    input logic            walk_set,
+    input logic [    11:0] walk_set_sym,
+    input logic            walk_pick_valid,
+    input logic [    11:0] walk_pick_sym,
+
     input logic [64*32-1:0] counters
 );
 
@@ -76,6 +92,9 @@ module sfh_out_chk (
   localparam logic [2:0] OpNop = 3'd0;
   localparam logic [3:0] KindVerdict = 4'd4;
   localparam logic [3:0] KindProvisional = 4'd1;
+  localparam int unsigned WalkShare = 16;
+  localparam int unsigned WalkGroups = 64;
+  localparam int unsigned WalkBound = WalkShare * (4096 + WalkGroups) + 8;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -170,6 +189,52 @@ module sfh_out_chk (
   ) && $past(
       g2_valid, 2
   ));
+
+  // pending walk
+  logic [WalkGroups-1:0] todo_groups;
+  always_comb
+    for (int g = 0; g < WalkGroups; g++) todo_groups[g] = |walk_todo[g*64+:64];
+
+  walk_summary_exact :
+  assert property (walk_group_any == todo_groups);
+
+  walk_share_taken :
+  assert property (walk_enable && walk_word_any && walk_share_due |-> walk_pick);
+
+  walk_load_not_empty :
+  assert property (walk_load |-> walk_load_word != '0);
+
+  walk_pick_needs_enable :
+  assert property (walk_pick |-> walk_enable);
+
+  // one symbol at a time is followed from a refresh that marks it to its pick, counting only
+  // the cycles in which the walk may run
+  logic watching;
+  logic [11:0] watch_sym;
+  logic [11:0] last_set_sym;
+  int unsigned watch_cycles;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watching <= 1'b0;
+      watch_sym <= '0;
+      last_set_sym <= '0;
+      watch_cycles <= 0;
+    end else begin
+      if (walk_set) last_set_sym <= walk_set_sym;
+      if (watching) begin
+        if (walk_pick_valid && walk_pick_sym == watch_sym) watching <= 1'b0;
+        else if (walk_enable) watch_cycles <= watch_cycles + 1;
+      end else if (walk_refresh && walk_pending[last_set_sym]) begin
+        watching <= 1'b1;
+        watch_sym <= last_set_sym;
+        watch_cycles <= 0;
+      end
+    end
+  end
+
+  walk_reaches_marked_symbol :
+  assert property (watching |-> watch_cycles <= WalkBound);
 
   // table writes and the sweep
   loc_write_held :

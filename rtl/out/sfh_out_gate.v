@@ -225,6 +225,11 @@ module sfh_out_gate (
   wire head_ready = dq_head_valid && !head_blocked;
 
   // pending walk
+  reg g1_valid;
+  reg [OP_W-1:0] g1_op;
+  reg [SFH_SYM_W-1:0] g1_sym;
+  reg [SFH_FV_W-1:0] g1_value;
+  reg g1_trigger;
   reg g2_valid;
   reg [OP_W-1:0] g2_op;
   reg [SFH_SYM_W-1:0] g2_sym;
@@ -241,18 +246,19 @@ module sfh_out_gate (
   wire pending_clear;
 
   sfh_out_walk u_walk (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .set_valid     (pending_set),
-      .set_sym       (g2_sym),
-      .clear_valid   (pending_clear),
-      .clear_sym     (g2_sym),
-      .refresh       ((g2_valid && g2_trigger) || settle_refresh),
-      .pick_enable   (walk_open && cfg_hedge_en && !sweep_active && !head_ready),
-      .pick_valid_s1 (walk_valid_s1),
-      .pick_sym_s1   (walk_sym_s1),
-      .lookup_sym    (g2_sym),
-      .lookup_pending(g2_pending)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .set_valid        (pending_set),
+      .set_sym          (g2_sym),
+      .clear_valid      (pending_clear),
+      .clear_sym        (g2_sym),
+      .refresh          ((g2_valid && g2_trigger) || settle_refresh),
+      .walk_enable      (walk_open && cfg_hedge_en && !sweep_active),
+      .gate_idle        (!head_ready),
+      .pick_valid_s1    (walk_valid_s1),
+      .pick_sym_s1      (walk_sym_s1),
+      .lookup_sym       (g1_sym),
+      .lookup_pending_s1(g2_pending)
   );
 
   assign clean_query_sym = walk_sym_s1;
@@ -307,11 +313,6 @@ module sfh_out_gate (
   );
 
   // g1 read data, forwarded from the write of the op one ahead
-  reg g1_valid;
-  reg [OP_W-1:0] g1_op;
-  reg [SFH_SYM_W-1:0] g1_sym;
-  reg [SFH_FV_W-1:0] g1_value;
-  reg g1_trigger;
 
   reg wr_valid_q;
   reg [SFH_SYM_W-1:0] wr_sym_q;
