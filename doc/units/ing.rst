@@ -127,7 +127,7 @@ The hold lasts from the first beat of the frame that opens the gap to the pop of
 * descriptors: one per 7 beats, ``floor((1,424 - 7) / 7) + 1 = 203``, against 256,
 * words: fewer than ``(1,424 - 7) / 2 = 708`` for the frames received whole, plus up to 92 for the last frame, whose words are reserved at its header, 800 against 1,024. Maximum frames alone fill ``8 x 92 = 736`` words.
 
-The earlier 16 descriptors held 112 cycles of shortest frames, and 512 words hold a hold of about 850 cycles of long frames, which limits ``BWAIT`` to about 450. Both limits were below the register's range.
+For comparison, 16 descriptors hold only 112 cycles of shortest frames, and 512 words hold about 850 cycles of long frames, which would limit ``BWAIT`` to about 450.
 
 After the hold the arbiter forwards a held frame of ``w`` words in ``w + 5`` cycles, against the ``2w + 5`` beats or more that the line took to deliver it, so the backlog drains as long as the message path keeps up (one message per cycle). With shortest frames it drains by one frame every 42 cycles, so a full backlog of 203 frames takes about 8,500 cycles. The sizing covers one hold that starts with an empty FIFO. A second hold that starts before the backlog of the first has drained can still overflow.
 

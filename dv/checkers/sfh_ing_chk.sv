@@ -117,7 +117,7 @@ module sfh_ing_chk #(
   // a completed word is counted one cycle after its write
   a_avail_prompt :
   assert property (@(posedge clk) disable iff (!rst_n)
-      emit && cur_open && hd_valid && !hd_pop && (hd_start == wr_base) && (head_words != 0) |=>
+      emit && cur_open && hd_valid && !hd_pop && (head_start == wr_base) && (head_words != 0) |=>
       hd_avail == $past(
       words_done
   ));

@@ -61,7 +61,6 @@ bind sfh_out sfh_out_chk u_chk (
     .walk_enable(u_gate.u_walk.walk_enable),
     .walk_pick(u_gate.u_walk.pick),
     .walk_word_any(u_gate.u_walk.word_any),
-    .walk_share_due(u_gate.u_walk.share_due),
     .walk_refresh(u_gate.u_walk.refresh),
     .walk_load(u_gate.u_walk.load),
     .walk_load_word(u_gate.u_walk.load_word),

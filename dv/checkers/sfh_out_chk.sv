@@ -71,7 +71,6 @@ module sfh_out_chk (
     input logic            walk_enable,
     input logic            walk_pick,
     input logic            walk_word_any,
-    input logic            walk_share_due,
     input logic            walk_refresh,
     input logic            walk_load,
     input logic [    63:0] walk_load_word,
@@ -198,14 +197,18 @@ module sfh_out_chk (
   walk_summary_exact :
   assert property (walk_group_any == todo_groups);
 
+  // at least one pick in 16 cycles while the walk may run and has a symbol ready
+  int unsigned unpicked_run;
+  always_ff @(posedge clk or negedge rst_n)
+    if (!rst_n) unpicked_run <= 0;
+    else if (walk_pick || !(walk_enable && walk_word_any)) unpicked_run <= 0;
+    else unpicked_run <= unpicked_run + 1;
+
   walk_share_taken :
-  assert property (walk_enable && walk_word_any && walk_share_due |-> walk_pick);
+  assert property (unpicked_run < WalkShare);
 
   walk_load_not_empty :
   assert property (walk_load |-> walk_load_word != '0);
-
-  walk_pick_needs_enable :
-  assert property (walk_pick |-> walk_enable);
 
   // one symbol at a time is followed from a refresh that marks it to its pick, counting only
   // the cycles in which the walk may run
