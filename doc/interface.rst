@@ -254,7 +254,7 @@ Every accepted frame is stored in its line's frame FIFO, which holds frames (one
 
 Lines A and B have no backpressure. On these lines, a frame whose words or descriptor do not fit when its sequenced header has been parsed is discarded whole. None of its bytes is written, and it is counted in ``FIFO_OVF`` at its end unless its FCS is bad. The recovery stream deasserts ``s_r_tready`` instead and loses nothing.
 
-The line FIFOs are sized for the B-wait hold. A line that delivers frames back to back, one beat in every cycle, loses no frame to ``FIFO_OVF`` while one gap waits in B-wait for any ``BWAIT`` up to 1,024 cycles, provided the record stream is not stalled. This holds for frames of any length, from the shortest frame that reaches the FIFO (7 beats, a sequenced header of 8 bytes and one empty message) to the longest (191 beats, 92 words). The sizing covers the hold itself plus two maximum frames (382 cycles), which is the time to receive and check the frame that opens the gap and to finish a frame of another line that is being forwarded when B-wait ends. After the hold, the held frames are forwarded faster than the line delivers new ones, so the FIFO drains while the line carries at most one message per cycle.
+The line FIFOs are sized for the B-wait hold. A line that delivers frames back to back, one beat in every cycle, loses no frame to ``FIFO_OVF`` while one gap waits in B-wait for any ``BWAIT`` up to 1,024 cycles, provided the record stream is not stalled and no frame of the line was waiting in its FIFO when the gap was detected. This holds for frames of any length, from the shortest frame that reaches the FIFO (7 beats, a sequenced header of 8 bytes and one empty message) to the longest (191 beats, 92 words). The sizing covers the hold itself plus two maximum frames (382 cycles), which is the time to receive and check the frame that opens the gap and to finish a frame of another line that is being forwarded when B-wait ends. After the hold, the held frames are forwarded faster than the line delivers new ones, so the FIFO drains while the line carries at most one message per cycle. A backlog of shortest frames left by a hold of 1,024 cycles takes up to 8,600 cycles to drain at full line rate, and a second hold that starts before then can overflow.
 
 Sequencing
 ==========
