@@ -58,5 +58,18 @@ bind sfh_out sfh_out_chk u_chk (
     .g2_valid(u_gate.g2_valid),
     .g2_op(u_gate.g2_op),
     .g2_fire(u_gate.fire),
+    .walk_enable(u_gate.u_walk.walk_enable),
+    .walk_pick(u_gate.u_walk.pick),
+    .walk_word_any(u_gate.u_walk.word_any),
+    .walk_refresh(u_gate.u_walk.refresh),
+    .walk_load(u_gate.u_walk.load),
+    .walk_load_word(u_gate.u_walk.load_word),
+    .walk_group_any(u_gate.u_walk.group_any_q),
+    .walk_todo(u_gate.u_walk.todo_q),
+    .walk_pending(u_gate.u_walk.pending_q),
+    .walk_set(u_gate.u_walk.set_valid),
+    .walk_set_sym(u_gate.u_walk.set_sym),
+    .walk_pick_valid(u_gate.u_walk.pick_valid_s1),
+    .walk_pick_sym(u_gate.u_walk.pick_sym_s1),
     .counters(u_cnt.value)
 );
