@@ -265,11 +265,15 @@ Gaps
 
 A new gap first waits in B-wait for ``BWAIT`` cycles, so that the other line can deliver the missing range in order. Frames beyond the gap are held in their FIFOs during B-wait. Hedging is suppressed from the cycle the gap is detected. If the missing range arrives in order within B-wait, the gap closes without a request.
 
-When B-wait expires the gap becomes real, whether or not walks are pending. A walk that reaches a row beyond the start of the oldest real gap flips its symbol there, so every row below the gap is committed and a ``SYM_COMMIT`` record goes out, and the rest of its chain waits for that gap. A fill for a symbol that is still walking waits until the walk has flipped. A gap request (session, first missing sequence number, count) is offered on the gap-request stream, the held frames are forwarded as post-gap frames, and their messages are applied speculatively. If no fill has closed the gap ``REQ_TIMEOUT`` cycles after a request was accepted, the request is sent again with the attempt number increased, up to ``RETRY_LIMIT`` retries. Every request carries the gap's current first missing sequence number and count, so a retry after a partial answer asks only for what is still missing. The gap request stream waits on ``m_gap_tready``, and the timeout counts from acceptance.
+When B-wait expires the gap becomes real, whether or not walks are pending. A walk that reaches a row beyond the start of the oldest real gap flips its symbol there, so every row below the gap is committed and a ``SYM_COMMIT`` record goes out, and the rest of its chain waits for that gap. A fill for a symbol that is still walking waits until the walk has flipped. A gap request (session, first missing sequence number, count) is offered on the gap-request stream, the held frames are forwarded as post-gap frames, and their messages are applied speculatively. If no fill has closed the gap ``REQ_TIMEOUT`` cycles after a request was accepted, the request is sent again with the attempt number increased, up to ``RETRY_LIMIT`` retries. Every request carries the gap's current first missing sequence number and count, so a retry after a partial answer asks only for what is still missing. The timeout counts from acceptance. How requests of several gaps share the stream, and how long they can wait, is given in `Gap requests`_.
 
 A gap is filled by messages in its range from any line or the recovery stream. Messages may arrive in any order and any grouping. A fill of part of a gap shrinks it, or splits it when there is a free gap entry. A gap closes when every message in its range has been delivered.
 
-A gap that is still open when its last retry times out is declared lost. A lost gap is treated as filled with nothing, so the commit point passes it. A ``LOST`` record reports the interval, and every symbol becomes stale. Every gap closes or is declared lost within ``REQ_TIMEOUT`` x (``RETRY_LIMIT`` + 1) + 64 cycles of its first request. The last four lost intervals are kept in ``LOST_*`` registers. A later message inside one of them is discarded and counted as a late fill.
+When a fill splits a gap, the lower part keeps the gap entry and the upper part takes a free one. Both parts keep the gap's age (counted from the acceptance of its first request), its attempt number and the timeout that is running, and from then on each part is requested, retried, closed and declared lost on its own. The requests of the upper part carry its own entry number and continue the attempt numbers of the gap, so its first request after the split is a retry unless the gap's first request had not been accepted yet. A request of the gap that is waiting on ``m_gap_tready`` at the split still covers both parts, and both timeouts start when it is accepted.
+
+A gap that is still open when its last retry times out is declared lost. A gap is also declared lost once ``REQ_TIMEOUT`` x (``RETRY_LIMIT`` + 1) + 16 cycles have passed since its first request was accepted, even if its last retry has not timed out or has not been sent yet. This limit only acts when requests of the gap had to wait on the gap-request stream or behind requests of other gaps, and it then shortens the last attempt. A lost gap is treated as filled with nothing, so the commit point passes it. A ``LOST`` record reports the interval, and every symbol becomes stale. The last four lost intervals are kept in ``LOST_*`` registers. A later message inside one of them is discarded and counted as a late fill.
+
+Every gap, and every part of a split gap, closes or is declared lost within ``REQ_TIMEOUT`` x (``RETRY_LIMIT`` + 1) + 64 cycles of the acceptance of the gap's first request, whatever the other gaps and ``m_gap_tready`` do. The time is counted to the ``LOST`` record of the part, or to the record of the last message that closes it, and cycles in which ``m_rec_tready`` is low are not counted. The timeout of a gap is not checked while a frame that fills part of it is being forwarded (see `Where two requests meet`_), so a fill frame in flight when the time runs out is completed first and the bound is extended by the cycles that frame takes on the message path.
 
 Window limit and gap entries
 ----------------------------
@@ -633,6 +637,10 @@ Gap requests
    * - 159:154
      - reserved
      - zero
+
+Requests leave one at a time from a single output register, and ``m_gap_tdata`` is held while ``m_gap_tvalid`` is high and ``m_gap_tready`` low. The first request of a gap falls due when its B-wait ends, a retry when its timeout expires, and the request of the upper part of a split when the split happens, if the gap's own request was due and not yet sent. When requests of several gap entries are due, the entries are served in round-robin order, starting with the entry after the one loaded last. A due request therefore waits behind at most one request of every other entry, and behind at most one request of an earlier gap that used the same entry number and was still waiting on ``m_gap_tready`` when the entry was reused.
+
+Let K be the longest run of cycles in which ``m_gap_tvalid`` is high and ``m_gap_tready`` is low. Every request is accepted within 5 x (K + 2) cycles of falling due, whatever the other entries do. With ``m_gap_tready`` held high (K = 0) this is 10 cycles. A retry therefore goes out no earlier than ``REQ_TIMEOUT`` cycles and no later than ``REQ_TIMEOUT`` + 5 x (K + 2) cycles after the acceptance of the request before it, extended while a fill frame of the gap is in flight. The bound on the life of a gap under Gaps holds for any K. A sink that never asserts ``m_gap_tready`` receives no further requests, and its gaps are declared lost on time.
 
 Registers
 =========
