@@ -98,6 +98,19 @@ int sfh_dpi_restore(int symbol, unsigned long long n, unsigned long long *value,
   return rc;
 }
 
+void sfh_dpi_stale(int symbol) { sfh_model_stale(the_model(), (unsigned)symbol); }
+
+void sfh_dpi_recovery_counts(int *late_fills, int *late_snaps, int *restores_due, int *undecided) {
+  uint32_t f, s, r, u;
+  sfh_model_recovery_counts(the_model(), &f, &s, &r, &u);
+  *late_fills = (int)f;
+  *late_snaps = (int)s;
+  *restores_due = (int)r;
+  *undecided = (int)u;
+}
+
+unsigned long long sfh_dpi_last_offered(int symbol) { return sfh_model_last_offered(the_model(), (unsigned)symbol); }
+
 /* in-order reference */
 
 int sfh_dpi_expect(unsigned long long seq, int *has_record, int *symbol, unsigned long long *value) {

@@ -12,6 +12,9 @@ typedef __int128 s128;
 #define LOC_STASH 128
 #define MAX_GROUPS 8
 #define MAX_LOST 4096
+#define LOST_REGS 4
+#define REPLAY_ROWS 8192
+#define BUFFER_MARGIN 256
 
 typedef struct {
   uint32_t key;
@@ -42,11 +45,25 @@ typedef struct {
   uint64_t last;
 } lost_t;
 
+/* snapshot record the block must restore, waiting for its RESTORE record */
+typedef struct {
+  unsigned symbol;
+  uint64_t n;
+} restore_t;
+
+/* A staleness event in the block's order. A lost interval makes every symbol stale for the
+   sequence numbers from the commit point at its report on, a restore makes one symbol fresh above
+   its N, and the latest event covering a sequence number decides. */
+typedef struct {
+  uint64_t order;
+  uint64_t pos;
+} event_t;
+
 typedef struct {
   sfh_state_t st;
-  uint8_t stale;
-  uint8_t restored;
-  uint64_t restore_n;
+  uint8_t stale_now;
+  event_t *fresh;
+  size_t n_fresh, cap_fresh;
   uint64_t *seqs;
   size_t n_seqs;
   size_t cap_seqs;
@@ -82,6 +99,18 @@ struct sfh_model {
   int n_lost;
   int lost_seen;
   uint64_t newest_lost_last;
+  event_t stale_ev[MAX_LOST];
+  int n_stale_ev;
+  uint64_t ev_order;
+  lost_t reported[LOST_REGS];
+  int n_reported;
+  uint64_t offered_end;
+
+  restore_t *restores;
+  size_t n_restores, cap_restores;
+  uint32_t late_fills;
+  uint32_t late_snaps;
+  uint32_t undecided_snaps;
 
   sym_t sym[SFH_M_SYMBOLS];
 };
@@ -670,8 +699,17 @@ static void seq_reset(sfh_model_t *m) {
   m->n_lost = 0;
   m->lost_seen = 0;
   m->newest_lost_last = 0;
+  m->n_reported = 0;
+  m->offered_end = 0;
+  free(m->restores);
+  m->restores = NULL;
+  m->n_restores = m->cap_restores = 0;
+  m->late_fills = m->late_snaps = m->undecided_snaps = 0;
+  m->n_stale_ev = 0;
+  m->ev_order = 0;
   for (s = 0; s < SFH_M_SYMBOLS; s++) {
     free(m->sym[s].seqs);
+    free(m->sym[s].fresh);
     memset(&m->sym[s], 0, sizeof m->sym[s]);
   }
 }
@@ -715,10 +753,100 @@ static void start_session(sfh_model_t *m, uint64_t session, uint64_t first, int 
   m->start = first;
   m->cursor = first;
   m->n_lost = 0;
+  m->n_reported = 0;
+  m->offered_end = first;
+  m->n_restores = 0;
+  m->n_stale_ev = 0;
+  if (all_stale) {
+    m->stale_ev[0].order = ++m->ev_order;
+    m->stale_ev[0].pos = 0;
+    m->n_stale_ev = 1;
+  }
   for (s = 0; s < SFH_M_SYMBOLS; s++) {
-    m->sym[s].stale = (uint8_t)all_stale;
-    m->sym[s].restored = 0;
+    m->sym[s].stale_now = (uint8_t)all_stale;
+    m->sym[s].n_fresh = 0;
     m->sym[s].n_seqs = 0;
+  }
+}
+
+static void report_lost(sfh_model_t *m, uint64_t first, uint64_t last) {
+  if (m->n_reported == LOST_REGS) {
+    memmove(&m->reported[0], &m->reported[1], (LOST_REGS - 1) * sizeof(lost_t));
+    m->n_reported--;
+  }
+  m->reported[m->n_reported].first = first;
+  m->reported[m->n_reported].last = last;
+  m->n_reported++;
+}
+
+static int in_reported(const sfh_model_t *m, uint64_t seq) {
+  int i;
+  for (i = 0; i < m->n_reported; i++)
+    if (seq >= m->reported[i].first && seq <= m->reported[i].last) return 1;
+  return 0;
+}
+
+static void all_stale_now(sfh_model_t *m) {
+  unsigned s;
+  for (s = 0; s < SFH_M_SYMBOLS; s++) m->sym[s].stale_now = 1;
+}
+
+/* A recovery frame is a late fill when it is of another session, or when it keeps nothing and
+   reaches into one of the last four lost intervals. Call before the frame enters the history. */
+static void classify_recovery(sfh_model_t *m, const sfh_frame_t *fr) {
+  unsigned i;
+  int kept = 0, late = 0;
+
+  if (!m->session_valid) return;
+  if (fr->session != m->session) {
+    m->late_fills++;
+    return;
+  }
+  for (i = 0; i < fr->n_msgs && i < SFH_M_MAX_MSGS; i++) {
+    uint64_t seq = fr->msgs[i].seq;
+    if (in_reported(m, seq)) late = 1;
+    else if (seq >= m->start && !hist_find(m, m->session, seq)) kept = 1;
+  }
+  if (late && !kept) m->late_fills++;
+}
+
+/* Each snapshot record is decided when its frame is offered, against the lost intervals and stale
+   symbols reported so far, so a test must keep snapshots away from LOST, STALE and SESSION records.
+   The replay buffer limit takes the highest sequence number offered for the highest one passed on,
+   with a margin either side in which the outcome depends on timing and is left undecided. */
+static uint64_t oldest_held(const sfh_model_t *m, int64_t margin) {
+  uint64_t end = margin < 0 && m->offered_end < (uint64_t)-margin ? 0 : m->offered_end + (uint64_t)margin;
+  return end > m->start + REPLAY_ROWS ? end - REPLAY_ROWS : m->start;
+}
+
+static void classify_snapshot(sfh_model_t *m, const sfh_frame_t *fr) {
+  unsigned i;
+  uint64_t n = fr->first;
+
+  for (i = 0; i < fr->n_msgs && i < SFH_M_MAX_MSGS; i++) {
+    const sfh_msg_t *msg = &fr->msgs[i];
+    sym_t *y = &m->sym[msg->symbol];
+    if (msg->action != SFH_M_ACT_SNAPSHOT) continue;
+    if (!m->session_valid || fr->session != m->session) {
+      m->undecided_snaps++;
+      continue;
+    }
+    if (!y->stale_now || (m->lost_seen && n < m->newest_lost_last) || n + 1 < oldest_held(m, -BUFFER_MARGIN)) {
+      m->late_snaps++;
+      continue;
+    }
+    if (n + 1 < oldest_held(m, BUFFER_MARGIN)) {
+      m->undecided_snaps++;
+      continue;
+    }
+    y->stale_now = 0;
+    if (m->n_restores == m->cap_restores) {
+      m->cap_restores = m->cap_restores ? 2 * m->cap_restores : 64;
+      m->restores = (restore_t *)realloc(m->restores, m->cap_restores * sizeof(restore_t));
+    }
+    m->restores[m->n_restores].symbol = msg->symbol;
+    m->restores[m->n_restores].n = n;
+    m->n_restores++;
   }
 }
 
@@ -734,10 +862,14 @@ static void offer(sfh_model_t *m, const sfh_frame_t *fr) {
       sn = snap_slot(m, fr->session, msg->symbol, fr->first, 1);
       sn->rec = *msg;
     }
+    classify_snapshot(m, fr);
     return;
   }
 
   if (!m->session_valid && fr->line != 2) start_session(m, fr->session, fr->first, (m->ctrl >> 2) & 1);
+  if (fr->line == 2) classify_recovery(m, fr);
+  if (m->session_valid && fr->session == m->session && fr->n_msgs && fr->first + fr->n_msgs > m->offered_end)
+    m->offered_end = fr->first + fr->n_msgs;
 
   for (i = 0; i < fr->n_msgs && i < SFH_M_MAX_MSGS; i++) {
     const sfh_msg_t *msg = &fr->msgs[i];
@@ -762,14 +894,30 @@ static const lost_t *lost_at(const sfh_model_t *m, uint64_t seq) {
   return NULL;
 }
 
-static void cross_lost(sfh_model_t *m, uint64_t last) {
-  unsigned s;
-  for (s = 0; s < SFH_M_SYMBOLS; s++) {
-    sym_t *y = &m->sym[s];
-    if (y->restored && y->restore_n >= last) continue;
-    y->stale = 1;
-    y->restored = 0;
-  }
+static int stale_at(const sfh_model_t *m, unsigned symbol, uint64_t seq) {
+  const sym_t *y = &m->sym[symbol];
+  uint64_t latest = 0;
+  int stale = 0, i;
+  size_t k;
+  for (i = 0; i < m->n_stale_ev; i++)
+    if (seq >= m->stale_ev[i].pos && m->stale_ev[i].order > latest) {
+      latest = m->stale_ev[i].order;
+      stale = 1;
+    }
+  for (k = 0; k < y->n_fresh; k++)
+    if (seq > y->fresh[k].pos && y->fresh[k].order > latest) {
+      latest = y->fresh[k].order;
+      stale = 0;
+    }
+  return stale;
+}
+
+/* staleness after the latest event, whatever the sequence number */
+static int stale_last(const sfh_model_t *m, unsigned symbol) {
+  const sym_t *y = &m->sym[symbol];
+  uint64_t lost = m->n_stale_ev ? m->stale_ev[m->n_stale_ev - 1].order : 0;
+  uint64_t fresh = y->n_fresh ? y->fresh[y->n_fresh - 1].order : 0;
+  return lost > fresh;
 }
 
 int sfh_model_advance(sfh_model_t *m, uint64_t seq, uint64_t *reached) {
@@ -781,7 +929,6 @@ int sfh_model_advance(sfh_model_t *m, uint64_t seq, uint64_t *reached) {
     const lost_t *l = lost_at(m, m->cursor);
     hist_t *h;
     if (l) {
-      cross_lost(m, l->last);
       m->cursor = l->last + 1;
       continue;
     }
@@ -791,7 +938,7 @@ int sfh_model_advance(sfh_model_t *m, uint64_t seq, uint64_t *reached) {
       const sfh_msg_t *msg = &h->msg;
       h->processed = 1;
       h->has_record = 0;
-      if (msg->action != SFH_M_ACT_NOOP && !m->sym[msg->symbol].stale) {
+      if (msg->action != SFH_M_ACT_NOOP && !stale_at(m, msg->symbol, m->cursor)) {
         sym_t *y = &m->sym[msg->symbol];
         h->has_record = (uint8_t)sfh_model_apply(&m->exp, &y->st, msg);
         h->value = y->st.fv;
@@ -837,15 +984,26 @@ int sfh_model_lost(sfh_model_t *m, uint64_t first, uint64_t length) {
       const hist_t *h = hist_find(m, m->session, s);
       if (h) return SFH_M_ERR_LOST_OFFERED;
     }
-  if (m->n_lost == MAX_LOST) {
-    memmove(&m->lost[0], &m->lost[1], (MAX_LOST - 1) * sizeof(lost_t));
-    m->n_lost--;
+  /* every symbol turns stale from the commit point, the first number not yet delivered below the interval */
+  for (s = m->cursor; s < first;) {
+    const lost_t *l = lost_at(m, s);
+    if (l) s = l->last + 1;
+    else if (hist_find(m, m->session, s)) s++;
+    else break;
   }
+  if (s > first) s = first;
+  if (m->n_stale_ev == MAX_LOST || m->n_lost == MAX_LOST) return SFH_M_ERR_RANGE;
+  m->stale_ev[m->n_stale_ev].order = ++m->ev_order;
+  m->stale_ev[m->n_stale_ev].pos = s;
+  m->n_stale_ev++;
+
   m->lost[m->n_lost].first = first;
   m->lost[m->n_lost].last = last;
   m->n_lost++;
   m->lost_seen = 1;
   if (last > m->newest_lost_last) m->newest_lost_last = last;
+  report_lost(m, first, last);
+  all_stale_now(m);
   return SFH_M_OK;
 }
 
@@ -872,6 +1030,7 @@ int sfh_model_session(sfh_model_t *m, uint64_t session, uint64_t expected_low48)
   start_session(m, session, start, 1);
   m->lost_seen = 1;
   m->newest_lost_last = start ? start - 1 : 0;
+  if (start) report_lost(m, 0, start - 1);
 
   /* rebuild the symbol lists of the new session from messages already offered */
   for (i = 0; i < m->hist_cap; i++) {
@@ -893,15 +1052,22 @@ int sfh_model_restore(sfh_model_t *m, unsigned symbol, uint64_t n, uint64_t *val
   if (m->lost_seen && n < m->newest_lost_last) return SFH_M_ERR_LATE_SNAPSHOT;
   sn = snap_slot(m, m->session, symbol, n, 0);
   if (!sn) return SFH_M_ERR_NO_SNAPSHOT;
+  for (i = 0; i < m->n_restores; i++)
+    if (m->restores[i].symbol == symbol && m->restores[i].n == n) break;
+  if (i == m->n_restores) return SFH_M_ERR_NOT_STALE;
+  m->restores[i] = m->restores[--m->n_restores];
 
   sfh_model_advance(m, n + 1, NULL);
   y = &m->sym[symbol];
-  if (!y->stale && m->cursor > m->newest_lost_last) return SFH_M_ERR_NOT_STALE;
 
   sfh_model_snap(&y->st, &sn->rec);
-  y->stale = 0;
-  y->restored = 1;
-  y->restore_n = n;
+  if (y->n_fresh == y->cap_fresh) {
+    y->cap_fresh = y->cap_fresh ? 2 * y->cap_fresh : 8;
+    y->fresh = (event_t *)realloc(y->fresh, y->cap_fresh * sizeof(event_t));
+  }
+  y->fresh[y->n_fresh].order = ++m->ev_order;
+  y->fresh[y->n_fresh].pos = n;
+  y->n_fresh++;
   *value = y->st.fv;
   *fv_valid = y->st.fv_valid;
 
@@ -928,10 +1094,24 @@ int sfh_model_session_started(const sfh_model_t *m, uint64_t *session, uint64_t 
 
 void sfh_model_symbol(const sfh_model_t *m, unsigned symbol, sfh_state_t *st, int *stale) {
   *st = m->sym[symbol & 4095u].st;
-  *stale = m->sym[symbol & 4095u].stale;
+  *stale = stale_last(m, symbol & 4095u);
 }
 
 int sfh_model_hedge(sfh_model_t *m, unsigned symbol, uint64_t fv, int *up) {
   sym_t *y = &m->sym[symbol & 4095u];
   return sfh_model_hedge_rule(&y->ref_valid, &y->ref, fv, m->band[symbol & 4095u], up);
+}
+
+void sfh_model_stale(sfh_model_t *m, unsigned symbol) { m->sym[symbol & 4095u].stale_now = 1; }
+
+void sfh_model_recovery_counts(const sfh_model_t *m, uint32_t *late_fills, uint32_t *late_snaps, uint32_t *restores_due, uint32_t *undecided) {
+  *late_fills = m->late_fills;
+  *late_snaps = m->late_snaps;
+  *restores_due = (uint32_t)m->n_restores;
+  *undecided = m->undecided_snaps;
+}
+
+uint64_t sfh_model_last_offered(const sfh_model_t *m, unsigned symbol) {
+  const sym_t *y = &m->sym[symbol & 4095u];
+  return y->n_seqs ? y->seqs[y->n_seqs - 1] : 0;
 }

@@ -174,6 +174,14 @@ void sfh_model_set_strict_lost(sfh_model_t *m, int strict);
 int sfh_model_lost(sfh_model_t *m, uint64_t first, uint64_t length);
 int sfh_model_session(sfh_model_t *m, uint64_t session, uint64_t expected_low48);
 int sfh_model_restore(sfh_model_t *m, unsigned symbol, uint64_t n, uint64_t *value, int *fv_valid);
+/* one symbol made stale by a STALE record */
+void sfh_model_stale(sfh_model_t *m, unsigned symbol);
+/* recovery-stream frames and snapshot records as the block must count them: late fills, late or
+   ignored snapshot records, restores still owed a RESTORE record, and records too close to the
+   replay buffer limit to decide */
+void sfh_model_recovery_counts(const sfh_model_t *m, uint32_t *late_fills, uint32_t *late_snaps, uint32_t *restores_due, uint32_t *undecided);
+/* highest sequence number of a symbol's messages offered in the current session, zero if none */
+uint64_t sfh_model_last_offered(const sfh_model_t *m, unsigned symbol);
 
 /* in-order reference */
 int sfh_model_session_started(const sfh_model_t *m, uint64_t *session, uint64_t *start);

@@ -321,6 +321,222 @@ static void test_venue_frames(void) {
   sfh_model_free(m);
 }
 
+
+/* recovery rules: a line A venue whose good frames and recovery frames all reach the model */
+#define RIG_SEQS 8192
+
+typedef struct {
+  sfh_venue_t *v;
+  sfh_model_t *m;
+  uint64_t cycle;
+  uint64_t hole_first[8], hole_end[8];
+  unsigned holes;
+  uint64_t end;
+  sfh_msg_t msgs[RIG_SEQS];
+  uint64_t snap_n;
+  sfh_msg_t snap[4];
+} rig_t;
+
+static rig_t rig;
+static sfh_frame_t rig_frame;
+
+static void rig_new(rig_t *r, unsigned symbols, uint32_t seed) {
+  sfh_venue_cfg_t cfg;
+  unsigned i;
+  memset(r, 0, sizeof *r);
+  sfh_venue_defaults(&cfg);
+  cfg.symbols = symbols;
+  cfg.seed = seed;
+  cfg.line_b_enable = 0;
+  cfg.loss_a_ppm = cfg.loss_b_ppm = 0;
+  cfg.heartbeat_ppm = 0;
+  cfg.max_msgs = 12;
+  r->v = sfh_venue_new(&cfg);
+  r->m = sfh_model_new();
+  for (i = 0; i < sfh_venue_apb_count(r->v); i++) {
+    uint32_t a, d;
+    sfh_venue_apb_get(r->v, i, &a, &d);
+    sfh_model_apb_write(r->m, a, d);
+  }
+}
+
+static void rig_offer(rig_t *r) {
+  static uint8_t buf[2048];
+  size_t len;
+  unsigned i;
+  int line, fcs, snap;
+  uint64_t c;
+  while (sfh_venue_pop_offered(r->v, &line, buf, &len, &fcs, &snap, &c)) {
+    if (sfh_model_frame(r->m, line, buf, len, fcs, snap, &rig_frame) != 0 || !rig_frame.count) continue;
+    if (snap) {
+      for (i = 0; i < rig_frame.n_msgs; i++)
+        if (rig_frame.first == r->snap_n && rig_frame.msgs[i].symbol < 4) r->snap[rig_frame.msgs[i].symbol] = rig_frame.msgs[i];
+      continue;
+    }
+    for (i = 0; i < rig_frame.n_msgs; i++)
+      if (rig_frame.msgs[i].seq < RIG_SEQS) r->msgs[rig_frame.msgs[i].seq] = rig_frame.msgs[i];
+    if (line != 0) continue;
+    if (r->end && rig_frame.first > r->end && r->holes < 8) {
+      r->hole_first[r->holes] = r->end;
+      r->hole_end[r->holes++] = rig_frame.first;
+    }
+    if (rig_frame.first + rig_frame.count > r->end) r->end = rig_frame.first + rig_frame.count;
+  }
+}
+
+/* line A up to a number of source frames */
+static void rig_run(rig_t *r, uint64_t frames) {
+  sfh_venue_set_limit(r->v, frames);
+  for (; !sfh_venue_idle(r->v) && r->cycle < 100000000; r->cycle++) {
+    uint64_t d;
+    uint8_t k;
+    int tv, tl, tu;
+    sfh_venue_line_beat(r->v, 0, r->cycle, &d, &k, &tv, &tl, &tu);
+  }
+  rig_offer(r);
+}
+
+static void rig_recovery(rig_t *r) {
+  uint64_t d;
+  uint8_t k;
+  int tl, tu;
+  while (sfh_venue_r_peek(r->v, &d, &k, &tl, &tu)) sfh_venue_r_next(r->v, r->cycle++);
+  rig_offer(r);
+}
+
+static void rig_free(rig_t *r) {
+  sfh_venue_free(r->v);
+  sfh_model_free(r->m);
+}
+
+static uint32_t rig_late(rig_t *r, int snaps, uint32_t *due) {
+  uint32_t late_fills, late_snaps, restores_due, undecided;
+  sfh_model_recovery_counts(r->m, &late_fills, &late_snaps, &restores_due, &undecided);
+  if (due) *due = restores_due + 1000 * undecided;
+  return snaps ? late_snaps : late_fills;
+}
+
+/* records from a sequence number on, all symbols or one */
+static unsigned rig_records(rig_t *r, uint64_t from, int symbol) {
+  unsigned n = 0;
+  uint64_t s, val;
+  unsigned sym;
+  int has;
+  for (s = from; s < r->end; s++)
+    if (sfh_model_expect(r->m, s, &has, &sym, &val) == SFH_M_OK && has && (symbol < 0 || (int)sym == symbol)) n++;
+  return n;
+}
+
+static void test_restore_rules(void) {
+  rig_t *r = &rig;
+  static const unsigned all[4] = {0, 1, 2, 3}, two[1] = {2}, one[1] = {1};
+  uint32_t due, late;
+  uint64_t value, n, s, reached;
+  int fv_valid, ok, rc;
+  unsigned y, bad = 0, compared = 0;
+  char why[160] = "";
+
+  /* a lost range, then live messages of every symbol */
+  rig_new(r, 4, 21);
+  sfh_venue_plan(r->v, 10, SFH_V_PLAN_DROP, 0);
+  rig_run(r, 60);
+  ok = r->holes == 1 && sfh_model_lost(r->m, r->hole_first[0], r->hole_end[0] - r->hole_first[0]) == SFH_M_OK;
+  check(ok, "lost_interval_reported", "the dropped frame must leave one hole that can be reported lost");
+  if (!ok) {
+    rig_free(r);
+    return;
+  }
+  snprintf(why, sizeof why, "%u records below the lost interval, %u above it", rig_records(r, 1, -1) - rig_records(r, r->hole_end[0], -1),
+           rig_records(r, r->hole_end[0], -1));
+  check(rig_records(r, 1, -1) > 0 && rig_records(r, r->hole_end[0], -1) == 0, "stale_after_lost", why);
+
+  /* one below the lost interval's end is late, at its end is accepted, a repeat is ignored */
+  sfh_venue_build_snapshot(r->v, all, 4, r->hole_end[0] - 2, 4);
+  rig_recovery(r);
+  late = rig_late(r, 1, &due);
+  check(late == 4 && due == 0, "snapshot_below_lost_late", "N below the last lost number must be late");
+  n = r->hole_end[0] - 1;
+  r->snap_n = n;
+  sfh_venue_build_snapshot(r->v, all, 4, n, 4);
+  sfh_venue_build_snapshot(r->v, two, 1, n + 5, 1);
+  rig_recovery(r);
+  late = rig_late(r, 1, &due);
+  check(late == 5 && due == 4, "snapshot_at_lost_end_restores", "N at the last lost number must restore once per symbol");
+
+  /* after the restore every message above n has its record, applied in order on the snapshot */
+  ok = 1;
+  for (y = 0; y < 4; y++) {
+    sfh_state_t st;
+    memset(&st, 0, sizeof st);
+    rc = sfh_model_restore(r->m, y, n, &value, &fv_valid);
+    if (rc != SFH_M_OK || r->snap[y].seq != n) ok = 0;
+    sfh_model_snap(&st, &r->snap[y]);
+    if (value != st.fv) bad++;
+    for (s = n + 1; s < r->end && s < RIG_SEQS; s++) {
+      int has;
+      unsigned sym;
+      uint64_t val;
+      if (r->msgs[s].symbol != y || r->msgs[s].action == SFH_M_ACT_NOOP) continue;
+      sfh_model_apply(sfh_model_exp(r->m), &st, &r->msgs[s]);
+      if (sfh_model_expect(r->m, s, &has, &sym, &val) != SFH_M_OK || !has || val != st.fv) bad++;
+      compared++;
+    }
+  }
+  rig_late(r, 1, &due);
+  check(ok && due == 0, "restore_records_accepted", "every predicted restore must be taken once");
+  check(sfh_model_restore(r->m, 2, n + 5, &value, &fv_valid) != SFH_M_OK, "restore_not_predicted_refused", "a restore the block must have ignored is an error");
+  snprintf(why, sizeof why, "%u of %u values above the snapshot differ", bad, compared);
+  check(compared > 10 && !bad, "restore_applies_logged_messages", why);
+
+  /* a late fill of the lost interval, and a duplicate that is not late */
+  sfh_venue_build_retx(r->v, r->hole_first[0], (uint32_t)(r->hole_end[0] - r->hole_first[0]), 100);
+  rig_recovery(r);
+  late = rig_late(r, 0, NULL);
+  sfh_venue_build_retx(r->v, r->hole_end[0] + 2, 3, 100);
+  rig_recovery(r);
+  check(late >= 1 && rig_late(r, 0, NULL) == late, "late_fill_counted", "a retransmission of a lost range is a late fill, a duplicate is not");
+
+  /* far below the newest messages the replay buffer no longer holds the rows above N */
+  rig_run(r, 1500);
+  sfh_model_lost(r->m, r->end, 1);
+  late = rig_late(r, 1, NULL);
+  sfh_venue_build_snapshot(r->v, one, 1, r->end - 9000, 1);
+  rig_recovery(r);
+  check(r->end > 9000 + r->hole_end[0] && rig_late(r, 1, NULL) == late + 1, "snapshot_older_than_buffer_late", "N + 1 below H - 8192 must be late");
+  rig_free(r);
+
+  /* a later gap lost while an earlier one is open: every symbol is stale from the earlier gap on */
+  rig_new(r, 4, 22);
+  sfh_venue_plan(r->v, 10, SFH_V_PLAN_DROP, 0);
+  sfh_venue_plan(r->v, 20, SFH_V_PLAN_DROP, 0);
+  rig_run(r, 40);
+  ok = r->holes == 2 && sfh_model_lost(r->m, r->hole_first[1], r->hole_end[1] - r->hole_first[1]) == SFH_M_OK;
+  if (ok) {
+    sfh_venue_build_retx(r->v, r->hole_first[0], (uint32_t)(r->hole_end[0] - r->hole_first[0]), 100);
+    rig_recovery(r);
+    rc = sfh_model_advance(r->m, r->end, &reached);
+    ok = rc == SFH_M_OK && rig_records(r, 1, -1) > 0 && rig_records(r, r->hole_first[0], -1) == 0;
+  }
+  check(ok, "lost_out_of_order_stale_from_commit_point", "a fill below an interval lost earlier must give no record");
+  rig_free(r);
+
+  /* a restore as of a number beyond a gap, then that gap lost: stale again whatever N */
+  rig_new(r, 4, 23);
+  sfh_venue_plan(r->v, 10, SFH_V_PLAN_DROP, 0);
+  sfh_venue_plan(r->v, 30, SFH_V_PLAN_DROP, 0);
+  rig_run(r, 40);
+  ok = r->holes == 2 && sfh_model_lost(r->m, r->hole_first[0], r->hole_end[0] - r->hole_first[0]) == SFH_M_OK;
+  n = r->end - 2;
+  sfh_venue_build_snapshot(r->v, one, 1, n, 1);
+  rig_recovery(r);
+  ok = ok && sfh_model_restore(r->m, 1, n, &value, &fv_valid) == SFH_M_OK;
+  ok = ok && sfh_model_lost(r->m, r->hole_first[1], r->hole_end[1] - r->hole_first[1]) == SFH_M_OK;
+  rig_run(r, 60);
+  check(ok && rig_records(r, r->hole_end[1], 1) == 0 && rig_records(r, n + 1, -1) == 0, "restored_symbol_stale_at_next_loss",
+        "a lost interval below N must make the restored symbol stale");
+  rig_free(r);
+}
+
 int main(void) {
   test_recip();
   test_microprice();
@@ -330,6 +546,7 @@ int main(void) {
   test_hedge();
   test_accuracy();
   test_venue_frames();
+  test_restore_rules();
   printf("%u passed, %u failed\n", passed, failed);
   return failed ? 1 : 0;
 }

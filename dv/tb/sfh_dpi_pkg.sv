@@ -64,6 +64,15 @@ package sfh_dpi_pkg;
     output int fv_valid
   );
 
+  import "DPI-C" function void sfh_dpi_stale(input int symbol);
+  import "DPI-C" function void sfh_dpi_recovery_counts(
+    output int late_fills,
+    output int late_snaps,
+    output int restores_due,
+    output int undecided
+  );
+  import "DPI-C" function longint unsigned sfh_dpi_last_offered(input int symbol);
+
   // in-order reference
   import "DPI-C" function int sfh_dpi_expect(
     input longint unsigned seq,
