@@ -49,17 +49,81 @@ TOP_TESTS := \
   walk_then_new_gap:39
 
 # recovery tests: snapshots, stale symbols and the builds without speculation or line B
-TOP_TESTS_RECOVERY :=
+TOP_TESTS_RECOVERY := \
+  dr05_snapshot_after_live:40 \
+  dr10_restore_in_gap:41 \
+  retrans_mid_snapshot:42 \
+  snapshot_before_loss:43 \
+  fill_below_snapshot:44 \
+  give_up_cleanly:45
 
 # load tests: busy symbols, long chains, FIFO holds and request scheduling
 TOP_TESTS_LOAD :=
 
 TOP_TESTS_default := $(TOP_TESTS) $(TOP_TESTS_RECOVERY) $(TOP_TESTS_LOAD)
 
-# builds with a top-level run, each with its own testbench binary
-TOP_BUILDS := default
+# without speculation: every test that needs no SPECULATIVE, REPLAY or SYM_COMMIT record, same seeds
+TOP_TESTS_no_spec := \
+  dr15_row_layout:1 \
+  smoke:11 \
+  random_a:12 \
+  latency:13 \
+  half_dup:16 \
+  bad_fcs_cut:17 \
+  bad_length_cut:28 \
+  bad_fcs_single:29 \
+  dr01_postgap_bad_fcs:18 \
+  reset_mid:24 \
+  agent_random:25 \
+  late_fill:26 \
+  snapshot_restore:27 \
+  lineb_loss:30 \
+  lineb_lag_sweep:31 \
+  multi_gap:32 \
+  timeout_retry:33 \
+  overflow_two_gaps:34 \
+  session_reset_in_gap:35 \
+  session_change_no_gap:36 \
+  fifth_gap_dropped:37 \
+  dr07_corrupt_sequence:38 \
+  dr05_snapshot_after_live:40 \
+  retrans_mid_snapshot:42 \
+  snapshot_before_loss:43 \
+  fill_below_snapshot:44 \
+  give_up_cleanly:45
 
-TOP_TIME_LIMIT := 120
+# single line: tests on line A and the recovery stream only
+TOP_TESTS_no_lineb := \
+  dr15_row_layout:1 \
+  smoke:11 \
+  random_a:12 \
+  latency:13 \
+  gap_fill:14 \
+  replay_live:15 \
+  half_dup:16 \
+  dr01_postgap_bad_fcs:18 \
+  dr02_reverse_fill:19 \
+  dr06_bad_locator:20 \
+  dr08_walk_live:21 \
+  fill_commit_latency:22 \
+  replay_rate:23 \
+  late_fill:26 \
+  snapshot_restore:27 \
+  multi_gap:32 \
+  timeout_retry:33 \
+  overflow_two_gaps:34 \
+  fifth_gap_dropped:37 \
+  dr05_snapshot_after_live:40 \
+  dr10_restore_in_gap:41 \
+  retrans_mid_snapshot:42 \
+  snapshot_before_loss:43 \
+  fill_below_snapshot:44
+
+# builds with a top-level run, each with its own testbench binary
+TOP_BUILDS := default no_spec no_lineb
+
+# a guard against a hung simulator only, since the cycle watchdog ends every test; tests share the cores
+TOP_TIME_LIMIT := 600
 
 .PHONY: test-top tb-build $(addprefix tb-build-,$(BUILDS)) $(addprefix test-top-,$(BUILDS))
 
@@ -84,7 +148,7 @@ test-top-$(1):
 	@mkdir -p build/tb/$(1)
 	@$$(MAKE) --no-print-directory tb-build-$(1) >build/tb/$(1)/build.log 2>&1 || \
 	  { rm -f $$($(1)_TB_BIN); tail -n 20 build/tb/$(1)/build.log; echo "testbench build $(1) failed"; }
-	@dv/tb/run_top.sh $$($(1)_TB_BIN) dv/tests/known_failures.txt $(if $(filter default,$(1)),,$(1)/) \
+	@dv/tb/run_top.sh $$($(1)_TB_BIN) dv/tests/known_failures.txt '$(if $(filter default,$(1)),,$(1)/)' \
 	  build/tb/$(1)/logs $$(TOP_TIME_LIMIT) $$(TOP_JOBS) $$(TOP_TESTS_$(1))
 endef
 
@@ -97,4 +161,24 @@ test-top:
 	@$(MAKE) --no-print-directory -k -j $(words $(TOP_BUILDS)) $(addprefix tb-build-,$(TOP_BUILDS)) \
 	  TB_BUILD_JOBS=$(TB_BUILD_JOBS) >/dev/null 2>&1 || true
 	@status=0; for b in $(TOP_BUILDS); do \
-	  $(MAKE) --no-print-directory test-top-$$b || status=1; done; exit $$status
+	  $(MAKE) --no-print-directory test-top-$$b || status=1; done; \
+	  $(if $(filter no_spec,$(TOP_BUILDS)),$(MAKE) --no-print-directory test-top-equiv || status=1;) exit $$status
+
+# The build without speculation must commit exactly what the default build commits on the same
+# stimulus. Every test listed for both builds with the same seed is compared, and a missing record
+# file fails. A listed known failure is keyed equiv/NAME.
+TOP_EQUIV := $(filter $(TOP_TESTS_default),$(TOP_TESTS_no_spec))
+
+.PHONY: test-top-equiv
+test-top-equiv:
+	@passed=0; failed=0; unlisted=0; for entry in $(TOP_EQUIV); do t=$${entry%%:*}; \
+	  a=build/tb/default/logs/$$t.committed; b=build/tb/no_spec/logs/$$t.committed; \
+	  if ! tail -n 1 $$a 2>/dev/null | grep -q "^end of run" || ! tail -n 1 $$b 2>/dev/null | grep -q "^end of run"; then \
+	    line="FAIL equiv/$$t: committed records missing or cut short"; \
+	  elif ! cmp -s $$a $$b; then line="FAIL equiv/$$t: committed records differ from line $$(cmp $$a $$b | sed 's/.* line //')"; \
+	  else line="PASS equiv/$$t"; fi; \
+	  if [ "$${line%% *}" = PASS ]; then passed=$$((passed + 1)); echo "$$line"; \
+	  else failed=$$((failed + 1)); \
+	    if grep -qE "^equiv/$$t( |\$$)" dv/tests/known_failures.txt; then echo "$$line (known failure)"; \
+	    else unlisted=$$((unlisted + 1)); echo "$$line"; fi; fi; done; \
+	  echo "$$passed equal, $$failed differ or missing"; [ $$unlisted -eq 0 ]

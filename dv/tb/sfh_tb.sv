@@ -24,6 +24,13 @@ module sfh_tb;
   localparam longint unsigned SESSION_Y = 64'h0000_3030_3030_3032;
   localparam int unsigned SUPPRESSION_SLACK = 32;
   localparam int unsigned BWAIT_SLACK = 64;
+`ifdef SFH_NO_SPEC
+  localparam string BUILD_NAME = "no_spec";
+`elsif SFH_NO_LINEB
+  localparam string BUILD_NAME = "no_lineb";
+`else
+  localparam string BUILD_NAME = "default";
+`endif
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -173,6 +180,7 @@ module sfh_tb;
       at = u_sb.first_error_cycle;
     end
     if (u_agent.errors != 0 && u_agent.first_error_cycle < at) reason = u_agent.first_error;
+    write_committed(1'b0);
     if (errors + u_sb.errors + u_agent.errors == 0) $display("PASS %s", test_name);
     else
       $display(
@@ -299,6 +307,9 @@ module sfh_tb;
       tvalid = 1'b1;
       tlast  = 1'b1;
     end
+`ifdef SFH_NO_LINEB
+    if (tvalid && line == 1 && !poke_ports) fail("the test drives line B in a build without it");
+`endif
     if (tvalid && line == 0) begin
       if (!frame_open[0]) begin
         a_frames_started++;
@@ -540,11 +551,14 @@ module sfh_tb;
   bit exact_line_a;
   bit overflow_ok;
   bit expect_tail;
+  bit check_late_counts = 1'b0;
+  bit final_checked = 1'b0;
   int unsigned expect_window = 0;
 
   task automatic end_checks();
     logic [31:0] value, lo, hi;
     int unsigned frames;
+    int late_fills, late_snaps, restores_due, undecided;
     longint unsigned next_seq = sfh_dpi_venue_next_seq();
     $display("run: %0d cycles, venue %0d frames up to seq %0d", cycle - traffic_start,
              sfh_dpi_venue_frames(), next_seq);
@@ -553,6 +567,12 @@ module sfh_tb;
     $display("records by kind: %p, hedges %0d, requests %0d, retries %0d", u_sb.kind_count,
              u_sb.n_hedges, u_sb.n_requests, u_sb.n_retries);
     u_sb.final_check(next_seq);
+    final_checked = 1'b1;
+    sfh_dpi_recovery_counts(late_fills, late_snaps, restores_due, undecided);
+    if (undecided != 0)
+      fail($sformatf("%0d snapshot records too close to the replay buffer limit to predict", undecided));
+    if (check_late_counts && restores_due != 0)
+      fail($sformatf("%0d snapshot records must restore but no RESTORE record came", restores_due));
 
     apb_read(SFH_REG_ID, value);
     if (value != SFH_ID_VALUE) fail($sformatf("ID reads %h", value));
@@ -632,7 +652,11 @@ module sfh_tb;
         SFH_BC_RETRIES: expect_value = u_sb.n_retries;
         // a session change is a lost interval too
         SFH_BC_LOST: expect_value = u_sb.kind_count[SFH_RK_LOST] + u_sb.kind_count[SFH_RK_SESSION];
-        SFH_BC_LATE_SNAPS: expect_value = 0;
+        SFH_BC_LATE_SNAPS: expect_value = late_snaps;
+        SFH_BC_LATE_FILLS: begin
+          expect_value = late_fills;
+          known = check_late_counts;
+        end
         SFH_BC_REPLAYED: begin
           expect_value = 0;
           known = 1'b0;
@@ -654,6 +678,19 @@ module sfh_tb;
         fail($sformatf("block counter %0d reads %0d, expected %0d", c, value, expect_value));
     end
   endtask
+
+  // Committed records for the comparison of builds, in the log folder unless +committed names a
+  // file. The file is emptied at the start, so a run that dies leaves no closing line.
+  function automatic string committed_path();
+    string path = {"build/tb/", BUILD_NAME, "/logs/", test_name, ".committed"};
+    void'($value$plusargs("committed=%s", path));
+    return path;
+  endfunction
+
+  function automatic void write_committed(input bit start);
+    if (!u_sb.write_committed(committed_path(), start, final_checked))
+      $display("cannot write the committed records to %s", committed_path());
+  endfunction
 
   // measurements
   task automatic measure_latency();
@@ -1692,6 +1729,7 @@ module sfh_tb;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 600000;
     void'($urandom(seed));
+    write_committed(1'b1);
     sfh_dpi_set_strict_lost(1);
     case (test_name)
       "smoke": test_smoke();

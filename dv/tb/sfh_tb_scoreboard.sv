@@ -55,6 +55,7 @@ module sfh_tb_scoreboard (
     longint unsigned last_accept;
     longint unsigned stall;
     int unsigned     attempt;
+    int unsigned     timeout;
     bit              valid;
   } gap_t;
 
@@ -81,6 +82,12 @@ module sfh_tb_scoreboard (
     int unsigned     attempt;
     int unsigned     entry;
   } request_t;
+
+  typedef struct {
+    longint unsigned cycle;
+    longint unsigned first;
+    longint unsigned length;
+  } lost_t;
 
   typedef struct {
     int              line;
@@ -165,6 +172,20 @@ module sfh_tb_scoreboard (
   longint unsigned         session_cycle;
   int unsigned             msgs_after_session;
 
+  // restores: the last one per symbol, and gate windows that a test keeps shut after a restore
+  longint unsigned         restore_seq        [int unsigned];
+  longint unsigned         restore_value      [int unsigned];
+  bit                      restore_fv_valid   [int unsigned];
+  longint unsigned         restore_cycles     [$];
+  lost_t                   lost_log           [$];
+  longint unsigned         shut_until         [int unsigned];
+  longint unsigned         shut_from          [int unsigned];
+
+  // committed output, kept across session changes for the comparison of builds
+  string                   session_events     [$];
+  string                   committed_dump     [$];
+  int unsigned             session_index;
+
   function automatic void fail(input string msg);
     errors++;
     if (errors == 1) begin
@@ -226,6 +247,16 @@ module sfh_tb_scoreboard (
     commit_seqs.delete();
     session_cycle = 0;
     msgs_after_session = 0;
+    restore_seq.delete();
+    restore_value.delete();
+    restore_fv_valid.delete();
+    restore_cycles.delete();
+    lost_log.delete();
+    shut_until.delete();
+    shut_from.delete();
+    session_events.delete();
+    committed_dump.delete();
+    session_index = 0;
   endfunction
 
   initial begin
@@ -386,6 +417,12 @@ module sfh_tb_scoreboard (
       if (entries[seq].symbol != symbol)
         fail($sformatf("seq %0d changes symbol from %0d to %0d", seq, entries[seq].symbol, symbol));
     end
+`ifdef SFH_NO_SPEC
+    if (kind == SFH_RK_MSG_SPECULATIVE || kind == SFH_RK_MSG_REPLAY)
+      fail($sformatf("record kind %0d for seq %0d in a build without speculation", kind, seq));
+`endif
+    if (shut_from.exists(symbol) && shut_until.exists(symbol) && seq == shut_until[symbol])
+      end_shut(symbol, skew_bound());
     if (!record_cycle.exists(seq)) record_cycle[seq] = cycle;
     e.kind   = kind;
     e.symbol = symbol;
@@ -528,6 +565,12 @@ module sfh_tb_scoreboard (
     close_gaps(0, 0, 0, bound);
   endfunction
 
+  // the symbol's state is still the one its last RESTORE set at seq
+  function automatic bit restored_at(input int unsigned symbol, input longint unsigned seq);
+    if (!restore_seq.exists(symbol) || restore_seq[symbol] != seq) return 1'b0;
+    return !last_final_seq.exists(symbol) || last_final_seq[symbol] < seq;
+  endfunction
+
   function automatic void sym_commit_record(input int unsigned symbol, input longint unsigned seq,
                                             input longint unsigned value);
     longint unsigned open;
@@ -536,7 +579,16 @@ module sfh_tb_scoreboard (
       foreach (replay_pending[symbol][i]) finalize(replay_pending[symbol][i]);
       replay_pending.delete(symbol);
     end
-    if (!last_final_seq.exists(symbol) || last_final_seq[symbol] != seq)
+    if (restored_at(symbol, seq)) begin
+      if (restore_fv_valid[symbol] && restore_value[symbol] != value)
+        fail($sformatf(
+             "SYM_COMMIT sym %0d value %h at its restore point %0d, RESTORE carried %h",
+             symbol,
+             value,
+             seq,
+             restore_value[symbol]
+             ));
+    end else if (!last_final_seq.exists(symbol) || last_final_seq[symbol] != seq)
       fail($sformatf(
            "SYM_COMMIT sym %0d at %0d, last committed record of the symbol at %0d",
            symbol,
@@ -594,10 +646,14 @@ module sfh_tb_scoreboard (
     end
   endfunction
 
-  // every symbol turns stale past a lost interval, so the speculative records beyond it never commit
+  // every symbol turns stale, so no speculative record that is not final yet ever commits
   function automatic void lost_record(input longint unsigned first, input longint unsigned length);
     int rc = sfh_dpi_lost(first, length);
-    longint unsigned keep[$];
+    lost_t l;
+    l.cycle = cycle;
+    l.first = first;
+    l.length = length;
+    lost_log.push_back(l);
     if (rc != SFH_M_OK)
       fail($sformatf("LOST %0d+%0d refused by the model (code %0d)", first, length, rc));
     foreach (spec_list[i]) begin
@@ -605,15 +661,13 @@ module sfh_tb_scoreboard (
       if (!entries.exists(s) || entries[s].status != ST_SPEC) continue;
       if (s >= first && s < first + length)
         fail($sformatf("SPECULATIVE seq %0d inside the LOST interval", s));
-      if (s >= first + length) begin
-        entries.delete(s);
-        record_cycle.delete(s);
-      end else keep.push_back(s);
+      entries.delete(s);
+      record_cycle.delete(s);
     end
-    spec_list = keep;
+    spec_list.delete();
     foreach (gaps[g])
     if (gaps[g].valid && gaps[g].first < first + length && first < gaps[g].first + gaps[g].count) begin
-      longint unsigned limit = gaps[g].opened + longint'(req_timeout) * (retry_limit + 1) + 64 + gaps[g].stall;
+      longint unsigned limit = gaps[g].opened + longint'(gaps[g].timeout) * (retry_limit + 1) + 64 + gaps[g].stall;
       if (skew_bound() > limit)
         fail($sformatf(
              "gap %0d+%0d lost after cycle %0d, limit %0d",
@@ -626,7 +680,27 @@ module sfh_tb_scoreboard (
     close_gaps(1, first, length, skew_bound());
     all_stale_since = cycle;
     stale_since.delete();
+    end_all_shut();
+    session_events.push_back($sformatf("%0d lost %0d %0d", session_index, first, length));
     run_checks();
+  endfunction
+
+  function automatic void end_shut(input int unsigned symbol, input longint unsigned close);
+    window_t w;
+    w.all_symbols = 0;
+    w.symbol = symbol;
+    w.open = shut_from[symbol];
+    w.close = close;
+    windows.push_back(w);
+    shut_from.delete(symbol);
+    shut_until.delete(symbol);
+  endfunction
+
+  // every shut window of a restoring symbol ends where every symbol turns stale
+  function automatic void end_all_shut();
+    int unsigned open[$];
+    foreach (shut_from[y]) open.push_back(y);
+    foreach (open[i]) end_shut(open[i], cycle);
   endfunction
 
   function automatic void restore_record(input int unsigned symbol, input longint unsigned n,
@@ -645,6 +719,15 @@ module sfh_tb_scoreboard (
     w.close = skew_bound();
     if (w.open != NEVER) windows.push_back(w);
     stale_since[symbol] = NEVER;
+    restore_seq[symbol] = n;
+    restore_value[symbol] = value;
+    restore_fv_valid[symbol] = fv_valid != 0;
+    restore_cycles.push_back(cycle);
+    session_events.push_back($sformatf("%0d restore %0d %0d %h", session_index, symbol, n, value));
+    if (shut_until.exists(symbol) && !shut_from.exists(symbol)) begin
+      if (shut_until[symbol] > n) shut_from[symbol] = cycle;
+      else shut_until.delete(symbol);
+    end
   endfunction
 
   // the old session's records are checked as far as the model can place them, then set aside,
@@ -661,6 +744,7 @@ module sfh_tb_scoreboard (
                      prov_list.size()));
     foreach (replay_pending[y])
     fail($sformatf("REPLAY records of sym %0d wait for a SYM_COMMIT at the session change", y));
+    dump_committed();
     check_queue.delete();
     prov_list.delete();
     replay_pending.delete();
@@ -699,11 +783,17 @@ module sfh_tb_scoreboard (
       SFH_RK_COMMIT: commit_record(seq);
       SFH_RK_SYM_COMMIT: sym_commit_record(symbol, seq, value);
       SFH_RK_LOST: lost_record(seq, value);
-      SFH_RK_STALE:
-      if (!stale_since.exists(symbol) || stale_since[symbol] == NEVER) stale_since[symbol] = cycle;
+      SFH_RK_STALE: begin
+        if (!stale_since.exists(symbol) || stale_since[symbol] == NEVER) stale_since[symbol] = cycle;
+        if (shut_from.exists(symbol)) end_shut(symbol, cycle);
+        sfh_dpi_stale(int'(symbol));
+      end
       SFH_RK_RESTORE: restore_record(symbol, seq, value);
       SFH_RK_SESSION: begin
         retire_session();
+        end_all_shut();
+        restore_seq.delete();
+        session_index++;
         rc = sfh_dpi_session(seq, value);
         if (rc != SFH_M_OK) fail($sformatf("SESSION %h refused by the model (code %0d)", seq, rc));
         close_gaps(0, 0, 0, skew_bound());
@@ -713,6 +803,9 @@ module sfh_tb_scoreboard (
       end
       default: fail($sformatf("record of undefined kind %0d", kind));
     endcase
+`ifdef SFH_NO_SPEC
+    if (kind == SFH_RK_SYM_COMMIT) fail($sformatf("SYM_COMMIT record for sym %0d in a build without speculation", symbol));
+`endif
     if (check_queue.size() > 0) run_checks();
     if (symbol != 0 && (kind == SFH_RK_COMMIT || kind == SFH_RK_LOST || kind == SFH_RK_SESSION))
       fail($sformatf("record kind %0d carries symbol %0d", kind, symbol));
@@ -797,7 +890,7 @@ module sfh_tb_scoreboard (
         fail($sformatf("gap entry %0d attempt %0d after %0d", g, attempt, gaps[g].attempt));
       else if (attempt > retry_limit)
         fail($sformatf("gap entry %0d attempt %0d past the retry limit", g, attempt));
-      else if (cycle < gaps[g].last_accept + req_timeout)
+      else if (cycle < gaps[g].last_accept + gaps[g].timeout)
         fail($sformatf(
              "gap entry %0d retried %0d cycles after acceptance", g, cycle - gaps[g].last_accept));
       gaps[g].attempt = attempt;
@@ -833,6 +926,7 @@ module sfh_tb_scoreboard (
       if (gap_tvalid && gap_tready) begin
         automatic int unsigned g = gap_tdata[SFH_GREQ_GAP_LSB+:SFH_GAP_ID_W];
         gaps[g].last_accept = cycle;
+        gaps[g].timeout = req_timeout;
         if (gap_tdata[SFH_GREQ_ATTEMPT_LSB+:8] == 0) n_requests++;
         else n_retries++;
       end
@@ -876,6 +970,30 @@ module sfh_tb_scoreboard (
           ) && stale_since[h.symbol] != NEVER && h.cycle >= stale_since[h.symbol])
         fail($sformatf("hedge sym %0d at cycle %0d while stale", h.symbol, h.cycle));
     end
+  endfunction
+
+  // final message records of the session per symbol in sequence order, then its restores and losses
+  function automatic void dump_committed();
+    string per_symbol[int unsigned][$];
+    foreach (entries[s])
+    if (entries[s].status == ST_FINAL || entries[s].status == ST_SOFT)
+      per_symbol[entries[s].symbol].push_back(
+          $sformatf("%0d record %0d %0d %h", session_index, entries[s].symbol, s, entries[s].value)
+      );
+    foreach (per_symbol[y]) foreach (per_symbol[y][i]) committed_dump.push_back(per_symbol[y][i]);
+    foreach (session_events[i]) committed_dump.push_back(session_events[i]);
+    session_events.delete();
+  endfunction
+
+  function automatic bit write_committed(input string path, input bit start, input bit checked);
+    int fd = $fopen(path, "w");
+    if (fd == 0) return 1'b0;
+    if (!start) begin
+      foreach (committed_dump[i]) $fdisplay(fd, "%s", committed_dump[i]);
+      $fdisplay(fd, "end of run, %s", checked ? "final check done" : "no final check");
+    end
+    $fclose(fd);
+    return 1'b1;
   endfunction
 
   // end of run: the stream is quiet and no gap is open
@@ -935,7 +1053,16 @@ module sfh_tb_scoreboard (
         if (stale) continue;
         if (st[SFH_SST_APPLIED_LSB+:SFH_SEQ_W] >= start && st[SFH_SST_FV_VALID_BIT]) begin
           longint unsigned applied = st[SFH_SST_APPLIED_LSB+:SFH_SEQ_W];
-          if (!last_final_seq.exists(y) || last_final_seq[y] != applied)
+          if (restored_at(y, applied)) begin
+            if (restore_value[y] != st[SFH_SST_FV_LSB+:SFH_FV_W])
+              fail($sformatf(
+                   "sym %0d ends at its restore point %0d with value %h, model %h",
+                   y,
+                   applied,
+                   restore_value[y],
+                   st[SFH_SST_FV_LSB+:SFH_FV_W]
+                   ));
+          end else if (!last_final_seq.exists(y) || last_final_seq[y] != applied)
             fail($sformatf(
                  "sym %0d applied point %0d, last committed record at %0d",
                  y,
@@ -968,6 +1095,9 @@ module sfh_tb_scoreboard (
         end
       end
     end
+    dump_committed();
+    foreach (shut_from[y])
+    fail($sformatf("sym %0d restored but its record at %0d never came", y, shut_until[y]));
     if (exact_hedges) begin
       foreach (predicted[y])
       if (predicted[y].size() > 0)

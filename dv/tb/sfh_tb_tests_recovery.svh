@@ -1,7 +1,357 @@
   // snapshots, stale symbols, and the builds without speculation or line B
+
+  // one past the highest sequence number of the good line frames offered so far
+  function automatic longint unsigned line_end();
+    longint unsigned last = 0;
+    foreach (u_sb.frames[i])
+    if (u_sb.frames[i].line != 2 && u_sb.frames[i].verdict == 0 && u_sb.frames[i].count != 0 &&
+        u_sb.frames[i].first + u_sb.frames[i].count > last)
+      last = u_sb.frames[i].first + u_sb.frames[i].count;
+    return last;
+  endfunction
+
+  function automatic longint unsigned lost_last(input int k);
+    return u_sb.lost_log[k].first + u_sb.lost_log[k].length - 1;
+  endfunction
+
+  task automatic snapshot(input int first_symbol, input int n, input longint unsigned as_of,
+                          input int per_frame);
+    if (sfh_dpi_venue_build_snapshot(first_symbol, n, as_of, per_frame) < 0)
+      fail($sformatf("venue cannot build a snapshot of sym %0d+%0d as of %0d", first_symbol, n, as_of));
+  endtask
+
+  task automatic retransmit(input longint unsigned first, input longint unsigned count,
+                            input int max_msgs);
+    if (sfh_dpi_venue_build_retx(first, 32'(count), max_msgs) < 0)
+      fail($sformatf("venue cannot build the retransmission %0d+%0d", first, count));
+  endtask
+
+  // the lines stop until every frame built so far has been delivered
+  task automatic pause_lines(input int unsigned settle);
+    sfh_dpi_venue_set_limit(sfh_dpi_venue_frames());
+    while (!sfh_dpi_venue_idle()) @(posedge clk);
+    repeat (settle) @(posedge clk);
+  endtask
+
+  // A restored symbol is not clean before the scan has applied what it logged while stale, so its
+  // gate stays shut from the RESTORE record to the record of its last message offered by now.
+  // Only valid when every frame offered has been delivered, or a gap is open at the restore.
+  function automatic void shut_restoring(input int first_symbol, input int n);
+    for (int y = first_symbol; y < first_symbol + n; y++) begin
+      longint unsigned last = sfh_dpi_last_offered(y);
+      if (last != 0) u_sb.shut_until[y] = last;
+    end
+  endfunction
+
+  task automatic require_restores(input int unsigned count);
+    if (u_sb.kind_count[SFH_RK_RESTORE] != count)
+      fail($sformatf("%0d RESTORE records, %0d expected", u_sb.kind_count[SFH_RK_RESTORE], count));
+  endtask
+
+  // line A only, the first loss never answered and declared lost
+  task automatic stale_setup(input int unsigned timeout, input int unsigned retries);
+    gap_setup(8, 10);
+    u_agent.mode = AG_NEVER;
+    extra_addr = '{SFH_REG_BWAIT, SFH_REG_REQ_TIMEOUT, SFH_REG_RETRY_LIMIT};
+    extra_data = '{150, timeout, retries};
+    check_late_counts = 1'b1;
+  endtask
+
+  // DR-05: the stale symbols keep receiving live messages, then snapshots older than them arrive
+  task automatic test_dr05_snapshot_after_live();
+    longint unsigned last_lost, end_seq, n_low, n_high;
+    int unsigned behind = 0;
+    stale_setup(2000, 1);
+    bring_up();
+    start_traffic();
+    sfh_dpi_venue_set_limit(400);
+    wait_for("LOST record", COUNT_LOST, 1, 30000);
+    repeat (1500) @(posedge clk);
+    pause_lines(300);
+    last_lost = lost_last(0);
+    end_seq = line_end();
+    n_low = last_lost;
+    n_high = end_seq > last_lost + 200 ? end_seq - 200 : last_lost;
+    $display("dr05: lost up to %0d, delivered up to %0d, snapshots as of %0d and %0d", last_lost,
+             end_seq - 1, n_low, n_high);
+
+    // one below the end of the lost interval is late, the end itself restores
+    snapshot(0, 2, last_lost - 1, 2);
+    shut_restoring(0, 8);
+    snapshot(0, 4, n_low, 3);
+    snapshot(4, 4, n_high, 3);
+    for (int y = 0; y < 8; y++)
+    if (u_sb.shut_until.exists(y) && u_sb.shut_until[y] > (y < 4 ? n_low : n_high)) behind++;
+    finish_run(400);
+    require_restores(8);
+    if (behind == 0) fail("no restored symbol had live messages above its snapshot");
+  endtask
+
+  // DR-10: restores while a gap is open, then the gap fills and the clean symbols flip
+  task automatic test_dr10_restore_in_gap();
+    longint unsigned gap_first, request_at;
+    stale_setup(2000, 1);
+    u_agent.mode = AG_SCRIPT;
+    u_agent.delay_min = 300;
+    u_agent.slow_delay = 1500;
+    u_agent.script_sizes.push_back(1);
+    u_agent.script_sizes.push_back(1);
+    u_agent.script_order.push_back(0);
+    u_agent.script_order.push_back(0);
+    u_agent.script_styles.push_back(AS_NEVER);
+    u_agent.script_styles.push_back(AS_SLOW);
+    bring_up();
+    start_traffic();
+    sfh_dpi_venue_set_limit(500);
+    wait_for("LOST record", COUNT_LOST, 1, 30000);
+    repeat (300) @(posedge clk);
+    snapshot(0, 6, line_end() - 1, 3);
+    repeat (600) @(posedge clk);
+
+    sfh_dpi_venue_plan(sfh_dpi_venue_frames() + 2, PLAN_DROP, 0);
+    wait_for("second gap request", COUNT_REQUESTS, 2, 20000);
+    gap_first = u_sb.request_first;
+    request_at = u_sb.request_cycle;
+    repeat (300) @(posedge clk);
+    shut_restoring(6, 2);
+    snapshot(6, 1, gap_first - 1, 1);
+    snapshot(7, 1, line_end() - 1, 1);
+    finish_run(500);
+
+    require_restores(8);
+    require_kind(SFH_RK_MSG_SPECULATIVE, "SPECULATIVE");
+    require_kind(SFH_RK_COMMIT, "COMMIT");
+    if (u_sb.restore_cycles.size() == 8 && u_sb.commit_cycles.size() > 0 &&
+        (u_sb.restore_cycles[6] < request_at || u_sb.restore_cycles[7] > u_sb.commit_cycles[0]))
+      fail($sformatf("restores at %0d and %0d not inside the gap from %0d to the COMMIT at %0d",
+                     u_sb.restore_cycles[6], u_sb.restore_cycles[7], request_at, u_sb.commit_cycles[0]));
+  endtask
+
+  // a fill of an open gap and a late fill between the frames of one snapshot
+  task automatic test_retrans_mid_snapshot();
+    longint unsigned gap_first, gap_count, n;
+    int late_fills, late_snaps, restores_due, undecided;
+    stale_setup(3000, 0);
+    bring_up();
+    start_traffic();
+    sfh_dpi_venue_set_limit(400);
+    wait_for("LOST record", COUNT_LOST, 1, 30000);
+    repeat (300) @(posedge clk);
+    sfh_dpi_venue_plan(sfh_dpi_venue_frames() + 2, PLAN_DROP, 0);
+    wait_for("second gap request", COUNT_REQUESTS, 2, 20000);
+    gap_first = u_sb.request_first;
+    gap_count = u_sb.request_count;
+    repeat (200) @(posedge clk);
+
+    n = gap_first - 1;
+    snapshot(0, 4, n, 2);
+    retransmit(gap_first, gap_count, 2);
+    retransmit(u_sb.lost_log[0].first, u_sb.lost_log[0].length, 100);
+    snapshot(4, 4, n, 2);
+    finish_run(400);
+
+    require_restores(8);
+    require_kind(SFH_RK_COMMIT, "COMMIT");
+    sfh_dpi_recovery_counts(late_fills, late_snaps, restores_due, undecided);
+    if (late_fills == 0) fail("the retransmission of the lost interval was not a late fill");
+  endtask
+
+  // DR-18 and the gaps lost out of order: snapshots below the highest lost number are late
+  task automatic test_snapshot_before_loss();
+    longint unsigned first_end, second_first, n, early_first, late_first;
+    int unsigned restores;
+    stale_setup(3000, 0);
+    plan(16, PLAN_DROP, 0);
+    u_agent.mode = AG_SCRIPT;
+    u_agent.delay_min = 300;
+    u_agent.script_sizes.push_back(2);
+    u_agent.script_order.push_back(0);
+    u_agent.script_order.push_back(1);
+    u_agent.script_styles.push_back(AS_FULL);
+    u_agent.script_styles.push_back(AS_NEVER);
+    for (int r = 0; r < 2; r++) begin
+      u_agent.script_sizes.push_back(1);
+      u_agent.script_order.push_back(0);
+      u_agent.script_styles.push_back(AS_NEVER);
+    end
+    bring_up();
+    start_traffic();
+    sfh_dpi_venue_set_limit(600);
+
+    // the earlier gap fills, the later one is lost, and a snapshot between them is late
+    wait_for("LOST record", COUNT_LOST, 1, 40000);
+    if (u_sb.request_log.size() < 2) begin
+      fail("two gaps were not requested");
+      finish_run(600);
+      return;
+    end
+    first_end = u_sb.request_log[0].first + u_sb.request_log[0].count;
+    second_first = u_sb.request_log[1].first;
+    repeat (300) @(posedge clk);
+    n = (first_end + second_first) / 2;
+    $display("snapshot_before_loss: gap %0d filled, gap %0d lost, snapshot as of %0d", first_end - 1,
+             second_first, n);
+    snapshot(0, 8, n, 3);
+    repeat (600) @(posedge clk);
+    if (u_sb.kind_count[SFH_RK_RESTORE] != 0) fail("a snapshot below the lost interval restored");
+    snapshot(0, 8, line_end() - 1, 3);
+    repeat (800) @(posedge clk);
+    restores = u_sb.kind_count[SFH_RK_RESTORE];
+
+    // The later gap must be lost first. Its request is taken with a shorter timeout than the
+    // earlier one's, which the request timer loads at acceptance.
+    apb_write(SFH_REG_REQ_TIMEOUT, 12000);
+    u_sb.req_timeout = 12000;
+    sfh_dpi_venue_plan(sfh_dpi_venue_frames() + 2, PLAN_DROP, 0);
+    wait_for("third gap request", COUNT_REQUESTS, 3, 20000);
+    early_first = u_sb.request_first;
+    repeat (20) @(posedge clk);
+    apb_write(SFH_REG_REQ_TIMEOUT, 1500);
+    u_sb.req_timeout = 1500;
+    sfh_dpi_venue_plan(sfh_dpi_venue_frames() + 2, PLAN_DROP, 0);
+    wait_for("fourth gap request", COUNT_REQUESTS, 4, 20000);
+    late_first = u_sb.request_first;
+    wait_for("LOST record of the later gap", COUNT_LOST, 2, 20000);
+    wait_for("LOST record of the earlier gap", COUNT_LOST, 3, 20000);
+    if (u_sb.lost_log.size() == 3 &&
+        (u_sb.lost_log[1].first != late_first || u_sb.lost_log[2].first != early_first))
+      fail($sformatf("gaps %0d and %0d were lost as %0d then %0d, the later one must go first",
+                     early_first, late_first, u_sb.lost_log[1].first, u_sb.lost_log[2].first));
+
+    // at the end of the interval reported last, below the highest lost number
+    repeat (300) @(posedge clk);
+    if (u_sb.lost_log.size() == 3) begin
+      n = lost_last(2);
+      $display("snapshot_before_loss: lost %0d then %0d, snapshot as of %0d", late_first,
+               early_first, n);
+      snapshot(0, 8, n, 3);
+      repeat (600) @(posedge clk);
+      if (u_sb.kind_count[SFH_RK_RESTORE] != restores)
+        fail("a snapshot below the highest lost number restored");
+      snapshot(0, 8, line_end() - 1, 3);
+    end
+    finish_run(600);
+    require_restores(16);
+  endtask
+
+  // DR-20 and the skipped rows: fills and logged rows at or below a restore point change nothing
+  task automatic test_fill_below_snapshot();
+    longint unsigned gap_first;
+    stale_setup(3000, 0);
+    u_agent.mode = AG_SCRIPT;
+    u_agent.delay_min = 300;
+    u_agent.slow_delay = 1200;
+    for (int r = 0; r < 3; r++) begin
+      u_agent.script_sizes.push_back(1);
+      u_agent.script_order.push_back(0);
+    end
+    u_agent.script_styles.push_back(AS_NEVER);
+    u_agent.script_styles.push_back(AS_SLOW);
+    u_agent.script_styles.push_back(AS_NEVER);
+    bring_up();
+    start_traffic();
+    sfh_dpi_venue_set_limit(600);
+    wait_for("LOST record", COUNT_LOST, 1, 30000);
+    repeat (300) @(posedge clk);
+
+    // restores below and beyond an open gap, then a second gap, then the fill of the first
+    sfh_dpi_venue_plan(sfh_dpi_venue_frames() + 2, PLAN_DROP, 0);
+    wait_for("second gap request", COUNT_REQUESTS, 2, 20000);
+    gap_first = u_sb.request_first;
+    repeat (100) @(posedge clk);
+    snapshot(0, 4, gap_first - 1, 2);
+    snapshot(4, 2, line_end() - 1, 2);
+    sfh_dpi_venue_plan(sfh_dpi_venue_frames() + 2, PLAN_DROP, 0);
+    wait_for("third gap request", COUNT_REQUESTS, 3, 20000);
+    wait_for("LOST record of the third gap", COUNT_LOST, 2, 20000);
+    if (u_sb.commit_cycles.size() != 0) fail("a COMMIT record before the third gap was lost");
+    if (u_sb.lost_log.size() == 2 && u_sb.lost_log[1].first != u_sb.request_first)
+      fail($sformatf("LOST at %0d, the third gap starts at %0d", u_sb.lost_log[1].first, u_sb.request_first));
+
+    // restored again as of a number above every row they logged
+    repeat (300) @(posedge clk);
+    snapshot(0, 4, line_end() - 1, 2);
+    finish_run(600);
+    require_restores(10);
+  endtask
+
+  // use case 3 acceptance: gaps lost, late fills, late and ignored snapshots, stale symbols silent
+  bit give_up_running;
+
+  task automatic give_up_snapshots();
+    int unsigned seen = 0;
+    while (give_up_running) begin
+      @(posedge clk);
+      if (u_sb.lost_log.size() == seen) continue;
+      seen = u_sb.lost_log.size();
+      repeat (300) @(posedge clk);
+      snapshot(0, 8, u_sb.lost_log[seen-1].first - 1, 4);
+      snapshot(0, 24, line_end() - 1, 3);
+      snapshot(8, 4, line_end() - 1, 2);
+    end
+  endtask
+
+  task automatic test_give_up_cleanly();
+    answer_style_e styles[5] = '{AS_NEVER, AS_LATE, AS_FULL, AS_PARTIAL_SILENT, AS_LATE};
+    logic [31:0] value;
+    venue_directed(32, 1'b1);
+    knob("lag_b", 100);
+    knob("max_msgs", 16);
+    knob("heartbeat_ppm", 0);
+    knob("loss_a_ppm", 5000);
+    knob("loss_b_ppm", 5000);
+    knob("loss_exclusive", 1);
+    foreach (styles[k]) begin
+      plan(20 + 120 * k, PLAN_DROP, 0);
+      u_agent.script_sizes.push_back(1);
+      u_agent.script_order.push_back(0);
+      u_agent.script_styles.push_back(styles[k]);
+    end
+    expect_tail = 1'b1;
+    check_late_counts = 1'b1;
+    u_agent.mode = AG_SCRIPT;
+    u_agent.delay_min = 300;
+    extra_addr = '{SFH_REG_BWAIT, SFH_REG_REQ_TIMEOUT, SFH_REG_RETRY_LIMIT};
+    extra_data = '{300, 2000, 1};
+    bring_up();
+    start_traffic();
+    sfh_dpi_venue_set_limit(640);
+
+    // a snapshot for symbols that are not stale is ignored
+    repeat (400) @(posedge clk);
+    snapshot(0, 4, line_end() - 1, 4);
+    give_up_running = 1'b1;
+    fork
+      give_up_snapshots();
+    join_none
+    wait_for("fourth LOST record", COUNT_LOST, 4, 200000);
+    repeat (2000) @(posedge clk);
+    give_up_running = 1'b0;
+    finish_run(640);
+
+    $display("give_up_cleanly: %0d LOST records, %0d RESTORE records, %0d late fill frames, %0d hedges",
+             u_sb.kind_count[SFH_RK_LOST], u_sb.kind_count[SFH_RK_RESTORE], u_agent.late_frames,
+             u_sb.n_hedges);
+    if (u_sb.kind_count[SFH_RK_LOST] != 4)
+      fail($sformatf("%0d LOST records, the never, late and silent answers make 4",
+                     u_sb.kind_count[SFH_RK_LOST]));
+    require_restores(4 * 24);
+    if (u_agent.late_frames == 0) fail("no late retransmission went out after a LOST record");
+    read_block_counter(SFH_BC_LATE_FILLS, value);
+    if (value != u_agent.late_frames)
+      fail($sformatf("LATE_FILLS reads %0d after %0d late fill frames", value, u_agent.late_frames));
+    if (u_sb.n_hedges == 0) fail("no hedge fired, the gate was never exercised");
+  endtask
+
   task automatic run_recovery_test(input string name, output bit found);
     found = 1'b1;
     case (name)
+      "dr05_snapshot_after_live": test_dr05_snapshot_after_live();
+      "dr10_restore_in_gap": test_dr10_restore_in_gap();
+      "retrans_mid_snapshot": test_retrans_mid_snapshot();
+      "snapshot_before_loss": test_snapshot_before_loss();
+      "fill_below_snapshot": test_fill_below_snapshot();
+      "give_up_cleanly": test_give_up_cleanly();
       default: found = 1'b0;
     endcase
   endtask
