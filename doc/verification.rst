@@ -77,7 +77,7 @@ A second message record for a sequence number that is already final, a record wh
 
 A ``SESSION`` record ends the old session for the scoreboard. Its final records must all have been compared with the model by then, its ``SPECULATIVE`` records are void, and its records are set aside, because the new session numbers its messages again. The tests with a session change also count the message records after the ``SESSION`` record, which must be zero because every symbol is stale and no snapshot is sent.
 
-A ``LOST`` record voids the ``SPECULATIVE`` records beyond its interval, because every symbol turns stale there and those records never reach a ``COMMIT``. A ``SPECULATIVE`` record inside the interval is a failure. ``LOST``, ``SESSION`` and ``RESTORE`` records are passed to the model, which refuses an interval that overlaps an earlier one, starts below the applied reference, or holds a message offered in a good frame (the strict check, off only where the block may drop good frames itself).
+A ``LOST`` record voids every ``SPECULATIVE`` record that is not final yet, because every symbol turns stale and those records never reach a ``COMMIT``. A ``SPECULATIVE`` record inside the interval is a failure. ``LOST``, ``SESSION``, ``STALE`` and ``RESTORE`` records are passed to the model, which refuses an interval that overlaps an earlier one, starts below the applied reference, or holds a message offered in a good frame (the strict check, off only where the block may drop good frames itself), and refuses a restore that the late rules say the block must discard or ignore.
 
 No hedge during a gap
 ---------------------
@@ -89,7 +89,7 @@ In tests without gaps (``exact`` below) every final message record goes through 
 Bit-exact state
 ---------------
 
-Every final message record must carry the symbol and value the model gives for its sequence number. For each symbol that the model holds clean at the end, its last final record must sit at the model's applied point and carry the model's fair value. A good ``VERDICT`` must match a good frame offered on line A or B with the same end, and a bad one a bad frame on line A or B whose header range holds its sequence number (the header is parsed by the testbench, because the model does not decode bad frames). A ``COMMITTED`` record inside the range of a later ``VERDICT`` is a failure. ``CORRECTION`` records must come one per symbol of the voided records, in the order of their first record, before the next message record, each with the model's committed value and applied point at the verdict. ``SYM_COMMIT`` must sit at the symbol's last final record. ``COMMIT`` must lie beyond every speculative record it finalizes.
+Every final message record must carry the symbol and value the model gives for its sequence number. For each symbol that the model holds clean at the end, its last final record must sit at the model's applied point and carry the model's fair value. A good ``VERDICT`` must match a good frame offered on line A or B with the same end, and a bad one a bad frame on line A or B whose header range holds its sequence number (the header is parsed by the testbench, because the model does not decode bad frames). A ``COMMITTED`` record inside the range of a later ``VERDICT`` is a failure. ``CORRECTION`` records must come one per symbol of the voided records, in the order of their first record, before the next message record, each with the model's committed value and applied point at the verdict. ``SYM_COMMIT`` must sit at the symbol's last final record, or at its restore point with the restored value when no message record has followed its ``RESTORE``. ``COMMIT`` must lie beyond every speculative record it finalizes. A symbol whose state at the end is the one its last ``RESTORE`` set is compared with that record instead of a message record.
 
 Gap requests must carry the current session, a nonzero count, zero reserved bits and no committed sequence number. Retries must follow one another by attempt number, no sooner than ``REQ_TIMEOUT`` after the previous acceptance and never past ``RETRY_LIMIT``. A gap must be declared lost within ``REQ_TIMEOUT`` x (``RETRY_LIMIT`` + 1) + 64 cycles of its first request, plus the cycles its requests waited on ``m_gap_tready``.
 
@@ -121,14 +121,16 @@ Registers at the end
    * - ``SUPPRESSED``
      - zero in tests without gaps
    * - ``LATE_SNAPS``
-     - zero
+     - the snapshot records that the model decides are late or ignored (zero in tests without snapshots)
+   * - ``LATE_FILLS``
+     - in the recovery tests, the recovery frames that the model decides are late fills
    * - ``WINDOW``
      - zero, one in ``overflow_two_gaps``
 
 Tests
 =====
 
-The seeds are those of the test list in ``dv/tests.mk``. ``make test-top`` builds the binary in ``build/tb/default`` and runs the list. Tests listed in ``dv/tests/known_failures.txt`` still run and print their result, but do not fail the target.
+The seeds are those of the test list in ``dv/tests.mk``. ``make test-top`` builds one binary per build in ``build/tb/BUILD`` and runs that build's list (see `Builds`_). Tests listed in ``dv/tests/known_failures.txt`` still run and print their result, but do not fail the target.
 
 .. list-table::
    :header-rows: 1
@@ -224,6 +226,24 @@ The seeds are those of the test list in ``dv/tests.mk``. ``make test-top`` build
    * - ``dr07_corrupt_sequence``
      - 38
      - DR-07. Lines A and B, line B lagging 100 cycles, frame 10 dropped on both and answered 2,500 cycles after its request. Frames 14, 20, 26 and 32 have a bad FCS on line A and a sequence field moved by 2^20, by 8,192 and more (with the count one higher) or back by 5,000 (with count 65,535). At least two of them must arrive while the gap is open, there must be one gap request and no ``LOST`` record, ``WINDOW`` must read zero, and ``GAPS`` may exceed one only by the corrupted frames, each of which can reveal one gap that line B fills in B-wait.
+   * - ``dr05_snapshot_after_live``
+     - 40
+     - DR-05. Line A only, the first loss never answered (``REQ_TIMEOUT`` 2,000, ``RETRY_LIMIT`` 1), then 1,500 cycles of live messages for the stale symbols. The lines pause until every frame is delivered. A snapshot of symbols 0 and 1 as of one below the end of the lost interval must be late. Symbols 0 to 3 are restored as of the end of the lost interval and symbols 4 to 7 as of 200 below the last delivered number, so the scan must apply what they logged. Eight ``RESTORE`` records are required, at least one symbol must have logged messages above its snapshot, and each restored symbol's gate stays shut until the record of its last logged message.
+   * - ``dr10_restore_in_gap``
+     - 41
+     - DR-10. As ``dr05_snapshot_after_live`` without the pause. Symbols 0 to 5 are restored after the first loss. A second loss is answered 1,500 cycles after its request. While it is open, symbol 6 is restored as of one below the gap and symbol 7 as of the last delivered number, beyond the gap. The flip at the fill must leave both at the model's values. ``SPECULATIVE`` and ``COMMIT`` records are required, and both restores must lie between the gap's request and its ``COMMIT``.
+   * - ``retrans_mid_snapshot``
+     - 42
+     - Corner case of the requirements. Line A only, ``REQ_TIMEOUT`` 3,000 and ``RETRY_LIMIT`` 0, the first loss never answered. After a second gap is requested, one snapshot as of one below it goes out in four frames of two records, with the retransmission of the second gap in frames of two messages and a late retransmission of the lost interval between its second and third frames. Eight ``RESTORE`` records and a ``COMMIT`` record are required, and the late retransmission must be a late fill.
+   * - ``snapshot_before_loss``
+     - 43
+     - DR-18 and the first counterexample of the gap protocol model. Line A only, ``RETRY_LIMIT`` 0. Frames 10 and 16 are dropped, the first is answered and the second never, and a snapshot of every symbol as of the middle between them must be late. After a snapshot restores every symbol, a third gap is requested with ``REQ_TIMEOUT`` 12,000 and a fourth with 1,500, so that the fourth is declared lost first. A snapshot as of the last number of the third gap, the interval reported last but below the highest lost number, must be late. A later snapshot restores every symbol again. Sixteen ``RESTORE`` records are required.
+   * - ``fill_below_snapshot``
+     - 44
+     - DR-20 and the third counterexample of the speculation model. Line A only, the first loss never answered. While a second gap is open, symbols 0 to 3 are restored as of one below it and symbols 4 and 5 as of the last delivered number, beyond it. A third gap opens, the second is filled 1,200 cycles after its request, so the fill reaches symbols restored above it, and the third is declared lost with no ``COMMIT`` record before it. Symbols 0 to 3 are then restored as of the last delivered number, above every row they logged. Ten ``RESTORE`` records are required.
+   * - ``give_up_cleanly``
+     - 45
+     - Use case 3 acceptance. Lines A and B, 32 symbols, line B lagging 100 cycles, 0.5% loss per line never on both, ``BWAIT`` 300, ``REQ_TIMEOUT`` 2,000, ``RETRY_LIMIT`` 1. Frames 20, 140, 260, 380 and 500 are dropped on both lines and answered never, late, full, partial and silent, and late. A snapshot while no symbol is stale must be ignored. 300 cycles after each ``LOST`` record, a snapshot of symbols 0 to 7 below the lost interval (late), one of symbols 0 to 23 as of the last delivered number, and a second one of symbols 8 to 11 (ignored) go out, so symbols 24 to 31 stay stale to the end. Four ``LOST`` and 96 ``RESTORE`` records are required, ``LATE_FILLS`` must equal the late answer's frames, and at least one hedge must fire.
    * - ``walk_then_new_gap``
      - 39
      - DR-23. Four symbols, lines A and B, line B lagging 200 cycles, up to 24 messages per frame, no heartbeats, default ``BWAIT`` (470). Frame 10 is dropped on both lines and answered after 12,000 cycles, so the fill leaves long chains. At the first ``REPLAY`` record the next frame built is dropped on both lines. Its gap request must follow the first beat of the line A frame that reveals it within ``BWAIT`` + 64 cycles, at least 1,000 ``REPLAY`` records are required, a walk must still run when the request goes out, and no line FIFO may overflow.
@@ -264,10 +284,19 @@ Cover points
 
 The tests above are the cover points. A test that did not reach its case fails with "the run produced no ... record" or "did not happen". Functional coverage collection is not built yet.
 
+Builds
+======
+
+Each build in ``TOP_BUILDS`` gets its own testbench binary, compiled with the build's define, and runs its own list: ``TOP_TESTS_default``, ``TOP_TESTS_no_spec`` and ``TOP_TESTS_no_lineb`` in ``dv/tests.mk``. A known failure of a build other than the default is listed as ``BUILD/NAME``.
+
+The ``SFH_NO_SPEC`` build runs every test that does not require a ``SPECULATIVE``, ``REPLAY`` or ``SYM_COMMIT`` record, with the default seeds. Its scoreboard fails on any record of these three kinds and keeps every other check. The ``SFH_NO_LINEB`` build runs every test that drives only line A and the recovery stream, and its testbench fails a test that puts a beat on line B.
+
+Every run writes its committed output to ``build/tb/BUILD/logs/NAME.committed``: per session, the final message record of every sequence number grouped by symbol in sequence order, then the ``RESTORE`` and ``LOST`` records in their order, and a closing line. After the builds have run, ``make test-top`` runs ``test-top-equiv``, which compares the files of the default and ``SFH_NO_SPEC`` builds for every test listed in both with the same seed. A difference, a missing file or one without its closing line fails, unless the test is listed as ``equiv/NAME`` in the known failures.
+
 Limits of the checks
 ====================
 
-The symbol state banks are not visible at the ports, so the final state is compared through the last final record of each symbol (fair value and applied point). Book fields and the tick are compared only through the fair values they produce. The gate windows are taken from the record stream with the skew allowance above, so a hedge fired within that allowance of a window's end is not caught. ``INIT_STALE`` has no test in the list yet.
+The symbol state banks are not visible at the ports, so the final state is compared through the last final record of each symbol (fair value and applied point), or its last ``RESTORE`` record. Book fields and the tick are compared only through the fair values they produce. The gate windows are taken from the record stream with the skew allowance above, so a hedge fired within that allowance of a window's end is not caught. A restored symbol is not clean until the scan or a walk has applied what it logged, but that point is not visible at the ports. Its gate window therefore ends at the ``RESTORE`` record, except in ``dr05_snapshot_after_live`` and ``dr10_restore_in_gap``, where it ends at the record of the symbol's last message offered before the snapshot. ``INIT_STALE`` has no test in the list yet.
 
 Readings
 ========
@@ -279,30 +308,12 @@ Where the interface specification leaves an outcome open, the tests take the rea
 * A retransmission of a retired session on the recovery stream is counted in ``RETIRED`` and in ``LATE_FILLS``.
 * A frame that triggers the window limit may be dropped and its range requested as a new gap (the ``DROPPED`` counter names the window limit), so ``overflow_two_gaps`` answers every request after the first two.
 * A corrupted line A frame during a gap may reveal one gap of its own range, which line B fills in B-wait, and that gap is counted in ``GAPS``.
+* A ``LOST`` record makes every symbol stale from the commit point at that moment, which the model takes as the first sequence number not yet delivered below the interval. The tests therefore let a loss be declared only while no scan is catching up.
+* A snapshot record is decided by the model when its frame's last beat is taken, against the ``LOST``, ``STALE`` and ``SESSION`` records seen by then. The tests send snapshots at least 300 cycles after such a record and long before the next one. A record within 256 sequence numbers of the replay buffer limit is left undecided, and an undecided record fails the test.
+* A request's timeout is the ``REQ_TIMEOUT`` value at its acceptance. ``snapshot_before_loss`` lowers the register between two requests to get gaps lost out of order, and the scoreboard bounds each gap's lifetime with the value its last request was taken with.
+* A recovery frame is a late fill when it is of a retired or never-seen session, or keeps no message and reaches into one of the last four lost intervals.
 
 Options
 =======
 
-``+trace`` prints every frame seen, every control record and every gap request. ``+apb_trace`` prints every APB cycle. ``+symbols=N`` overrides the symbol count of a test and ``+snap_shift=N`` moves the snapshot point of ``snapshot_restore``, both for exploring outside the list.
-
-Planned tests
-=============
-
-These tests are part of the plan but wait for snapshot restores, which are not built yet.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 25 75
-
-   * - Test
-     - Case
-   * - ``snapshot_after_live``
-     - A snapshot as of N arrives after the symbol's live messages above N were received. The symbol turns clean only after the scan applied them.
-   * - ``snapshot_during_gap``
-     - A snapshot restores a stale symbol while a gap is open, and the gap then fills. No flip may touch the restoring symbol.
-   * - ``snapshot_before_loss``
-     - Gaps at 100 and 200 are open, 100 fills, 200 is declared lost, and a snapshot of a symbol as of 150 arrives. It must be discarded and counted as late, and the symbol stays stale.
-   * - ``fill_below_snapshot``
-     - With one gap lost and another open at 140, a snapshot restores a symbol as of 200, then the retransmission of 140 for that symbol arrives. It only consumes its sequence number, and the symbol's committed state stays the snapshot's.
-   * - ``mid_snapshot_retransmission``
-     - A retransmission arrives between the frames of one snapshot and is handled as usual.
+``+trace`` prints every frame seen, every control record and every gap request. ``+committed=FILE`` moves the committed output. ``+apb_trace`` prints every APB cycle. ``+symbols=N`` overrides the symbol count of a test and ``+snap_shift=N`` moves the snapshot point of ``snapshot_restore``, both for exploring outside the list.

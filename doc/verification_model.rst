@@ -24,7 +24,7 @@ In-order reference
 
 The first good frame offered on line A or B starts the session. Messages are then applied in sequence order, one symbol state per symbol, with the arithmetic of the interface specification (section Fair value). The reference advances only when the testbench asks for a sequence number (``sfh_model_expect`` or ``sfh_model_advance``), and it stops with ``SFH_M_PENDING`` at the first sequence number that is neither offered nor inside a reported lost interval.
 
-The block's timing decides which ranges are lost, so the model takes ``LOST``, ``SESSION`` and ``RESTORE`` records from the testbench.
+The block's timing decides which ranges are lost, so the model takes ``LOST``, ``SESSION``, ``STALE`` and ``RESTORE`` records from the testbench.
 
 .. list-table::
    :header-rows: 1
@@ -33,13 +33,22 @@ The block's timing decides which ranges are lost, so the model takes ``LOST``, `
    * - Call
      - Effect
    * - ``sfh_model_lost``
-     - Marks the interval lost. When the reference passes it, every symbol becomes stale, except a symbol restored as of the interval's last sequence number or later. The call fails if the interval overlaps an earlier one, starts below the reference point, or (with the strict check, on by default) holds a sequence number offered in a good frame.
+     - Marks the interval lost and makes every symbol stale from the commit point at the report, taken as the first sequence number at or above the reference point that is neither offered nor lost, or the interval's first if that is lower. A gap declared lost while an older one is open therefore leaves no record for the older gap's fill. The call fails if the interval overlaps an earlier one, starts below the reference point, or (with the strict check, on by default) holds a sequence number offered in a good frame.
    * - ``sfh_model_session``
      - Retires the current session, makes every symbol stale and restarts the reference at the new ``expected``. The high bits of ``expected`` are recovered from the frames offered for the new session.
+   * - ``sfh_model_stale``
+     - Makes one symbol stale for the snapshot rules below.
    * - ``sfh_model_restore``
-     - Sets the symbol from the snapshot record offered for it as of ``N``, clears stale and applies its messages above ``N`` that the reference had already passed. It fails if no such record was offered, if ``N`` is below the last sequence number of the newest lost interval, or if the symbol is not stale.
+     - Takes a restore that the snapshot rules predicted, sets the symbol from the snapshot record as of ``N`` and applies its messages above ``N`` that the reference had already passed. It fails for a restore that was not predicted.
 
-A stale symbol produces no expected record. The strict lost check must be turned off in tests where good frames can be dropped inside the block (FIFO overflow, a missing gap entry, the window limit).
+Staleness is kept as events in the order the block reports them. A lost interval or session change makes every symbol stale for the sequence numbers from its commit point on, a restore makes its symbol fresh above its ``N``, and the latest event covering a sequence number decides whether a message of that symbol has a record. A stale symbol produces no expected record. A message at or below the applied point of a restored symbol produces none either, so a fill older than the snapshot only consumes its number.
+
+Recovery-stream frames
+----------------------
+
+Each recovery frame is decided when the testbench offers it, against the block events passed in so far. A frame of a session other than the current one is a late fill. So is a frame of the current session that keeps no message (every one is offered already or lost) and reaches into one of the last four lost intervals. A frame that keeps a message is not late, whatever else it holds.
+
+Each record of a snapshot frame with action ``SNAPSHOT`` is decided by the rules of the interface specification (section Snapshots), in their order: ignored if its symbol is not stale, late if ``N`` is below the highest last number of a lost interval of the session, late if ``N + 1`` is below the oldest row held, and otherwise a restore, after which the symbol is no longer stale. The oldest row held is computed from the highest sequence number offered, with 256 numbers of margin either way, and a record inside that margin is counted as undecided. ``sfh_model_recovery_counts`` gives the late fills, the late and ignored snapshot records, the predicted restores still without a ``RESTORE`` record, and the undecided records. The strict lost check must be turned off in tests where good frames can be dropped inside the block (FIFO overflow, a missing gap entry, the window limit).
 
 Hedge rule
 ----------
@@ -123,7 +132,7 @@ Checks
    * - Make target
      - Runs
    * - ``model-selftest``
-     - ``dv/c/sfh_model_selftest.c``: the reciprocal table, microprice, alpha and EWMA against double precision, 10^6 updates of one symbol against exact ``exp`` and an exact microprice (within 2^-8 price units), the applied-point rule, state packing, the hedge band, placement of 4,096 locators, and venue frames through the decoder with every corruption kind reaching its counter.
+     - ``dv/c/sfh_model_selftest.c``: the reciprocal table, microprice, alpha and EWMA against double precision, 10^6 updates of one symbol against exact ``exp`` and an exact microprice (within 2^-8 price units), the applied-point rule, state packing, the hedge band, placement of 4,096 locators, venue frames through the decoder with every corruption kind reaching its counter, and the recovery rules: staleness after a loss, each late-snapshot rule at its boundary, a repeated record ignored, the values after a restore against an independent replay, a late fill, a gap lost while an older one is open, and a restored symbol made stale by a later loss.
    * - ``unit-fv``
      - The ``sfh_fv`` testbench (below) on seven fixed seeds.
 
@@ -158,4 +167,4 @@ The testbench takes these readings where the microarchitecture specification is 
 Not covered
 -----------
 
-Reset in mid-traffic is not run on the ``sfh_fv`` testbench. The model does not predict ``FIFO_OVF``, record kinds, record timing or the late-snapshot rule based on the oldest row still in the replay buffer.
+Reset in mid-traffic is not run on the ``sfh_fv`` testbench. The model does not predict ``FIFO_OVF``, record kinds or record timing. Its recovery decisions take the testbench's order of events for the block's, so they hold only when snapshots and late fills are kept away from ``LOST``, ``STALE`` and ``SESSION`` records.
