@@ -874,6 +874,7 @@ module sfh_tb_scoreboard (
       gaps[g].opened  = cycle;
       gaps[g].stall   = 0;
       gaps[g].attempt = 0;
+      gaps[g].timeout = req_timeout;
       if (gap_window_open == NEVER) gap_window_open = cycle;
       begin
         int unsigned open_now = 0;
