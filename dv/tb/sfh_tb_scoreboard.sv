@@ -1082,7 +1082,8 @@ module sfh_tb_scoreboard (
                  st[SFH_SST_FV_LSB+:SFH_FV_W]
                  ));
         end
-        if (!exact_hedges && last_hedge.exists(y)) begin
+        // a restore is no message record, so no hedge decision follows it
+        if (!exact_hedges && last_hedge.exists(y) && !restored_at(y, st[SFH_SST_APPLIED_LSB+:SFH_SEQ_W])) begin
           longint unsigned band = sfh_dpi_cfg_read(SFH_REG_BAND_BASE + 4 * y);
           longint unsigned fv = st[SFH_SST_FV_LSB+:SFH_FV_W];
           longint unsigned distance = fv > last_hedge[y].value ? fv - last_hedge[y].value : last_hedge[y].value - fv;
