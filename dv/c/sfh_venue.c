@@ -138,6 +138,7 @@ void sfh_venue_defaults(sfh_venue_cfg_t *c) {
   c->first_seq = 1;
   c->max_payload = 1400;
   c->max_msgs = 8;
+  c->min_msgs = 1;
   c->loss_a_ppm = 10000;
   c->loss_b_ppm = 10000;
   c->drop_both_ppm = 0;
@@ -170,6 +171,7 @@ int sfh_venue_cfg_knob(sfh_venue_cfg_t *c, const char *name, uint64_t value) {
   else if (!strcmp(name, "first_seq")) c->first_seq = value;
   else if (!strcmp(name, "max_payload")) c->max_payload = u < 64 ? 64 : u > 1400 ? 1400 : u;
   else if (!strcmp(name, "max_msgs")) c->max_msgs = u < 1 ? 1 : u;
+  else if (!strcmp(name, "min_msgs")) c->min_msgs = u < 1 ? 1 : u;
   else if (!strcmp(name, "loss_a_ppm")) c->loss_a_ppm = u;
   else if (!strcmp(name, "loss_b_ppm")) c->loss_b_ppm = u;
   else if (!strcmp(name, "drop_both_ppm")) c->drop_both_ppm = u;
@@ -186,6 +188,10 @@ int sfh_venue_cfg_knob(sfh_venue_cfg_t *c, const char *name, uint64_t value) {
   else if (!strcmp(name, "idle_max")) c->idle_max = u;
   else if (!strcmp(name, "line_b_enable")) c->line_b_enable = u;
   else if (!strcmp(name, "loss_exclusive")) c->loss_exclusive = u;
+  else if (!strcmp(name, "hot_symbols")) c->hot_symbols = u > 4096 ? 4096 : u;
+  else if (!strcmp(name, "hot_share_ppm")) c->hot_share_ppm = u > 1000000 ? 1000000 : u;
+  else if (!strcmp(name, "mute_symbol")) c->mute_symbol = u;
+  else if (!strcmp(name, "side_only")) c->side_only = u;
   else if (!strcmp(name, "tau_ns")) c->tau_ns = u ? u : 1;
   else if (!strcmp(name, "band")) c->band = u;
   else if (!strcmp(name, "hedge_en")) c->hedge_en = u;
@@ -566,6 +572,16 @@ static void advance_time(sfh_venue_t *v) {
   else v->time_ns += (uint64_t)rnd_below(v, 1u << 31) * (1 + rnd_below(v, 4));
 }
 
+/* the hot set takes its share exactly, the rest is spread over the other symbols */
+static unsigned pick_symbol(sfh_venue_t *v) {
+  const sfh_venue_cfg_t *c = &v->cfg;
+  unsigned hot = c->hot_symbols < c->symbols ? c->hot_symbols : c->symbols;
+  if (!c->hot_symbols)
+    return rnd_below(v, 100) < 30 ? rnd_below(v, c->symbols < HOT_SYMBOLS ? c->symbols : HOT_SYMBOLS) : rnd_below(v, c->symbols);
+  if (hot == c->symbols) return rnd_below(v, hot);
+  return chance(v, c->hot_share_ppm) ? rnd_below(v, hot) : hot + rnd_below(v, c->symbols - hot);
+}
+
 static uint16_t make_message(sfh_venue_t *v, uint8_t *b, uint64_t seq) {
   const sfh_venue_cfg_t *c = &v->cfg;
   unsigned s, kind;
@@ -581,7 +597,12 @@ static uint16_t make_message(sfh_venue_t *v, uint8_t *b, uint64_t seq) {
     return LEN_UNKNOWN;
   }
 
-  s = rnd_below(v, 100) < 30 ? rnd_below(v, c->symbols < HOT_SYMBOLS ? c->symbols : HOT_SYMBOLS) : rnd_below(v, c->symbols);
+  s = pick_symbol(v);
+  if (c->mute_symbol && c->symbols > 1) {
+    unsigned tries = 0;
+    while (s == c->mute_symbol - 1 && tries++ < 64) s = pick_symbol(v);
+    if (s == c->mute_symbol - 1) s = (s + 1) % c->symbols;
+  }
   y = &v->syms[s];
   unknown_loc = chance(v, c->unknown_loc_ppm);
   loc = unknown_loc ? (c->unknown_syms ? v->unknown_locators[rnd_below(v, c->unknown_syms)] : (uint32_t)rnd(v)) : v->locators[s];
@@ -593,6 +614,7 @@ static uint16_t make_message(sfh_venue_t *v, uint8_t *b, uint64_t seq) {
   }
 
   kind = rnd_below(v, 100);
+  if (c->side_only) kind %= 80;
   size = rnd_below(v, 100) < 3 ? 0 : 1 + rnd_below(v, 1000);
   if (kind < 40) {
     price = y->mid - 1 - rnd_below(v, 3);
@@ -601,7 +623,7 @@ static uint16_t make_message(sfh_venue_t *v, uint8_t *b, uint64_t seq) {
       y->bid_size = size;
       book_note(v, s, seq);
     }
-    if (rnd_below(v, 2)) {
+    if (rnd_below(v, 2) && !c->side_only) {
       memset(b, 0, LEN_BID);
       b[0] = TYPE_BID;
       put_be(b + 2, loc, 4);
@@ -626,7 +648,7 @@ static uint16_t make_message(sfh_venue_t *v, uint8_t *b, uint64_t seq) {
       y->ask_size = size;
       book_note(v, s, seq);
     }
-    if (rnd_below(v, 2)) {
+    if (rnd_below(v, 2) && !c->side_only) {
       memset(b, 0, LEN_ASK);
       b[0] = TYPE_ASK;
       put_le(b + 1, v->time_ns, 8);
@@ -755,7 +777,7 @@ static void build_frame(sfh_venue_t *v) {
   const sfh_venue_cfg_t *c = &v->cfg;
   uint8_t payload[1472];
   size_t plen;
-  unsigned count = 0, i, s, plan = 0, kind = 0, want;
+  unsigned count = 0, i, s, plan = 0, kind = 0, want, low;
   vframe_t f;
   int vlan = chance(v, c->vlan_ppm);
   int send[2], bad[2];
@@ -780,7 +802,8 @@ static void build_frame(sfh_venue_t *v) {
 
   first = v->next_seq;
   plen = HDR_LEN;
-  want = chance(v, c->heartbeat_ppm) ? 0 : 1 + rnd_below(v, c->max_msgs);
+  low = c->min_msgs < c->max_msgs ? c->min_msgs : c->max_msgs;
+  want = chance(v, c->heartbeat_ppm) ? 0 : low + rnd_below(v, c->max_msgs - low + 1);
   while (count < want) {
     uint8_t body[64];
     uint16_t len = make_message(v, body, v->next_seq);

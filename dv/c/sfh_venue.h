@@ -45,6 +45,7 @@ typedef struct {
   uint64_t first_seq;
   unsigned max_payload;       /* bytes of udp payload, up to 1,400 */
   unsigned max_msgs;          /* messages per frame */
+  unsigned min_msgs;          /* at least this many in a frame that is no heartbeat, up to max_msgs */
   unsigned loss_a_ppm, loss_b_ppm;
   unsigned drop_both_ppm;
   unsigned corrupt_a_ppm, corrupt_b_ppm;
@@ -59,6 +60,10 @@ typedef struct {
   unsigned idle_max;          /* cycles of such a gap */
   unsigned line_b_enable;
   unsigned loss_exclusive;    /* a frame drawn lost on both lines is sent on line B */
+  unsigned hot_symbols;       /* symbols 0 to n-1 form the hot set; 0 keeps the built-in four at 30% */
+  unsigned hot_share_ppm;     /* share of messages that go to the hot set */
+  unsigned mute_symbol;       /* symbol index plus one that gets no message, 0 for none */
+  unsigned side_only;         /* every message a 32-byte side-coded bid or ask */
   unsigned tau_ns;            /* decay constant of the exp tables */
   unsigned band;              /* hedge band, fv units */
   unsigned hedge_en;
