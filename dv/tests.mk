@@ -52,14 +52,21 @@ TOP_TESTS := \
 TOP_TESTS_RECOVERY :=
 
 # load tests: busy symbols, long chains, FIFO holds and request scheduling
-TOP_TESTS_LOAD :=
+TOP_TESTS_LOAD := \
+  random_skew:40 \
+  replay_rate_one_chain:41 \
+  busy_symbol_walk:42 \
+  bwait_hold_min_frames:43 \
+  split_gap_lower_silent:44 \
+  pending_hedge_load:45
 
 TOP_TESTS_default := $(TOP_TESTS) $(TOP_TESTS_RECOVERY) $(TOP_TESTS_LOAD)
 
 # builds with a top-level run, each with its own testbench binary
 TOP_BUILDS := default
 
-TOP_TIME_LIMIT := 120
+# a guard against a hung simulator only, since the cycle watchdog ends every test; tests share the cores
+TOP_TIME_LIMIT := 600
 
 .PHONY: test-top tb-build $(addprefix tb-build-,$(BUILDS)) $(addprefix test-top-,$(BUILDS))
 
@@ -84,7 +91,7 @@ test-top-$(1):
 	@mkdir -p build/tb/$(1)
 	@$$(MAKE) --no-print-directory tb-build-$(1) >build/tb/$(1)/build.log 2>&1 || \
 	  { rm -f $$($(1)_TB_BIN); tail -n 20 build/tb/$(1)/build.log; echo "testbench build $(1) failed"; }
-	@dv/tb/run_top.sh $$($(1)_TB_BIN) dv/tests/known_failures.txt $(if $(filter default,$(1)),,$(1)/) \
+	@dv/tb/run_top.sh $$($(1)_TB_BIN) dv/tests/known_failures.txt '$(if $(filter default,$(1)),,$(1)/)' \
 	  build/tb/$(1)/logs $$(TOP_TIME_LIMIT) $$(TOP_JOBS) $$(TOP_TESTS_$(1))
 endef
 

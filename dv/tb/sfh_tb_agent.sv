@@ -83,6 +83,7 @@ module sfh_tb_agent (
     entry_style.delete();
     late_frames = 0;
     order_log = "";
+    split_clear();
   endfunction
 
   initial begin
@@ -93,6 +94,9 @@ module sfh_tb_agent (
     seq_floor = 0;
     script_step = 200;
     slow_delay = 0;
+    split_silent = 1'b0;
+    split_delay = 100;
+    split_upper_attempt = 1;
     clear();
   end
 
@@ -219,6 +223,47 @@ module sfh_tb_agent (
     held.delete();
   endfunction
 
+  // split answers: the middle third of the first request, so the gap splits, then the upper part
+  // from attempt split_upper_attempt on, and never the lower part
+  bit              split_silent;
+  int unsigned     split_delay;
+  int unsigned     split_upper_attempt;
+  bit              split_done;
+  longint unsigned split_first;
+  longint unsigned split_count;
+  longint unsigned split_lower_end;
+  int unsigned     split_upper_answers;
+
+  function automatic void split_clear();
+    split_done = 1'b0;
+    split_first = 0;
+    split_count = 0;
+    split_lower_end = 0;
+    split_upper_answers = 0;
+  endfunction
+
+  function automatic bit split_request(input longint unsigned first, input longint unsigned count,
+                                       input int unsigned attempt);
+    longint unsigned third;
+    if (!split_silent) return 1'b0;
+    if (!split_done) begin
+      if (attempt != 0 || count < 3) return 1'b0;
+      third = count / 3;
+      split_done = 1'b1;
+      split_first = first;
+      split_count = count;
+      split_lower_end = first + third;
+      schedule(first + third, count - 2 * third, split_delay, frame_msgs);
+      return 1'b1;
+    end
+    if (first + count <= split_first || first >= split_first + split_count) return 1'b0;
+    if (first >= split_lower_end && attempt >= split_upper_attempt) begin
+      schedule(first, count, delay_min, frame_msgs);
+      split_upper_answers++;
+    end
+    return 1'b1;
+  endfunction
+
   function automatic void request(input logic [159:0] data);
     longint unsigned first = data[SFH_GREQ_FIRST_LSB+:SFH_SEQ_W];
     longint unsigned count = data[SFH_GREQ_COUNT_LSB+:SFH_COUNT_W];
@@ -226,6 +271,7 @@ module sfh_tb_agent (
     agent_mode_e pick;
     requests++;
     session_now = data[SFH_GREQ_SESSION_LSB+:SFH_SESSION_W];
+    if (split_request(first, count, attempt)) return;
     case (mode)
       AG_SCRIPT: script_request(first, count, attempt, data[SFH_GREQ_GAP_LSB+:SFH_GAP_ID_W]);
       AG_NEVER: ;

@@ -749,6 +749,23 @@ module sfh_tb_scoreboard (
     last_hedge[h.symbol] = h;
   endfunction
 
+  // The upper part of a split gap can take a free entry and continue the attempts of its gap, so
+  // its first request there is a retry. The entry takes the state of the gap whose first request
+  // covered it, with no acceptance yet, because the two parts share the timeout of that gap.
+  function automatic void split_part(input int unsigned g, input longint unsigned first,
+                                     input longint unsigned count, input int unsigned attempt);
+    for (int i = request_log.size() - 1; i >= 0; i--) begin
+      int unsigned k = request_log[i].entry;
+      if (k == g || !gaps[k].valid || request_log[i].attempt != 0) continue;
+      if (first >= request_log[i].first && first + count <= request_log[i].first + request_log[i].count) begin
+        gaps[g] = gaps[k];
+        gaps[g].attempt = attempt - 1;
+        gaps[g].last_accept = 0;
+        return;
+      end
+    end
+  endfunction
+
   // gap requests
   function automatic void gap_offer(input logic [159:0] data);
     int unsigned g = data[SFH_GREQ_GAP_LSB+:SFH_GAP_ID_W];
@@ -791,6 +808,7 @@ module sfh_tb_scoreboard (
       request_count = count;
       request_cycle = cycle;
     end else begin
+      if (!gaps[g].valid) split_part(g, first, count, attempt);
       if (!gaps[g].valid)
         fail($sformatf("retry %0d of gap entry %0d with no first request", attempt, g));
       else if (attempt != gaps[g].attempt + 1)
