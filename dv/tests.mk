@@ -58,7 +58,13 @@ TOP_TESTS_RECOVERY := \
   give_up_cleanly:45
 
 # load tests: busy symbols, long chains, FIFO holds and request scheduling
-TOP_TESTS_LOAD :=
+TOP_TESTS_LOAD := \
+  random_skew:40 \
+  replay_rate_one_chain:41 \
+  busy_symbol_walk:42 \
+  bwait_hold_min_frames:43 \
+  split_gap_lower_silent:44 \
+  pending_hedge_load:45
 
 # operation tests: corruption campaign, table loading, statistics, resets and backpressure
 TOP_TESTS_OPERATION :=
