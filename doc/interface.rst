@@ -556,6 +556,19 @@ While the scan pointer is below ``C``, the messages from the scan pointer up are
 
 A ``LOST`` or ``SESSION`` record makes every symbol stale, restoring symbols included and whatever their ``N``, and the scan pointer returns to ``C``. Such a symbol needs a new snapshot.
 
+Build without speculation
+-------------------------
+
+The ``SFH_NO_SPEC`` build leaves out speculative execution: post-gap messages wait in the replay buffer and the scan applies them after the fill. Every sequence number ends with the same committed value as in the default build, later. ``SPECULATIVE``, ``REPLAY`` and ``SYM_COMMIT`` records never occur, no symbol is ever speculative or lagging, and ``WALKS`` stays zero. Everything not listed here is as in the default build.
+
+* A post-gap message is logged only. If its symbol is clean, the symbol becomes poisoned.
+* A message of a poisoned or restoring symbol is logged only, however it was delivered. A fill at ``C`` for a clean or poisoned symbol is applied to committed state, and any other fill is logged as in the default build.
+* When the last gap closes, a ``COMMIT`` record goes out as in the default build, although no symbol flips. The scan then runs to ``expected`` (``T`` is not used) and applies the logged messages of poisoned and restoring symbols with ``COMMITTED`` records. At its end ``C`` moves to ``expected`` and every poisoned or restoring symbol becomes clean.
+* The scan can end only between frames, at a point where it has reached ``expected``. Once the scan pointer is within 16 of ``expected`` with no frame being passed on, the first message of the next frame is held at the input until the scan has ended. The hold lasts at most 24 cycles, plus one cycle for every cycle in which the record path is stalled, an issue slot is left empty for a host table write, or the corrections of a bad cut-through frame are being sent. Frames wait in the line FIFOs meanwhile.
+* A bad cut-through frame is handled as in the default build (``VERDICT`` and ``CORRECTION`` records). Nothing has to be unlinked, because nothing is linked.
+* ``STATUS`` bit 5 (walks pending) is set while a scan that has to end runs, that is after the last gap has closed or after a restore, until the symbols it serves are clean.
+* The messages from the scan pointer up are protected by the window limit in the way described for a restore: a good frame that would move ``expected`` past the scan pointer plus 8,192 is dropped, counted in ``DROPPED``, and its range is recovered later as a gap.
+
 Records
 =======
 

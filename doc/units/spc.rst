@@ -177,6 +177,39 @@ A live item takes the fair-value slot when one is ready. While a walk is closing
 
 Scan rows, walk rows, start steps and finish steps share one read stage and are read ahead into a queue of up to five candidates behind the candidate register. A new read is made only while at most two entries wait in the queue and the read stage. A relink takes the link port ahead of every row read. The read stage then serves closing contexts first, oldest closing first, then the scan, then the other contexts from context 0 to context 3. A scan candidate whose sequence number is no longer ``C`` when it is decided is dropped.
 
+Build without speculation
+-------------------------
+
+With ``SFH_NO_SPEC`` defined the controller keeps the replay buffer, the scan, the touched list and the restores, and drops what exists only for speculation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - In this build
+   * - chain pointers (both copies), their forwarding and the sweep of them
+     - removed
+   * - chain valid and walking bits, the lagging pick ``sfh_spc_pick``
+     - removed, ``l_cv``, ``r_cv`` and ``lag_vec`` are zero
+   * - undo log of the cut-through frame
+     - removed, the unwind ends after the corrections
+   * - appends, chain pops, start, row and finish steps, flips at a new gap
+     - removed from the decision stage
+   * - walk contexts, the link store (both copies) and the closing hold inside ``sfh_spc_replay``
+     - removed, the read stage serves only the scan, and its walk and link outputs are zero
+   * - source, context and slot fields of a candidate
+     - removed, every candidate is a scan row and its slot is the low part of its sequence number
+   * - ``burst_tail_q`` (the wait for the pointer read after a correction burst)
+     - removed
+   * - scan end ``T``
+     - not used, the scan limit after the last gap is ``expected``
+
+The state table changes as follows. ``POST`` for a clean symbol writes the row and makes the symbol poisoned. ``PROV``, ``LIVE`` and ``POST`` for a poisoned or restoring symbol only write the row. The flip at the last gap finds no speculative symbol, but its ``COMMIT`` record still goes out. At the end of the scan every poisoned or restoring symbol becomes clean.
+
+The scan may end only between frames, because rows that a poisoned symbol logged in a frame still in progress lie above the mirror of ``expected`` and would otherwise never be applied. ``frame_open_q`` is set by the first message item of a frame and cleared by its ``FRAME_END``. To bound the end under steady traffic, the next frame's first message is held in the input register while the scan is running with no gap open, no frame is open and the scan pointer is within ``SFH_SCAN_HOLD`` (16) of ``expected``. The distance is registered, so it is one cycle old. In the cycle after ``expected`` or the scan pointer jumps (``FRAME_END``, ``SESSION``, a lost gap, a restore or the end of a scan) it is not trusted and the item is held for that cycle. While the item is held every slot goes to the scan, which reads one row per cycle, so the scan reaches ``expected`` and ends within 24 decision cycles. The bound checker asserts this bound, counting only cycles in which the decision stage may issue.
+
+``spc_walks_pending`` is ``scanning_q`` in this build, and ``spc_walk_low`` is the scan pointer.
+
 Limitations
 -----------
 

@@ -38,10 +38,14 @@ bind sfh_spc sfh_spc_chk u_chk (
     .state_from_input (l_take),
     .input_state      (l_st),
     .replay_state     (r_st),
+`ifndef SFH_NO_SPEC
     .walk_row         (u_replay.walk_row),
     .walk_row_seq     (u_replay.row_seq_next),
     .walk_closing     (u_replay.closing),
     .frame_end_take   (walk_frame_end),
     .frame_count      (mk_count),
+`else
+    .scan_hold        (scan_hold),
+`endif
     .issue_open       (d_go && !frame_busy)
 );

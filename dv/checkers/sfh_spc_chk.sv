@@ -38,11 +38,15 @@ module sfh_spc_chk (
     state_from_input,
     input_state,
     replay_state,
+`ifndef SFH_NO_SPEC
     walk_row,
     walk_row_seq,
     walk_closing,
     frame_end_take,
     frame_count,
+`else
+    scan_hold,
+`endif
     issue_open
 );
 
@@ -87,11 +91,15 @@ module sfh_spc_chk (
   input logic state_from_input;
   input logic [SFH_SST_W-1:0] input_state;
   input logic [SFH_SST_W-1:0] replay_state;
+`ifndef SFH_NO_SPEC
   input logic walk_row;
   input logic [SFH_SEQ_W-1:0] walk_row_seq;
   input logic [3:0] walk_closing;
   input logic frame_end_take;
   input logic [SFH_COUNT_W-1:0] frame_count;
+`else
+  input logic scan_hold;
+`endif
   input logic issue_open;
 
   localparam int HOST_SLOT_LIMIT = 8;
@@ -255,6 +263,7 @@ module sfh_spc_chk (
     end
   end
 
+`ifndef SFH_NO_SPEC
   // walk chase and closing
   localparam int CLOSE_SLACK = 32;
 
@@ -289,5 +298,34 @@ module sfh_spc_chk (
       end
     end
   end
+`else
+  // without speculation nothing is speculated, linked or walked
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fvi_valid |-> !(fvi_kind inside {SFH_RK_MSG_SPECULATIVE, SFH_RK_MSG_REPLAY, SFH_RK_SYM_COMMIT}))
+  else $error("sfh_spc: record kind %0d issued without speculation", fvi_kind);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    state_write |-> !(state_new inside {SFH_SST_SPEC, SFH_SST_LAGGING}))
+  else $error("sfh_spc: symbol made speculative or lagging without speculation");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !spec_any && !append)
+  else $error("sfh_spc: speculative symbol or chain append without speculation");
+
+  // an input item held for the end of the scan waits a bounded number of decision cycles
+  localparam int SCAN_HOLD_LIMIT = 24;
+  int hold_cycles;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_cycles <= 0;
+    end else if (!scan_hold) begin
+      hold_cycles <= 0;
+    end else if (issue_open) begin
+      hold_cycles <= hold_cycles + 1;
+      assert (hold_cycles < SCAN_HOLD_LIMIT)
+      else $error("sfh_spc: input held for the scan end longer than %0d cycles", SCAN_HOLD_LIMIT);
+    end
+  end
+`endif
 
 endmodule

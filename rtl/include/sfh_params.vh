@@ -286,3 +286,6 @@ localparam integer SFH_LINE_FIFO_WORDS = 1024;
 localparam integer SFH_LINE_FIFO_ADDR_W = 10;
 localparam integer SFH_LINE_DESC_DEPTH = 256;
 localparam integer SFH_LINE_DESC_ADDR_W = 8;
+
+// scan end without speculation: distance to expected at which the next frame is held
+localparam integer SFH_SCAN_HOLD = 16;

@@ -81,16 +81,18 @@ module sfh_spc (
   // walk contexts and candidate sources, shared with sfh_spc_replay
   localparam integer SRC_W = 2;
   localparam [1:0] SRC_SCAN = 2'd0;
+  localparam integer CTX_OP_W = 2;
+  localparam [1:0] CTX_KEEP = 2'd0;
+`ifndef SFH_NO_SPEC
   localparam [1:0] SRC_ROW = 2'd1;
   localparam [1:0] SRC_START = 2'd2;
   localparam [1:0] SRC_FIN = 2'd3;
-  localparam integer CTX_OP_W = 2;
-  localparam [1:0] CTX_KEEP = 2'd0;
   localparam [1:0] CTX_FREE = 2'd1;
   localparam [1:0] CTX_ROW = 2'd2;
   localparam [1:0] CTX_HEAD = 2'd3;
-
   localparam integer PTR_W = 2 * SFH_SLOT_W;
+`endif
+
   localparam integer HOST_W = 4;
   localparam [SFH_SEQ_W-1:0] ONE = 1;
   localparam [SFH_SEQ_W:0] HELD_BACK = {{(SFH_SEQ_W + 1 - 32) {1'b0}}, SFH_REPLAY_DEPTH - 1};
@@ -183,12 +185,14 @@ module sfh_spc (
   reg [SFH_SEQ_W-1:0] restore_low_q;
   reg session_based_q;
   reg scanning_q;
-  reg [SFH_SEQ_W-1:0] scan_to_q;
-  reg cut_active_q;
   reg [SFH_SEQ_W-1:0] cut_first_q;
   reg cut_first_seen_q;
+`ifndef SFH_NO_SPEC
+  reg [SFH_SEQ_W-1:0] scan_to_q;
+  reg cut_active_q;
   reg [SFH_SLOT_W-1:0] bad_first_q;
   reg [SFH_COUNT_W-1:0] bad_count_q;
+`endif
   wire any_gap = |gap_open_q;
 
   reg [SFH_SEQ_W-1:0] oldest_c;
@@ -278,7 +282,15 @@ module sfh_spc (
 
   wire pick_valid;
   wire [SFH_SYM_W-1:0] pick_sym;
+  reg ptr_we;
+  reg [SFH_SYM_W-1:0] ptr_sym;
+  reg [SFH_SLOT_W-1:0] ptr_tail;
+  wire [SFH_SYM_W-1:0] r_next_sym;
+  wire [SFH_SLOT_W-1:0] l_tail;
+  wire [SFH_SLOT_W-1:0] r_head;
+  wire [SFH_SLOT_W-1:0] r_tail;
 
+`ifndef SFH_NO_SPEC
   sfh_spc_pick u_pick (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -288,11 +300,7 @@ module sfh_spc (
   );
 
   // chain pointers, one copy read for the input item and one for the replay candidate
-  reg ptr_we;
-  reg [SFH_SYM_W-1:0] ptr_sym;
   reg [SFH_SLOT_W-1:0] ptr_head;
-  reg [SFH_SLOT_W-1:0] ptr_tail;
-  wire [SFH_SYM_W-1:0] r_next_sym;
   wire [PTR_W-1:0] ptr_l_rdata;
   wire [PTR_W-1:0] ptr_r_rdata;
   wire [SFH_SYM_W-1:0] ptr_l_raddr = frame_busy ? b_next_sym : (load ?
@@ -348,9 +356,17 @@ module sfh_spc (
   wire [PTR_W-1:0] ptr_l = (ptr_fwd_q && ptr_fwd_sym_q == l_sym) ? ptr_fwd_q_data : ptr_l_rdata;
   wire [PTR_W-1:0] ptr_r = (ptr_fwd_q && ptr_fwd_sym_q == rp_sym) ? ptr_fwd_q_data : ptr_r_rdata;
   wire [SFH_SLOT_W-1:0] l_head = ptr_l[SFH_SLOT_W+:SFH_SLOT_W];
-  wire [SFH_SLOT_W-1:0] l_tail = ptr_l[0+:SFH_SLOT_W];
-  wire [SFH_SLOT_W-1:0] r_head = ptr_r[SFH_SLOT_W+:SFH_SLOT_W];
-  wire [SFH_SLOT_W-1:0] r_tail = ptr_r[0+:SFH_SLOT_W];
+  assign l_tail = ptr_l[0+:SFH_SLOT_W];
+  assign r_head = ptr_r[SFH_SLOT_W+:SFH_SLOT_W];
+  assign r_tail = ptr_r[0+:SFH_SLOT_W];
+`else
+  // no chains and no walks
+  assign pick_valid = 1'b0;
+  assign pick_sym = {SFH_SYM_W{1'b0}};
+  assign l_tail = {SFH_SLOT_W{1'b0}};
+  assign r_head = {SFH_SLOT_W{1'b0}};
+  assign r_tail = {SFH_SLOT_W{1'b0}};
+`endif
 
   // replay engine
   reg row_we;
@@ -376,7 +392,12 @@ module sfh_spc (
   wire walk_hold;
 
   wire scan_on = (scanning_q || any_gap) && !mirror_new_q;
-  wire [SFH_SEQ_W-1:0] scan_limit = any_gap ? oldest_q : scan_to_q;
+`ifndef SFH_NO_SPEC
+  wire [SFH_SEQ_W-1:0] scan_stop = scan_to_q;
+`else
+  wire [SFH_SEQ_W-1:0] scan_stop = expected_q;
+`endif
+  wire [SFH_SEQ_W-1:0] scan_limit = any_gap ? oldest_q : scan_stop;
   wire [SFH_ROW_W-1:0] row_data = {
     s1_seq[SFH_SLOT_W+:SFH_TAG_W],
     s1_class == SFH_CLASS_FILL,
@@ -476,6 +497,7 @@ module sfh_spc (
     end
   end
 
+`ifndef SFH_NO_SPEC
   // the pointer read of the cycle after a burst was made for the burst
   reg burst_tail_q;
 
@@ -486,32 +508,45 @@ module sfh_spc (
       burst_tail_q <= frame_busy;
     end
   end
+`endif
 
   // decision stage
   wire d_go = run_q && out_accept && !host_gap;
+`ifndef SFH_NO_SPEC
   wire l_hold = (!s1_marker && s1_class == SFH_CLASS_FILL && l_st == SFH_SST_LAGGING) || walk_hold;
   assign l_take = s1_valid && d_go && !frame_busy && !burst_tail_q && !l_hold;
+`else
+  wire scan_hold;
+  assign l_take = s1_valid && d_go && !frame_busy && !scan_hold;
+`endif
   wire r_take = rp_valid && d_go && !frame_busy && !l_take;
   wire b_take = b_valid && d_go;
   wire scan_behind = scan_q != commit_q;
-  wire scan_left = scan_behind || scan_q < scan_to_q;
+  wire scan_left = scan_behind || scan_q < scan_stop;
+  wire frame_between;
   wire end_take = d_go && !frame_busy && !l_take && !r_take && scanning_q && !any_gap &&
-      !mirror_new_q && !scan_left && !cut_active_q && !scan_busy;
+      !mirror_new_q && !scan_left && frame_between && !scan_busy;
 
   wire l_clean = l_st == SFH_SST_CLEAN;
   wire l_spec = l_st == SFH_SST_SPEC;
   wire l_stale = l_st == SFH_SST_STALE;
   wire r_replayable = r_st == SFH_SST_SPEC || r_st == SFH_SST_POISONED || r_st == SFH_SST_RESTORING;
+`ifndef SFH_NO_SPEC
   wire r_lagging = r_st == SFH_SST_LAGGING;
+`endif
   wire r_restoring = r_st == SFH_SST_RESTORING;
   wire at_commit = s1_seq == commit_q;
   wire rp_at_scan = rp_seq == scan_q;
   wire snap_late = s1_next_q < restore_low_q;
   wire scan_back = s1_next_q < scan_q;
+`ifndef SFH_NO_SPEC
   wire rp_beyond_gap = any_gap && rp_seq >= oldest_q;
+`endif
   wire rp_noop = rp_row[SFH_ROW_ACTION_LSB+:SFH_ACTION_W] == SFH_ACT_NOOP;
+`ifndef SFH_NO_SPEC
   wire [SFH_SLOT_W-1:0] head_off = l_head - bad_first_q;
   wire head_in_bad = {3'd0, head_off} < bad_count_q;
+`endif
   wire other_gap_open = |(gap_open_q & ~(4'b0001 << mk_gap));
   wire lost_at_commit = mk_seq <= commit_q;
 
@@ -543,13 +578,15 @@ module sfh_spc (
   reg scan_inc;
   reg commit_lost;
   reg commit_end;
-  reg scan_to_fill;
   reg frame_end;
   reg gap_set;
   reg last_closed;
   reg session;
   reg lost_mark;
+`ifndef SFH_NO_SPEC
+  reg scan_to_fill;
   reg cut_set;
+`endif
   reg evt_replayed;
   reg evt_walk;
   reg evt_late_snap;
@@ -584,7 +621,9 @@ module sfh_spc (
     restore = 1'b0;
     ptr_we = 1'b0;
     ptr_sym = s1_sym;
+`ifndef SFH_NO_SPEC
     ptr_head = l_head;
+`endif
     ptr_tail = l_tail;
     row_we = 1'b0;
     link_we = 1'b0;
@@ -604,13 +643,15 @@ module sfh_spc (
     scan_inc = 1'b0;
     commit_lost = 1'b0;
     commit_end = 1'b0;
+`ifndef SFH_NO_SPEC
     scan_to_fill = 1'b0;
+    cut_set = 1'b0;
+`endif
     frame_end = 1'b0;
     gap_set = 1'b0;
     last_closed = 1'b0;
     session = 1'b0;
     lost_mark = 1'b0;
-    cut_set = 1'b0;
     evt_replayed = 1'b0;
     evt_walk = 1'b0;
     evt_late_snap = 1'b0;
@@ -629,13 +670,16 @@ module sfh_spc (
           i_wr = l_ver;
           i_seq = {SFH_SEQ_W{1'b0}};
           i_kind = SFH_RK_CORRECTION;
-        end else begin
+        end
+`ifndef SFH_NO_SPEC
+        if (b_undo) begin
           // a chain the scan emptied up to the rejected rows stays empty
           st_we = 1'b1;
           st_cv = l_cv && b_cv && !head_in_bad;
           ptr_we = 1'b1;
           ptr_tail = b_tail;
         end
+`endif
       end
     end else if (l_take && s1_marker) begin
       case (mk_kind)
@@ -717,12 +761,16 @@ module sfh_spc (
           st_prov = 1'b0;
         end
       end else if (s1_noop) begin
-        commit_inc   = s1_class == SFH_CLASS_FILL && at_commit;
+        commit_inc = s1_class == SFH_CLASS_FILL && at_commit;
+`ifndef SFH_NO_SPEC
         scan_to_fill = s1_class == SFH_CLASS_FILL && !at_commit;
+`endif
       end else begin
         case (s1_class)
           SFH_CLASS_PROV: begin
+`ifndef SFH_NO_SPEC
             cut_set = 1'b1;
+`endif
             if (l_clean) begin
               issue = 1'b1;
               i_rd = l_prov ? !l_ver : l_ver;
@@ -732,20 +780,27 @@ module sfh_spc (
               st_we = 1'b1;
               st_prov = 1'b1;
               touch_push = !l_prov;
-            end else if (!l_stale) begin
+            end
+`ifndef SFH_NO_SPEC
+            if (!l_clean && !l_stale) begin
               do_append = 1'b1;
               undo_push = 1'b1;
             end
+`endif
           end
           SFH_CLASS_LIVE: begin
             if (l_clean) begin
               issue   = 1'b1;
               i_hedge = HDG_NOW;
-            end else if (!l_stale) begin
+            end
+`ifndef SFH_NO_SPEC
+            if (!l_clean && !l_stale) begin
               do_append = 1'b1;
             end
+`endif
           end
           SFH_CLASS_POST: begin
+`ifndef SFH_NO_SPEC
             if (l_clean || l_spec) begin
               issue = 1'b1;
               i_rd = l_spec ? !l_ver : l_ver;
@@ -755,6 +810,11 @@ module sfh_spc (
               st_new = SFH_SST_SPEC;
             end
             do_append = !l_stale;
+`else
+            // logged only, and the scan applies it after the fill
+            st_we  = l_clean;
+            st_new = SFH_SST_POISONED;
+`endif
           end
           default: begin
             if (at_commit && (l_clean || l_spec || l_st == SFH_SST_POISONED)) begin
@@ -764,14 +824,17 @@ module sfh_spc (
               st_we = l_spec;
               st_new = SFH_SST_POISONED;
             end else begin
+`ifndef SFH_NO_SPEC
               scan_to_fill = 1'b1;
-              st_we = !l_stale && l_st != SFH_SST_RESTORING;
+`endif
+              st_we  = !l_stale && l_st != SFH_SST_RESTORING;
               st_new = SFH_SST_POISONED;
             end
           end
         endcase
       end
 
+`ifndef SFH_NO_SPEC
       // chain append, ordered by sequence number
       if (do_append) begin
         st_we = 1'b1;
@@ -784,15 +847,18 @@ module sfh_spc (
           ptr_head = s1_slot;
         end
       end
+`endif
     end else if (r_take) begin
-      r_pop = 1'b1;
-      st_sym = rp_sym;
-      st_new = r_st;
-      st_ver = r_ver;
+      r_pop   = 1'b1;
+      st_sym  = rp_sym;
+      st_new  = r_st;
+      st_ver  = r_ver;
       st_prov = 1'b0;
-      st_cv = r_cv;
+      st_cv   = r_cv;
       ptr_sym = rp_sym;
+`ifndef SFH_NO_SPEC
       ptr_head = r_head;
+`endif
       ptr_tail = r_tail;
       i_sym = rp_sym;
       i_seq = rp_seq;
@@ -815,6 +881,7 @@ module sfh_spc (
             if ((scan_behind ? r_restoring : r_replayable) && !rp_noop) begin
               issue = 1'b1;
               evt_replayed = 1'b1;
+`ifndef SFH_NO_SPEC
               if (r_cv && r_head == rp_slot) begin
                 if (r_tail == rp_slot) begin
                   st_we = 1'b1;
@@ -824,9 +891,11 @@ module sfh_spc (
                   ptr_head = rp_link;
                 end
               end
+`endif
             end
           end
         end
+`ifndef SFH_NO_SPEC
         SRC_START: begin
           if (r_lagging && r_cv) begin
             ctx_op = CTX_HEAD;
@@ -887,6 +956,7 @@ module sfh_spc (
             i_hedge = HDG_NOW;
           end
         end
+`endif
         default: ;
       endcase
     end else if (end_take) begin
@@ -896,9 +966,13 @@ module sfh_spc (
   end
 
   // commit point and sequence mirror
+`ifndef SFH_NO_SPEC
   reg [1:0] walk_new_q;
   reg [SFH_SEQ_W-1:0] walk_low_q;
   wire walks_pending = lag_any || ctx_busy || (|walk_new_q);
+`else
+  wire walks_pending = scanning_q;
+`endif
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -911,25 +985,14 @@ module sfh_spc (
       mirror_new_q <= 1'b0;
       commit_q <= {SFH_SEQ_W{1'b0}};
       scanning_q <= 1'b0;
-      scan_to_q <= {SFH_SEQ_W{1'b0}};
-      cut_active_q <= 1'b0;
       cut_first_q <= {SFH_SEQ_W{1'b0}};
       cut_first_seen_q <= 1'b0;
-      bad_first_q <= {SFH_SLOT_W{1'b0}};
-      bad_count_q <= {SFH_COUNT_W{1'b0}};
-      walk_new_q <= 2'd0;
-      walk_low_q <= {SFH_SEQ_W{1'b0}};
       scan_q <= {SFH_SEQ_W{1'b0}};
       restore_low_q <= {SFH_SEQ_W{1'b0}};
       session_based_q <= 1'b0;
     end else begin
       oldest_q <= oldest_c;
       mirror_new_q <= gap_set || session;
-      walk_new_q <= {walk_new_q[0], scan_end};
-
-      if (cut_set) begin
-        cut_active_q <= 1'b1;
-      end
 
       // first message of the cut-through frame
       if (cut_first) begin
@@ -938,10 +1001,7 @@ module sfh_spc (
       end
       if (frame_end) begin
         expected_q <= mk_seq;
-        cut_active_q <= 1'b0;
         cut_first_seen_q <= 1'b0;
-        bad_first_q <= verdict_seq[SFH_SLOT_W-1:0];
-        bad_count_q <= mk_count;
       end
 
       if (gap_set) begin
@@ -956,23 +1016,15 @@ module sfh_spc (
         end
       end
 
-      if (scan_to_fill && s1_next_q > scan_to_q) begin
-        scan_to_q <= s1_next_q;
-      end
       if (restore) begin
         scanning_q <= 1'b1;
-        if (expected_q > scan_to_q) begin
-          scan_to_q <= expected_q;
-        end
       end
 
       if (session) begin
         expected_q <= {{(SFH_SEQ_W - SFH_FV_W) {1'b0}}, mk_low};
         gap_open_q <= {SFH_NUM_GAPS{1'b0}};
-        commit_q <= {{(SFH_SEQ_W - SFH_FV_W) {1'b0}}, mk_low};
-        scan_to_q <= {{(SFH_SEQ_W - SFH_FV_W) {1'b0}}, mk_low};
+        commit_q   <= {{(SFH_SEQ_W - SFH_FV_W) {1'b0}}, mk_low};
         scanning_q <= 1'b0;
-        cut_active_q <= 1'b0;
       end else if (commit_lost) begin
         if (s1_end_q > commit_q) begin
           commit_q <= s1_end_q;
@@ -984,10 +1036,6 @@ module sfh_spc (
         scanning_q <= 1'b0;
       end else if (!any_gap && !scanning_q) begin
         commit_q <= expected_q;
-      end
-
-      if (scan_end && !walks_pending) begin
-        walk_low_q <= commit_q;
       end
 
       // scan pointer, equal to C unless a restore moved it back
@@ -1022,11 +1070,107 @@ module sfh_spc (
     end
   end
 
+`ifndef SFH_NO_SPEC
+  // scan end, span of the cut-through frame and the walk bound
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_to_q <= {SFH_SEQ_W{1'b0}};
+      cut_active_q <= 1'b0;
+      bad_first_q <= {SFH_SLOT_W{1'b0}};
+      bad_count_q <= {SFH_COUNT_W{1'b0}};
+      walk_new_q <= 2'd0;
+      walk_low_q <= {SFH_SEQ_W{1'b0}};
+    end else begin
+      walk_new_q <= {walk_new_q[0], scan_end};
+
+      if (cut_set) begin
+        cut_active_q <= 1'b1;
+      end
+      if (frame_end) begin
+        cut_active_q <= 1'b0;
+        bad_first_q  <= verdict_seq[SFH_SLOT_W-1:0];
+        bad_count_q  <= mk_count;
+      end
+
+      if (scan_to_fill && s1_next_q > scan_to_q) begin
+        scan_to_q <= s1_next_q;
+      end
+      if (restore && expected_q > scan_to_q) begin
+        scan_to_q <= expected_q;
+      end
+      if (session) begin
+        scan_to_q <= {{(SFH_SEQ_W - SFH_FV_W) {1'b0}}, mk_low};
+        cut_active_q <= 1'b0;
+      end
+
+      if (scan_end && !walks_pending) begin
+        walk_low_q <= commit_q;
+      end
+    end
+  end
+`endif
+
   assign spc_commit = commit_q;
   assign spc_walks_pending = walks_pending;
+`ifndef SFH_NO_SPEC
   wire [SFH_SEQ_W-1:0] walk_low = !walks_pending ? commit_q : (ctx_busy && ctx_low < walk_low_q) ?
       ctx_low : walk_low_q;
-  assign spc_walk_low = (scan_q < walk_low) ? scan_q : walk_low;
+  assign spc_walk_low  = (scan_q < walk_low) ? scan_q : walk_low;
+
+  assign frame_between = !cut_active_q;
+`else
+  assign spc_walk_low = scan_q;
+
+  // A scan that has to end between frames could chase expected for ever under a busy symbol, so
+  // the next frame's first item is held once the scan is near expected. The distance is taken one
+  // cycle late and counts as near in the cycle after expected or the scan pointer jumped.
+  localparam [SFH_SEQ_W-1:0] SCAN_HOLD = {{(SFH_SEQ_W - 32) {1'b0}}, SFH_SCAN_HOLD[31:0]};
+
+  reg frame_open_q;
+  reg near_q;
+  reg near_fresh_q;
+  wire [SFH_SEQ_W-1:0] scan_distance = expected_q - scan_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_open_q <= 1'b0;
+      near_q <= 1'b0;
+      near_fresh_q <= 1'b0;
+    end else begin
+      if (frame_end) begin
+        frame_open_q <= 1'b0;
+      end else if (l_take && !s1_marker) begin
+        frame_open_q <= 1'b1;
+      end
+      near_q <= scan_distance <= SCAN_HOLD;
+      near_fresh_q <= !(frame_end || session || make_stale || restore || commit_end);
+    end
+  end
+
+  assign frame_between = !frame_open_q;
+  assign scan_hold = s1_valid && !s1_marker && scanning_q && !any_gap && !frame_open_q &&
+      (near_q || !near_fresh_q);
+
+  // walk and chain outputs of the replay engine stay idle in this build
+  wire unused_walk = &{
+    1'b0,
+    ctx_busy,
+    ctx_low,
+    rp_built,
+    rp_last_seq,
+    rp_link,
+    r_next_sym,
+    b_next_sym,
+    sweep_addr,
+    lag_any,
+    lag_vec,
+    rp_slot,
+    b_tail,
+    b_cv,
+    do_append,
+    walk_hold
+  };
+`endif
 
   // fair-value item
   wire fire = issue && d_go;

@@ -77,6 +77,7 @@ module sfh_spc_frame (
       .wdata(touch_sym)
   );
 
+`ifndef SFH_NO_SPEC
   sfh_ram_1r1w #(
       .DEPTH (SFH_MSG_MAX_PER_FRAME),
       .WIDTH (UNDO_W),
@@ -90,6 +91,12 @@ module sfh_spc_frame (
       .waddr(undo_cnt_q[IDX_W-1:0]),
       .wdata({undo_sym, undo_tail, undo_cv})
   );
+`else
+  // nothing is linked without speculation, so a bad verdict has no undo log to unwind
+  assign undo_rdata = {UNDO_W{1'b0}};
+
+  wire unused_undo = &{1'b0, rd_undo, undo_push, undo_sym, undo_tail, undo_cv, undo_cnt_q};
+`endif
 
   wire [SFH_SYM_W-1:0] pend_sym = pend_undo_q ? undo_rdata[UNDO_W-1-:SFH_SYM_W] : touch_rdata;
   assign next_sym = capture ? pend_sym : b_sym;
@@ -144,9 +151,14 @@ module sfh_spc_frame (
         end
         PH_CORR:
         if (left_q == {CNT_W{1'b0}}) begin
+`ifndef SFH_NO_SPEC
           phase_q <= PH_UNDO;
           left_q  <= undo_cnt_q;
           idx_q   <= undo_cnt_q[IDX_W-1:0] - 1'b1;
+`else
+          phase_q <= PH_IDLE;
+          touch_cnt_q <= {CNT_W{1'b0}};
+`endif
         end
         default:
         if (left_q == {CNT_W{1'b0}}) begin

@@ -49,6 +49,10 @@ module sfh_spc_replay (
   `include "sfh_params.vh"
 
   // walk contexts and candidate sources, shared with sfh_spc
+  localparam integer SRC_W = 2;
+  localparam [1:0] SRC_SCAN = 2'd0;
+  localparam integer CTX_OP_W = 2;
+`ifndef SFH_NO_SPEC
   localparam integer NUM_CTX = 4;
   localparam integer CTX_W = 2;
   localparam integer CST_W = 2;
@@ -56,16 +60,14 @@ module sfh_spc_replay (
   localparam [1:0] CST_START = 2'd1;
   localparam [1:0] CST_RUN = 2'd2;
   localparam [1:0] CST_DRAIN = 2'd3;
-  localparam integer SRC_W = 2;
-  localparam [1:0] SRC_SCAN = 2'd0;
   localparam [1:0] SRC_ROW = 2'd1;
   localparam [1:0] SRC_START = 2'd2;
   localparam [1:0] SRC_FIN = 2'd3;
-  localparam integer CTX_OP_W = 2;
   localparam [1:0] CTX_KEEP = 2'd0;
   localparam [1:0] CTX_FREE = 2'd1;
   localparam [1:0] CTX_ROW = 2'd2;
   localparam [1:0] CTX_HEAD = 2'd3;
+`endif
 
   input wire clk;
   input wire rst_n;
@@ -95,9 +97,14 @@ module sfh_spc_replay (
   input wire rollback;
   input wire hold;
   output wire rp_valid;
+`ifndef SFH_NO_SPEC
   output reg [SRC_W-1:0] rp_src;
   reg [CTX_W-1:0] rp_ctx;
   output reg [SFH_SLOT_W-1:0] rp_slot;
+`else
+  output wire [SRC_W-1:0] rp_src;
+  output wire [SFH_SLOT_W-1:0] rp_slot;
+`endif
   output reg [SFH_SEQ_W-1:0] rp_seq;
   output reg [SFH_SYM_W-1:0] rp_sym;
   output reg [SFH_ROW_W-1:0] rp_row;
@@ -107,7 +114,11 @@ module sfh_spc_replay (
   output wire [SFH_SYM_W-1:0] next_sym;
   output wire ctx_busy;
   output wire scan_busy;
+`ifndef SFH_NO_SPEC
   output reg [SFH_SEQ_W-1:0] ctx_low;
+`else
+  output wire [SFH_SEQ_W-1:0] ctx_low;
+`endif
   input wire frame_end;
   input wire live_take;
   input wire live_marker;
@@ -116,12 +127,13 @@ module sfh_spc_replay (
 
   localparam integer BANK_ADDR_W = SFH_SLOT_W - 1;
   localparam integer BANK_DEPTH = SFH_REPLAY_DEPTH / 2;
-  localparam integer ENTRY_W = SRC_W + CTX_W + SFH_SLOT_W + SFH_SEQ_W + SFH_SYM_W + SFH_ROW_W;
   localparam integer QUEUE_DEPTH = 4;
   localparam integer QUEUE_ADDR_W = 2;
+  localparam [SFH_SEQ_W-1:0] ONE = 1;
+`ifndef SFH_NO_SPEC
+  localparam integer ENTRY_W = SRC_W + CTX_W + SFH_SLOT_W + SFH_SEQ_W + SFH_SYM_W + SFH_ROW_W;
   localparam integer CNT_W = 3;
   localparam integer HIGH_W = SFH_SEQ_W - SFH_SLOT_W;
-  localparam [SFH_SEQ_W-1:0] ONE = 1;
   localparam [HIGH_W-1:0] HIGH_ONE = 1;
 
   integer c;
@@ -160,6 +172,9 @@ module sfh_spc_replay (
   reg [CTX_W-1:0] lk_ctx_q;
   reg [SFH_SLOT_W-1:0] lk_row_q;
   reg [HIGH_W-1:0] lk_high_q;
+`else
+  localparam integer ENTRY_W = SFH_SEQ_W + SFH_SYM_W + SFH_ROW_W;
+`endif
 
   // scan read pointer
   reg [SFH_SEQ_W-1:0] scan_rd_q;
@@ -168,10 +183,12 @@ module sfh_spc_replay (
 
   // read request stage
   reg p1_valid_q;
+  reg [SFH_SEQ_W-1:0] p1_seq_q;
+`ifndef SFH_NO_SPEC
   reg [SRC_W-1:0] p1_src_q;
   reg [CTX_W-1:0] p1_ctx_q;
   reg [SFH_SLOT_W-1:0] p1_slot_q;
-  reg [SFH_SEQ_W-1:0] p1_seq_q;
+`endif
 
   // candidate queue behind rp
   reg [ENTRY_W-1:0] queue_q[0:QUEUE_DEPTH-1];
@@ -182,6 +199,10 @@ module sfh_spc_replay (
 
   wire row_bank = row_slot[0];
   wire clear = flush || kill;
+  wire room = (q_cnt_q + {{QUEUE_ADDR_W{1'b0}}, p1_valid_q}) <= 3'd2;
+  wire scan_bank_free = !(row_we && row_bank == scan_rd_q[0]);
+
+`ifndef SFH_NO_SPEC
   wire [SFH_SLOT_W-1:0] chase_rdata;
 
   // link returning this cycle, used as the next read address when it lies below expected
@@ -246,17 +267,16 @@ module sfh_spc_replay (
   reg pick;
   reg [CTX_W-1:0] pick_ctx;
   reg scan_req;
-  wire room = (q_cnt_q + {{QUEUE_ADDR_W{1'b0}}, p1_valid_q}) <= 3'd2;
 
   always @(*) begin
     close_want = |(closing & (row_tent | fin_ok));
-    close_req = closing & ((row_tent & {NUM_CTX{!relink}}) | fin_ok);
-    other_req = ~closing & ((row_tent & {NUM_CTX{!relink}}) | start_ok | fin_ok);
+    close_req  = closing & ((row_tent & {NUM_CTX{!relink}}) | fin_ok);
+    other_req  = ~closing & ((row_tent & {NUM_CTX{!relink}}) | start_ok | fin_ok);
     for (c = 0; c < NUM_CTX; c = c + 1) begin
       close_best[c] = close_req[c] && !(|(colder[c] & close_req));
     end
     scan_req = scan_on && !resync_q && room && !clear && !close_want && (scan_rd_q < scan_limit) &&
-        !(row_we && row_bank == scan_rd_q[0]);
+        scan_bank_free;
     pick = 1'b0;
     pick_ctx = {CTX_W{1'b0}};
     for (c = NUM_CTX - 1; c >= 0; c = c - 1) begin
@@ -288,6 +308,13 @@ module sfh_spc_replay (
   wire issue_row = scan_req || walk_row;
   wire [SFH_SLOT_W-1:0] issue_slot = scan_req ? scan_rd_q[SFH_SLOT_W-1:0] : walk_slot;
   wire relink_go = relink && !clear && !rollback;
+`else
+  // the scan is the only reader
+  wire scan_req = scan_on && !resync_q && room && !clear && (scan_rd_q < scan_limit) &&
+      scan_bank_free;
+  wire issue_row = scan_req;
+  wire [SFH_SLOT_W-1:0] issue_slot = scan_rd_q[SFH_SLOT_W-1:0];
+`endif
 
   // replay buffer banks, even and odd slots
   wire [SFH_ROW_W-1:0] rd_even;
@@ -324,14 +351,24 @@ module sfh_spc_replay (
   );
 
   // entry arriving from the banks
+`ifndef SFH_NO_SPEC
   wire [SFH_ROW_W-1:0] p1_row = p1_slot_q[0] ? rd_odd : rd_even;
   wire [SFH_SYM_W-1:0] p1_sym = (p1_src_q == SRC_SCAN) ? p1_row[SFH_ROW_SYM_LSB+:SFH_SYM_W] :
       csym_q[p1_ctx_q];
   wire [ENTRY_W-1:0] p1_entry = {p1_src_q, p1_ctx_q, p1_slot_q, p1_seq_q, p1_sym, p1_row};
+`else
+  wire [SFH_ROW_W-1:0] p1_row = p1_seq_q[0] ? rd_odd : rd_even;
+  wire [SFH_SYM_W-1:0] p1_sym = p1_row[SFH_ROW_SYM_LSB+:SFH_SYM_W];
+  wire [  ENTRY_W-1:0] p1_entry = {p1_seq_q, p1_sym, p1_row};
+`endif
   wire p1_take = p1_valid_q && !clear;
 
+`ifndef SFH_NO_SPEC
   // entries of a context that has ended leave rp without a decision
   wire rp_dead = rp_valid_q && rp_src != SRC_SCAN && cst_q[rp_ctx] == CST_DRAIN;
+`else
+  wire rp_dead = 1'b0;
+`endif
   assign rp_valid = rp_valid_q && !rp_dead;
 
   wire [ENTRY_W-1:0] q_head = queue_q[q_rd_q];
@@ -343,9 +380,11 @@ module sfh_spc_replay (
 
   // the entry that rp holds next cycle addresses the link and pointer reads
   wire [ENTRY_W-1:0] next_entry = rp_from_queue ? q_head : p1_entry;
+`ifndef SFH_NO_SPEC
   wire [SFH_SLOT_W-1:0] next_slot = (rp_from_queue || rp_from_p1) ?
       next_entry[SFH_SEQ_W+SFH_SYM_W+SFH_ROW_W+:SFH_SLOT_W] : rp_slot;
   assign next_sym = (rp_from_queue || rp_from_p1) ? next_entry[SFH_ROW_W+:SFH_SYM_W] : rp_sym;
+`endif
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -377,10 +416,15 @@ module sfh_spc_replay (
       queue_q[q_wr_q] <= p1_entry;
     end
     if (rp_from_queue || rp_from_p1) begin
+`ifndef SFH_NO_SPEC
       {rp_src, rp_ctx, rp_slot, rp_seq, rp_sym, rp_row} <= next_entry;
+`else
+      {rp_seq, rp_sym, rp_row} <= next_entry;
+`endif
     end
   end
 
+`ifndef SFH_NO_SPEC
   assign rp_built = cbuilt_q[rp_ctx];
   assign rp_last_seq = clast_seq_q[rp_ctx];
 
@@ -438,20 +482,37 @@ module sfh_spc_replay (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      p1_src_q  <= SRC_SCAN;
+      p1_ctx_q  <= {CTX_W{1'b0}};
+      p1_slot_q <= {SFH_SLOT_W{1'b0}};
+    end else begin
+      p1_src_q  <= scan_req ? SRC_SCAN : walk_src;
+      p1_ctx_q  <= pick_ctx;
+      p1_slot_q <= issue_slot;
+    end
+  end
+
+  wire [SFH_SEQ_W-1:0] p1_seq_next = scan_req ? scan_rd_q : walk_seq;
+`else
+  // every candidate is a scan row, and the slot is the low part of its sequence number
+  assign rp_src  = SRC_SCAN;
+  assign rp_slot = rp_seq[SFH_SLOT_W-1:0];
+
+  wire scan_done_one = d_pop;
+  wire issue = scan_req;
+  wire [SFH_SEQ_W-1:0] p1_seq_next = scan_rd_q;
+`endif
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       p1_valid_q <= 1'b0;
-      p1_src_q   <= SRC_SCAN;
-      p1_ctx_q   <= {CTX_W{1'b0}};
-      p1_slot_q  <= {SFH_SLOT_W{1'b0}};
       p1_seq_q   <= {SFH_SEQ_W{1'b0}};
       scan_rd_q  <= {SFH_SEQ_W{1'b0}};
       resync_q   <= 1'b1;
       scan_fly_q <= 3'd0;
     end else begin
       p1_valid_q <= issue;
-      p1_src_q   <= scan_req ? SRC_SCAN : walk_src;
-      p1_ctx_q   <= pick_ctx;
-      p1_slot_q  <= issue_slot;
-      p1_seq_q   <= scan_req ? scan_rd_q : walk_seq;
+      p1_seq_q   <= p1_seq_next;
       if (clear) begin
         resync_q   <= 1'b1;
         scan_fly_q <= 3'd0;
@@ -469,6 +530,7 @@ module sfh_spc_replay (
 
   assign scan_busy = scan_fly_q != 3'd0;
 
+`ifndef SFH_NO_SPEC
   // context assignment
   reg pick_dup;
   reg free_any;
@@ -634,7 +696,6 @@ module sfh_spc_replay (
   assign ctx_busy = (cst_q[0] != CST_FREE) || (cst_q[1] != CST_FREE) || (cst_q[2] != CST_FREE) ||
       (cst_q[3] != CST_FREE);
 
-`ifndef SFH_NO_SPEC
   // closing walks: set at a frame end that finds them caught up, cleared when the walk ends
   reg [NUM_CTX-1:0] close_q;
   reg live_take_q;
@@ -653,7 +714,7 @@ module sfh_spc_replay (
       for (c = 0; c < NUM_CTX; c = c + 1) begin
         if (close_now && caught[c] && !close_q[c]) begin
           close_q[c] <= 1'b1;
-          colder[c] <= close_q;
+          colder[c]  <= close_q;
         end
 
         // a relink still pending at a frame end may now point below expected
@@ -666,7 +727,7 @@ module sfh_spc_replay (
         if (clear || (d_walk && rp_ctx == c[CTX_W-1:0] && d_op == CTX_FREE) ||
             cst_q[c] != CST_RUN) begin
           close_q[c] <= 1'b0;
-          clate[c] <= 1'b0;
+          clate[c]   <= 1'b0;
         end
       end
     end
@@ -687,19 +748,6 @@ module sfh_spc_replay (
   end
 
   assign walk_hold = (!live_marker && hold_sym) || (|close_q && live_take_q && rp_valid);
-`else
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      clate <= {NUM_CTX{1'b0}};
-      for (c = 0; c < NUM_CTX; c = c + 1) begin
-        colder[c] <= {NUM_CTX{1'b0}};
-      end
-    end
-  end
-
-  assign closing   = {NUM_CTX{1'b0}};
-  assign walk_hold = 1'b0;
-`endif
 
   // lowest row a running walk may still read, registered
   reg [SFH_SEQ_W-1:0] low_c;
@@ -720,5 +768,39 @@ module sfh_spc_replay (
       ctx_low <= low_c;
     end
   end
+`else
+  // no walks: the walk and link ports are idle
+  assign wk_set = 1'b0;
+  assign wk_set_sym = {SFH_SYM_W{1'b0}};
+  assign rp_built = 1'b0;
+  assign rp_last_seq = {SFH_SEQ_W{1'b0}};
+  assign rp_link = {SFH_SLOT_W{1'b0}};
+  assign next_sym = {SFH_SYM_W{1'b0}};
+  assign ctx_busy = 1'b0;
+  assign ctx_low = {SFH_SEQ_W{1'b0}};
+  assign walk_hold = 1'b0;
+
+  wire unused_walk = &{
+    1'b0,
+    link_we,
+    link_slot,
+    link_next,
+    tail_we,
+    tail_sym,
+    tail_slot,
+    expected,
+    pick_valid,
+    pick_sym,
+    d_op,
+    d_head,
+    d_tail,
+    rollback,
+    hold,
+    frame_end,
+    live_take,
+    live_marker,
+    live_sym
+  };
+`endif
 
 endmodule

@@ -73,8 +73,10 @@ module sfh_spc_state (
   reg [SFH_SST_W*SFH_NUM_SYMBOLS-1:0] st_q;
   reg [SFH_NUM_SYMBOLS-1:0] ver_q;
   reg [SFH_NUM_SYMBOLS-1:0] prov_q;
+`ifndef SFH_NO_SPEC
   reg [SFH_NUM_SYMBOLS-1:0] cv_q;
   reg [SFH_NUM_SYMBOLS-1:0] wk_q;
+`endif
   wire [SFH_NUM_SYMBOLS-1:0] spec_vec;
   wire [SFH_NUM_SYMBOLS-1:0] lag_all;
   wire [SFH_NUM_SYMBOLS-1:0] clean_vec;
@@ -93,35 +95,53 @@ module sfh_spc_state (
           st_q[s*SFH_SST_W+:SFH_SST_W] <= SFH_SST_CLEAN;
           ver_q[s] <= 1'b0;
           prov_q[s] <= 1'b0;
-          cv_q[s] <= 1'b0;
-          wk_q[s] <= 1'b0;
         end else begin
           if (make_stale) begin
             st_q[s*SFH_SST_W+:SFH_SST_W] <= SFH_SST_STALE;
             prov_q[s] <= 1'b0;
+          end else if (write_here) begin
+            st_q[s*SFH_SST_W+:SFH_SST_W] <= wr_st;
+            ver_q[s] <= wr_ver;
+            prov_q[s] <= wr_prov;
+          end else begin
+            if (verdict_good && prov_q[s]) begin
+              ver_q[s] <= !ver_q[s];
+            end
+            if (verdict_good || prov_clear) begin
+              prov_q[s] <= 1'b0;
+            end
+`ifndef SFH_NO_SPEC
+            if (flip_spec && st == SFH_SST_SPEC) begin
+              st_q[s*SFH_SST_W+:SFH_SST_W] <= SFH_SST_CLEAN;
+              ver_q[s] <= !ver_q[s];
+            end
+            if (scan_end && poisoned_or_restoring) begin
+              st_q[s*SFH_SST_W+:SFH_SST_W] <= cv_q[s] ? SFH_SST_LAGGING : SFH_SST_CLEAN;
+            end
+`else
+            if (scan_end && poisoned_or_restoring) begin
+              st_q[s*SFH_SST_W+:SFH_SST_W] <= SFH_SST_CLEAN;
+            end
+`endif
+          end
+        end
+      end
+
+`ifndef SFH_NO_SPEC
+      // chain valid and walking bits
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          cv_q[s] <= 1'b0;
+          wk_q[s] <= 1'b0;
+        end else begin
+          if (make_stale) begin
             cv_q[s] <= 1'b0;
             wk_q[s] <= 1'b0;
           end else begin
             if (write_here) begin
-              st_q[s*SFH_SST_W+:SFH_SST_W] <= wr_st;
-              ver_q[s] <= wr_ver;
-              prov_q[s] <= wr_prov;
               cv_q[s] <= wr_cv;
-            end else begin
-              if (verdict_good && prov_q[s]) begin
-                ver_q[s] <= !ver_q[s];
-              end
-              if (verdict_good || prov_clear) begin
-                prov_q[s] <= 1'b0;
-              end
-              if (flip_spec && st == SFH_SST_SPEC) begin
-                st_q[s*SFH_SST_W+:SFH_SST_W] <= SFH_SST_CLEAN;
-                ver_q[s] <= !ver_q[s];
-                cv_q[s] <= 1'b0;
-              end
-              if (scan_end && poisoned_or_restoring) begin
-                st_q[s*SFH_SST_W+:SFH_SST_W] <= cv_q[s] ? SFH_SST_LAGGING : SFH_SST_CLEAN;
-              end
+            end else if (flip_spec && st == SFH_SST_SPEC) begin
+              cv_q[s] <= 1'b0;
             end
             if (wk_clear || (wk_clr && wk_clr_sym == s)) begin
               wk_q[s] <= 1'b0;
@@ -131,6 +151,7 @@ module sfh_spc_state (
           end
         end
       end
+`endif
 
       assign spec_vec[s]  = st == SFH_SST_SPEC;
       assign lag_all[s]   = st == SFH_SST_LAGGING;
@@ -142,14 +163,23 @@ module sfh_spc_state (
   assign l_st     = st_q[l_sym*SFH_SST_W+:SFH_SST_W];
   assign l_ver    = ver_q[l_sym];
   assign l_prov   = prov_q[l_sym];
-  assign l_cv     = cv_q[l_sym];
   assign r_st     = st_q[r_sym*SFH_SST_W+:SFH_SST_W];
   assign r_ver    = ver_q[r_sym];
-  assign r_cv     = cv_q[r_sym];
-
-  assign lag_vec  = lag_all & ~wk_q;
   assign spec_any = |spec_vec;
   assign prov_any = |prov_q;
+
+`ifndef SFH_NO_SPEC
+  assign l_cv    = cv_q[l_sym];
+  assign r_cv    = cv_q[r_sym];
+  assign lag_vec = lag_all & ~wk_q;
+`else
+  // no chains, and nothing is ever lagging or walking
+  assign l_cv    = 1'b0;
+  assign r_cv    = 1'b0;
+  assign lag_vec = {SFH_NUM_SYMBOLS{1'b0}};
+
+  wire unused_walk = &{1'b0, wr_cv, wk_set, wk_set_sym, wk_clr, wk_clr_sym, wk_clear, flip_spec};
+`endif
 
   // query and walk summary
   always @(posedge clk or negedge rst_n) begin
