@@ -1,7 +1,7 @@
 Formal proofs of the arbiter
 ============================
 
-The arbiter ``sfh_arb`` is checked with SymbiYosys at small sizes. Each proof has its own harness in ``dv/formal``, which instantiates ``sfh_arb`` through the shared environment ``sfh_arb_fml_env``, constrains the inputs to legal ingress behaviour and keeps the abstract bookkeeping its properties need. Every property is written twice in its harness: as a clocked ``assert property`` of one expression for Yosys (under ``FORMAL``), and as a concurrent SVA property for Verilator. ``make -f dv/formal/formal.mk formal`` runs every proof and fails unless each one passes or is listed in ``dv/formal/known_issues.txt``.
+The arbiter ``sfh_arb`` is checked with SymbiYosys at small sizes. Each proof has its own harness in ``dv/formal``. Four of them instantiate ``sfh_arb`` through the shared environment ``sfh_arb_fml_env``, which constrains the inputs to legal ingress behaviour, and keep the abstract bookkeeping their properties need. The fifth (``sfh_arb_fml_sched``) proves the request scheduler ``sfh_arb_req`` on its own. Every property is written twice in its harness: as a clocked ``assert property`` of one expression for Yosys (under ``FORMAL``), and as a concurrent SVA property for Verilator. ``make -f dv/formal/formal.mk formal`` runs every proof and fails unless each one passes or is listed in ``dv/formal/known_issues.txt``.
 
 Harness
 -------
@@ -38,6 +38,11 @@ The environment reads internal events of ``sfh_arb`` by hierarchical reference (
 
 A head descriptor stays valid and unchanged until it is popped, ``hd_avail`` never falls and never exceeds the frame's words, and once ``hd_done`` is seen the end status and ``hd_avail`` are final. A good frame has every word written. The progress proof also assumes that ``m_gap_tready`` is high within 2 cycles of ``m_gap_tvalid`` and that ``frm_ready`` is high at least every 2 cycles. The other proofs leave both handshakes free.
 
+Scheduler harness
+-----------------
+
+``sfh_arb_fml_sched`` drives ``sfh_arb_req`` from an abstract gap table of four entries (free, held, real). Any free entry can be allocated, any held entry made real, any real entry freed, and any real entry split into a free one, in any cycle and in any combination the gap table can produce. An entry that the scheduler gives up is freed in the same cycle, as ``sfh_arb_gaps`` does. ``cfg_req_timeout`` is 1 to 7 and ``cfg_retry_limit`` 0 to 3, both constant. The freeze input of an entry is high for at most 3 cycles in a row, and the upper part of a split continues the freeze run of its parent because it is still inside the fill frame that split it. For ``f_sched_due`` the sink accepts within 2 cycles of ``m_gap_tvalid`` (K = 1), and the other properties leave ``m_gap_tready`` free. Sequence numbers are not modelled, because the scheduler only copies them into the request.
+
 Properties
 ----------
 
@@ -68,9 +73,21 @@ Properties
    * - ``f_progress_gap``
      - ``sfh_arb_fml_progress``
      - A real entry is closed or declared lost within ``REQ_TIMEOUT`` x (``RETRY_LIMIT`` + 1) + 64 cycles of the acceptance of its gap's first request. The upper part of a split keeps the age of its parent.
+   * - ``f_progress_life``
+     - ``sfh_arb_fml_progress``
+     - The same with the arbiter's own limit, ``REQ_TIMEOUT`` x (``RETRY_LIMIT`` + 1) + 17 cycles plus 8 cycles for a fill frame in flight. It lies inside the bound of ``f_progress_gap`` and is reached in fewer steps.
    * - ``f_progress_attempt``
      - ``sfh_arb_fml_progress``
-     - A real entry is closed, declared lost or requested again within ``REQ_TIMEOUT`` + 16 cycles of its latest accepted request. With at most four attempts this would give the bound of ``f_progress_gap``.
+     - A real entry is closed, declared lost or requested again within ``REQ_TIMEOUT`` + 1 + 8 + 5 x 2 + 4 cycles of its latest accepted request (timeout, a fill frame in flight, and the request wait of the specification with K = 1).
+   * - ``f_sched_life``
+     - ``sfh_arb_fml_sched``
+     - A real entry whose gap has had a request accepted is freed within ``REQ_TIMEOUT`` x (``RETRY_LIMIT`` + 1) + 17 cycles of that acceptance plus the longest freeze, whatever the other entries, the splits and ``m_gap_tready`` do. The upper part of a split keeps the age of its parent.
+   * - ``f_sched_fair``
+     - ``sfh_arb_fml_sched``
+     - While an entry has a request due, at most three requests of other entries are loaded into the request register.
+   * - ``f_sched_due``
+     - ``sfh_arb_fml_sched``
+     - A due request is accepted within 5 x (K + 2) cycles of falling due (fewer than 14 cycles of waiting with K = 1), whatever the other entries do. The wait of the upper part of a split starts at the split.
 
 The ledger (``sfh_arb_fml_ledger``) counts, per sequence number of a window of 8 starting at the session's first frame, how often it was forwarded in a kept interval. A frame is counted in the cycle after its decision, when its intervals are on ``frm_keep``. Snapshot intervals are not counted. Gap entries still open from the previous session when a session changes are left out of both the cover and the lost intervals.
 

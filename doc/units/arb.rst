@@ -1,7 +1,7 @@
 Arbiter (sfh_arb)
 =================
 
-The arbiter picks one ingress head frame at a time, decides which of its messages are kept, and moves the frame onto the 128-bit message path together with the in-band markers. It owns the sequence state: the session and the last four retired sessions, ``expected``, the four-entry gap table, the dropped range, and the last four lost intervals. It is split into three modules.
+The arbiter picks one ingress head frame at a time, decides which of its messages are kept, and moves the frame onto the 128-bit message path together with the in-band markers. It owns the sequence state: the session and the last four retired sessions, ``expected``, the four-entry gap table, the dropped range, and the last four lost intervals. It is split into seven modules along its stages.
 
 .. list-table::
    :header-rows: 1
@@ -9,11 +9,19 @@ The arbiter picks one ingress head frame at a time, decides which of its message
    * - Module
      - Contents
    * - ``sfh_arb``
-     - Frame decision, sequence state, frame reader, marker issue, output queue, counter events
+     - Connects the stages, gap table controls, pops and pipeline flush, line reads
    * - ``sfh_arb_sel``
-     - Two-stage select and classify pipeline over the three heads
+     - Two-stage select and classify pipeline over the three heads, and the frame decision (instantiates ``sfh_arb_keep``)
+   * - ``sfh_arb_keep``
+     - Keep intervals (trim and classify) and the frame decision
+   * - ``sfh_arb_seq``
+     - Sequence state, idle actions, window base, counter events, status
+   * - ``sfh_arb_xfer``
+     - Frame in flight, frame reader, marker issue, output queue
    * - ``sfh_arb_gaps``
-     - Gap entries, B-wait timer, request channel, timeouts and retries, gap reports, lost intervals
+     - Gap entries, B-wait timer, gap reports, lost intervals (instantiates ``sfh_arb_req``)
+   * - ``sfh_arb_req``
+     - Request scheduler: request register, timeouts, retries and the life limit of each entry
 
 Pipeline
 ========
@@ -97,7 +105,7 @@ The issue slot takes, in this order: a pending gap report, a pending ``SESSION``
 Gap table
 =========
 
-Each entry holds its state, its first and end (one past the last) sequence numbers, the first plus 8,192 (registered one cycle later), a report flag, the request flags, the attempt number and a 24-bit timer.
+Each entry holds its state, its first and end (one past the last) sequence numbers, the first plus 8,192 (registered one cycle later) and a report flag. Its request state lies in ``sfh_arb_req`` (see `Request scheduler`_).
 
 .. list-table::
    :header-rows: 1
@@ -125,7 +133,38 @@ Each entry holds its state, its first and end (one past the last) sequence numbe
 
 Only one B-wait timer exists, because a frame beyond ``expected`` is held while a gap is in B-wait, so no second gap can open. The held entry always starts at ``expected``.
 
-The request channel is a single output register. The lowest real entry with a request pending is loaded when the register is empty. An entry split while its request is offered passes the offer on, so both parts start their timers at acceptance.
+Request scheduler
+=================
+
+``sfh_arb_req`` holds the request state of every entry and the request register that drives ``m_gap_*``. The gap table tells it when an entry is allocated, becomes real, is freed or given up, has its lost report issued, is frozen by a fill in flight, or is split, and it returns a give-up flag per entry.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register (per entry)
+     - Width
+     - Meaning
+   * - ``pend_q``
+     - 1
+     - a request is due and not yet loaded
+   * - ``offered_q``
+     - 1
+     - the request register holds this entry's request
+   * - ``run_q``, ``timer_q``
+     - 1, 24
+     - the timeout of the latest accepted request is running
+   * - ``tries_q``
+     - 4
+     - attempt number of the next request
+   * - ``started_q``, ``life_q``, ``laps_q``
+     - 1, 25, 4
+     - life limit, running since the first accepted request of the gap
+
+The register is loaded when it is empty. Entries with a request due are served in round-robin order from the entry after the one loaded last (``turn_q``), so a due request waits behind at most one request of every other entry. Loading only into an empty register leaves one idle cycle after each acceptance, so with ``m_gap_tready`` high every request takes two cycles. The bound in the specification, 5 x (K + 2) cycles from falling due to acceptance, is three requests of other entries, one left over from an earlier gap on the same entry, and the entry's own request, each taking K + 2 cycles.
+
+A timeout is loaded with ``REQ_TIMEOUT`` when the request is accepted and counts down. At zero the entry is given up if ``tries_q`` has reached ``RETRY_LIMIT`` and otherwise gets a retry. The life counter is loaded with ``REQ_TIMEOUT`` + 16 at the first acceptance and is reloaded with ``REQ_TIMEOUT`` ``RETRY_LIMIT`` times (``laps_q``), so it runs out ``REQ_TIMEOUT`` x (``RETRY_LIMIT`` + 1) + 16 cycles after the first acceptance whatever the retries did, and the entry is then given up. This avoids a multiplier and keeps the limit independent of how long the requests waited. With the register served at full rate, retries take three cycles beyond the timeout each, so the life limit only cuts the last attempt short from ``RETRY_LIMIT`` 6 on, or when requests waited. A frozen entry neither times out nor runs out of life until the fill frame has ended.
+
+On a split the upper part takes the next-cycle request state of its parent, including a request being loaded or accepted in the same cycle. An entry freed while its request is still in the register can be allocated again, and the request left in the register then carries the old entry's range and number.
 
 Window limit
 ============
@@ -147,7 +186,7 @@ Status and counters
 Reset
 =====
 
-Every control flop, the sequence state, the gap table and the lost intervals are reset by ``rst_n``. Frame context and pipeline data flops have no reset and are qualified by the idle state and the pipeline valid bits, which are reset. Decisions wait for ``sweep_done``. ``cfg_enable`` and ``spc_walks_pending`` are not used: frames are enabled at the ingress, and a gap in B-wait becomes real on time whether or not walks are pending.
+Every control flop, the sequence state, the gap table, the request state and the lost intervals are reset by ``rst_n``. Frame context and pipeline data flops have no reset and are qualified by the idle state and the pipeline valid bits, which are reset. Decisions wait for ``sweep_done``. ``cfg_enable`` and ``spc_walks_pending`` are not used: frames are enabled at the ingress, and a gap in B-wait becomes real on time whether or not walks are pending.
 
 Timing
 ======
@@ -158,3 +197,7 @@ Checks
 ======
 
 The bound checker ``sfh_arb_chk`` asserts the ``frm_*`` and ``m_gap_*`` handshakes, the ingress port rules (pop and read only with a valid head, one read at a time), that the output queue never overflows, word byte counts and marker kinds. It checks that a frame starts with ``frm_first`` only after the previous frame's ``FRAME_END``, that every frame is closed by a ``frm_last`` word before its ``FRAME_END`` unless that marker is a bad cut-through verdict, and that a cut-through frame ends only after every word written has been read. It also asserts that at most one cut-through frame is in flight, that keep intervals are disjoint and ascending, that ``expected`` moves back only on a bad verdict or a session change, that every real entry lies below ``expected``, that the session changes only at a verified frame, and that a cut-through frame changes no gap entry except to report it lost. Each ordering property is also written as a clocked ``assert property`` of one expression. The stability of a head descriptor is an assumption on the ingress.
+
+Two checks cover the request scheduler. ``a_progress_life`` asserts that a real entry is closed or given up within ``REQ_TIMEOUT`` x (``RETRY_LIMIT`` + 1) + 17 cycles of its gap's first accepted request, extended by the cycles a fill frame of the entry has been in flight, with the age of a split parent carried over to its upper part. ``a_request_fair`` asserts that while an entry has a request due, at most three requests of other entries are loaded before its own.
+
+Three checks follow the sequence numbers of the current session at full width. The checker keeps the intervals forwarded in kept intervals (other than snapshot intervals) and the intervals reported lost, each as a merged list that a session frame restarts at its first sequence number. ``a_dup_none`` asserts that no kept interval overlaps one already forwarded, and ``a_dup_inside`` that none lies below the session's first sequence number. A bad verdict takes the intervals of its cut-through frame back out of the list. ``a_lost_none`` asserts that every sequence number from the session's first frame up to ``expected`` was forwarded, lies in a gap entry that is not free, or lies in an interval reported lost. Gap entries left over from the previous session are not counted as open, and their lost reports are not counted. These are the concurrent forms of ``f_dup_none``, ``f_dup_inside`` and ``f_lost_none`` (see the formal proofs of the arbiter), and they run in every top-level test.

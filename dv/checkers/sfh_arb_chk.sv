@@ -31,8 +31,8 @@ module sfh_arb_chk (
     input logic [ 63:0] expected_q,
     input logic [ 63:0] session_q,
     input logic         session_valid_q,
-    input logic [  1:0] state_q,
-    input logic         ctx_cut_q,
+    input logic         idle,
+    input logic         ctx_cut,
     input logic         d_dispatch,
     input logic         d_cut,
     input logic         d_session,
@@ -45,12 +45,27 @@ module sfh_arb_chk (
     input logic         issue_valid_q,
     input logic [  2:0] out_count,
     input logic [  6:0] idx_q,
-    input logic [  6:0] ctx_avail
+    input logic [  6:0] ctx_avail,
+
+    input logic [23:0] cfg_req_timeout,
+    input logic [ 3:0] cfg_retry_limit,
+    input logic [ 3:0] req_offered,
+    input logic [ 3:0] req_pending,
+    input logic [ 3:0] gap_freeze,
+    input logic        split,
+    input logic [ 1:0] split_parent,
+    input logic [ 1:0] split_child,
+
+    input logic        session_change,
+    input logic        report_take,
+    input logic [ 1:0] report_id,
+    input logic [ 1:0] report_state,
+    input logic [63:0] report_first,
+    input logic [15:0] report_count
 );
 
   `include "sfh_params.vh"
 
-  localparam logic [1:0] ST_IDLE = 2'd0;
   localparam int OUT_DEPTH = 4;
 
   // cut-through frames in flight
@@ -61,12 +76,12 @@ module sfh_arb_chk (
       cut_open_q <= 1'b0;
     end else if (d_dispatch && d_cut) begin
       cut_open_q <= 1'b1;
-    end else if (issue_end && ctx_cut_q) begin
+    end else if (issue_end && ctx_cut) begin
       cut_open_q <= 1'b0;
     end
   end
 
-  wire cut_busy = (state_q != ST_IDLE) && ctx_cut_q;
+  wire cut_busy = !idle && ctx_cut;
   wire sel_verified = hd_done[sel_line] && hd_good[sel_line];
 
   // previous values for the one-expression forms
@@ -247,7 +262,7 @@ module sfh_arb_chk (
   // a cut-through frame ends only once every word written has been read
   a_cut_end_read_all :
   assert property (@(posedge clk) disable iff (!rst_n)
-    issue_end && ctx_cut_q |-> idx_q >= ctx_avail);
+    issue_end && ctx_cut |-> idx_q >= ctx_avail);
 
   // ordering, concurrent forms
   a_one_cut :
@@ -364,5 +379,251 @@ module sfh_arb_chk (
   a_order_rising :
   assert property (@(posedge clk) disable iff (!rst_n)
       in_order_frame && !frame_session_q && last_valid_q |-> beyond_first > last_first_q);
+
+  // gap life from the first accepted request, and loads seen by a waiting entry
+  localparam int N = SFH_NUM_GAPS;
+
+  wire req_accept = m_gap_tvalid && m_gap_tready;
+  wire [N-1:0] accepted = req_accept ? req_offered : '0;
+  wire [N-1:0] is_real_now;
+  logic [N-1:0] run_q;
+  logic [N-1:0][31:0] age_q;
+  logic [N-1:0][31:0] hold_q;
+  logic [N-1:0][2:0] served_q;
+
+  for (genvar g = 0; g < N; g++) begin : g_real
+    assign is_real_now[g] = gap_state[g*2+:2] == SFH_GAP_REAL;
+  end
+
+  // loads of the request register, to count what a waiting entry waits behind
+  logic req_valid_prev_q;
+  wire req_load = m_gap_tvalid && !req_valid_prev_q;
+  wire [1:0] load_id = m_gap_tdata[SFH_GREQ_GAP_LSB+:SFH_GAP_ID_W];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_valid_prev_q <= 1'b0;
+      run_q <= '0;
+      age_q <= '0;
+      hold_q <= '0;
+      served_q <= '0;
+    end else begin
+      req_valid_prev_q <= m_gap_tvalid && !m_gap_tready;
+      for (int g = 0; g < N; g++) begin
+        run_q[g] <= is_real_now[g] && (run_q[g] || accepted[g]);
+        age_q[g] <= !run_q[g] ? 32'd1 : age_q[g] + 32'd1;
+        hold_q[g] <= gap_freeze[g] && is_real_now[g] ? hold_q[g] + 32'd1 : 32'd0;
+        if (!(is_real_now[g] && req_pending[g])) served_q[g] <= '0;
+        else if (req_load && load_id != g[1:0] && served_q[g] != 3'd7) served_q[g] <= served_q[g] + 3'd1;
+      end
+      // the upper part of a split is still inside the fill frame that split it
+      if (split) begin
+        run_q[split_child] <= run_q[split_parent] || accepted[split_parent];
+        age_q[split_child] <= run_q[split_parent] ? age_q[split_parent] + 32'd1 : 32'd1;
+        hold_q[split_child] <= gap_freeze[split_parent] ? hold_q[split_parent] + 32'd1 : 32'd0;
+        served_q[split_child] <= '0;
+      end
+    end
+  end
+
+  wire [31:0] life_limit = cfg_req_timeout * ({28'd0, cfg_retry_limit} + 32'd1) +
+      SFH_GAP_LIFE_SLACK + 32'd1;
+
+  for (genvar g = 0; g < N; g++) begin : g_progress
+    wire live = is_real_now[g] && run_q[g];
+
+    // the life limit of the arbiter, inside the specification's REQ_TIMEOUT x (RETRY_LIMIT + 1) + 64,
+    // held off only while a fill frame of the gap is in flight
+    a_progress_life :
+    assert property (@(posedge clk) disable iff (!rst_n) live |-> age_q[g] <= life_limit + hold_q[g]);
+
+    // round robin, a waiting entry sees at most one load of every other entry
+    a_request_fair :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      is_real_now[g] && req_pending[g] |-> served_q[g] <= 3'd3);
+  end
+
+
+  // sequence ledger of the current session at full width, the concurrent form of the lost and
+  // duplicate proofs: forwarded and lost intervals are kept as merged lists
+  typedef struct packed {
+    logic [63:0] lo;
+    logic [63:0] hi;
+  } span_t;
+
+  span_t fwd_list[$];
+  span_t lost_list[$];
+  span_t frame_list[$];
+
+  function automatic bit span_overlaps(ref span_t list[$], input logic [63:0] lo, input logic [63:0] hi);
+    foreach (list[i]) begin
+      if (list[i].lo < hi && lo < list[i].hi) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void span_add(ref span_t list[$], input logic [63:0] lo, input logic [63:0] hi);
+    span_t merged[$];
+    span_t cur;
+    cur.lo = lo;
+    cur.hi = hi;
+    foreach (list[i]) begin
+      if (list[i].hi < cur.lo || list[i].lo > cur.hi) begin
+        merged.push_back(list[i]);
+      end else begin
+        if (list[i].lo < cur.lo) cur.lo = list[i].lo;
+        if (list[i].hi > cur.hi) cur.hi = list[i].hi;
+      end
+    end
+    merged.push_back(cur);
+    merged.sort() with (item.lo);
+    list = merged;
+  endfunction
+
+  function automatic void span_remove(ref span_t list[$], input logic [63:0] lo, input logic [63:0] hi);
+    span_t kept[$];
+    span_t part;
+    foreach (list[i]) begin
+      if (list[i].hi <= lo || list[i].lo >= hi) begin
+        kept.push_back(list[i]);
+      end else begin
+        if (list[i].lo < lo) begin
+          part.lo = list[i].lo;
+          part.hi = lo;
+          kept.push_back(part);
+        end
+        if (list[i].hi > hi) begin
+          part.lo = hi;
+          part.hi = list[i].hi;
+          kept.push_back(part);
+        end
+      end
+    end
+    list = kept;
+  endfunction
+
+  logic [63:0] origin_q;
+  logic origin_valid_q;
+  logic [N-1:0] stale_q;
+  logic dup_hit_q;
+  logic outside_hit_q;
+  logic hole_hit_q;
+  logic [63:0] hole_seq_q;
+
+  wire rollback = issue_end && !end_good;
+  wire lost_take = report_take && report_state == SFH_GAP_LOST && !stale_q[report_id];
+
+  // first number from lo up to expected that is neither forwarded, open nor reported lost
+  function automatic logic [63:0] first_hole(input logic [63:0] lo, input logic [63:0] upto);
+    logic [63:0] at;
+    bit moved;
+    at = lo;
+    do begin
+      moved = 1'b0;
+      foreach (fwd_list[i]) begin
+        if (fwd_list[i].lo <= at && at < fwd_list[i].hi) begin
+          at = fwd_list[i].hi;
+          moved = 1'b1;
+        end
+      end
+      foreach (lost_list[i]) begin
+        if (lost_list[i].lo <= at && at < lost_list[i].hi) begin
+          at = lost_list[i].hi;
+          moved = 1'b1;
+        end
+      end
+      for (int g = 0; g < N; g++) begin
+        if (gap_state[g*2+:2] != SFH_GAP_FREE && !stale_q[g] && gap_first[g*64+:64] <= at &&
+            at < gap_end[g*64+:64]) begin
+          at = gap_end[g*64+:64];
+          moved = 1'b1;
+        end
+      end
+    end while (moved && at < upto);
+    return at;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fwd_list.delete();
+      lost_list.delete();
+      frame_list.delete();
+      origin_q <= '0;
+      origin_valid_q <= 1'b0;
+      stale_q <= '0;
+      dup_hit_q <= 1'b0;
+      outside_hit_q <= 1'b0;
+      hole_hit_q <= 1'b0;
+      hole_seq_q <= '0;
+    end else begin
+      logic [63:0] origin;
+      logic [63:0] lo;
+      logic [63:0] hi;
+      logic [63:0] hole;
+      bit dup;
+      bit outside;
+
+      // the frame decided last cycle is on frm_keep now, and a session frame restarts the ledger
+      origin = origin_q;
+      dup = 1'b0;
+      outside = 1'b0;
+      if (frame_new_q && frame_session_q) begin
+        origin = frm_first_seq;
+        fwd_list.delete();
+        lost_list.delete();
+      end
+      if (frame_new_q) begin
+        frame_list.delete();
+        for (int j = 0; j < SFH_KEEP_INTERVALS; j++) begin
+          lo = frm_first_seq + {48'd0, frm_keep[j*SFH_KEEP_IV_W+SFH_KIV_LO_LSB+:16]};
+          hi = frm_first_seq + {48'd0, frm_keep[j*SFH_KEEP_IV_W+SFH_KIV_HI_LSB+:16]};
+          if (lo < hi && frm_keep[j*SFH_KEEP_IV_W+SFH_KIV_CLASS_LSB+:SFH_CLASS_W] != SFH_CLASS_SNAP) begin
+            if (span_overlaps(fwd_list, lo, hi)) dup = 1'b1;
+            if (lo < origin) outside = 1'b1;
+            span_add(fwd_list, lo, hi);
+            frame_list.push_back('{lo: lo, hi: hi});
+          end
+        end
+      end
+
+      // everything from the session's first frame up to expected is accounted for
+      hole = expected_q;
+      if (origin_valid_q || (frame_new_q && frame_session_q)) begin
+        if (origin < expected_q) hole = first_hole(origin, expected_q);
+      end
+
+      dup_hit_q <= dup;
+      outside_hit_q <= outside;
+      hole_hit_q <= hole < expected_q;
+      hole_seq_q <= hole;
+
+      // a bad verdict takes the cut-through frame back, and reports land in the next cycle
+      if (rollback) begin
+        foreach (frame_list[i]) span_remove(fwd_list, frame_list[i].lo, frame_list[i].hi);
+        frame_list.delete();
+      end
+      if (lost_take && report_count != 16'd0) begin
+        span_add(lost_list, report_first, report_first + {48'd0, report_count});
+      end
+
+      origin_q <= origin;
+      origin_valid_q <= origin_valid_q || (frame_new_q && frame_session_q);
+      for (int g = 0; g < N; g++) begin
+        stale_q[g] <= gap_state[g*2+:2] != SFH_GAP_FREE && (session_change || stale_q[g]);
+      end
+    end
+  end
+
+  a_dup_none :
+  assert property (@(posedge clk) disable iff (!rst_n) !dup_hit_q)
+  else $error("sequence numbers forwarded twice");
+
+  a_dup_inside :
+  assert property (@(posedge clk) disable iff (!rst_n) !outside_hit_q)
+  else $error("kept interval below the first sequence number of the session");
+
+  a_lost_none :
+  assert property (@(posedge clk) disable iff (!rst_n) !hole_hit_q)
+  else $error("sequence number %0d below expected neither forwarded, open nor lost", hole_seq_q);
 
 endmodule

@@ -1,19 +1,21 @@
 FORMAL_BUILD ?= build/formal
-FORMAL_PROOFS ?= order lost dup progress
+FORMAL_PROOFS ?= order lost dup progress sched
 FORMAL_TIMEOUT ?= 540
 SBY ?= sby
 FORMAL_KNOWN ?= $(shell sed -n 's/^\([a-z_]*\):.*/\1/p' dv/formal/known_issues.txt)
 
 .PHONY: formal
 
-# each task runs one solver process, and the four proofs of a task run side by side
+# each task runs one solver process, and the proofs of a task run side by side; a proof runs
+# only the tasks its .sby file lists
 formal:
 	@command -v $(SBY) > /dev/null || { echo "FAIL formal: $(SBY) not found"; exit 1; }
 	@mkdir -p $(FORMAL_BUILD)
 	@status=0; \
-	for task in bmc cover; do \
+	for task in prove prove_timed bmc cover; do \
 		pids=""; \
 		for proof in $(FORMAL_PROOFS); do \
+			grep -qx "$$task" dv/formal/sfh_arb_fml_$$proof.sby || continue; \
 			rm -rf $(CURDIR)/$(FORMAL_BUILD)/$${proof}_$$task; \
 			( cd dv/formal && timeout $(FORMAL_TIMEOUT) $(SBY) -f sfh_arb_fml_$$proof.sby $$task \
 				-d $(CURDIR)/$(FORMAL_BUILD)/$${proof}_$$task > $(CURDIR)/$(FORMAL_BUILD)/$${proof}_$$task.log 2>&1 ) & \

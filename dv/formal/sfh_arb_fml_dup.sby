@@ -11,14 +11,18 @@ depth 18
 smtbmc yices
 
 [script]
-read_slang -DFORMAL sfh_fifo.v sfh_arb_sel.v sfh_arb_gaps.v sfh_arb.v sfh_arb_fml_head.sv sfh_arb_fml_env.sv sfh_arb_fml_ledger.sv sfh_arb_fml_dup.sv --top sfh_arb_fml_dup
+read_slang -DFORMAL sfh_fifo.v sfh_arb_sel.v sfh_arb_req.v sfh_arb_gaps.v sfh_arb_keep.v sfh_arb_xfer.v sfh_arb_seq.v sfh_arb.v sfh_arb_fml_head.sv sfh_arb_fml_env.sv sfh_arb_fml_ledger.sv sfh_arb_fml_dup.sv --top sfh_arb_fml_dup
 prep -top sfh_arb_fml_dup
 
 [files]
 ../../rtl/include/sfh_params.vh
 ../../rtl/common/sfh_fifo.v
 ../../rtl/arb/sfh_arb_sel.v
+../../rtl/arb/sfh_arb_req.v
 ../../rtl/arb/sfh_arb_gaps.v
+../../rtl/arb/sfh_arb_keep.v
+../../rtl/arb/sfh_arb_xfer.v
+../../rtl/arb/sfh_arb_seq.v
 ../../rtl/arb/sfh_arb.v
 sfh_arb_fml_head.sv
 sfh_arb_fml_env.sv

@@ -275,7 +275,7 @@ module sfh_arb_fml_env #(
   assign session_change = u_arb.session_change;
   assign frame_end = u_arb.issue_end;
   assign frame_end_good = u_arb.end_good;
-  assign ctx_cut = u_arb.ctx_cut_q;
+  assign ctx_cut = u_arb.ctx_cut;
 
   assign gap_state = u_arb.gap_state;
   assign gap_first = u_arb.gap_first;
@@ -287,8 +287,8 @@ module sfh_arb_fml_env #(
   assign report_state = u_arb.report_state;
   assign report_first = u_arb.report_first;
   assign report_count = u_arb.report_count;
-  assign req_accept = u_arb.u_gaps.req_accept;
-  assign offered = u_arb.u_gaps.offered_q;
+  assign req_accept = u_arb.u_gaps.u_req.req_accept;
+  assign offered = u_arb.u_gaps.u_req.offered_q;
   assign split_any = u_arb.u_gaps.split_any;
   assign split_parent = u_arb.u_gaps.split_parent;
   assign split_child = u_arb.u_gaps.free_id;

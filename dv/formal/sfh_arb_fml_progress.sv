@@ -2,7 +2,7 @@ module sfh_arb_fml_progress #(
     parameter int SEQ_BITS      = 3,
     parameter int READY_WITHIN  = 2,
     parameter int ACCEPT_WITHIN = 2,
-    parameter int ATTEMPT_SLACK = 16
+    parameter int FILL_HOLD     = 8
 ) (
     input logic                 clk,
     input logic [SEQ_BITS+16:0] a_free,
@@ -114,9 +114,13 @@ module sfh_arb_fml_progress #(
     end
   end
 
+  // the life limit of the arbiter lies inside the specification's bound, and a fill frame in
+  // flight holds the timeout for at most FILL_HOLD cycles
   wire [7:0] timeout = cfg_req_timeout[7:0];
   wire [7:0] gap_bound = timeout * ({4'd0, cfg_retry_limit} + 8'd1) + 8'd64;
-  wire [7:0] attempt_bound = timeout + ATTEMPT_SLACK[7:0];
+  wire [7:0] life_bound = timeout * ({4'd0, cfg_retry_limit} + 8'd1) +
+      SFH_GAP_LIFE_SLACK[7:0] + 8'd1 + FILL_HOLD[7:0];
+  wire [7:0] attempt_bound = timeout + 8'd1 + FILL_HOLD[7:0] + 8'd5 * ACCEPT_WITHIN[7:0] + 8'd4;
 
   // scenarios the bounded run must reach
   c_progress_retry :
@@ -139,11 +143,17 @@ module sfh_arb_fml_progress #(
     f_progress_gap :
     assert property (@(posedge clk) !rst_n || !live || age_q[g] <= gap_bound);
 
+    f_progress_life :
+    assert property (@(posedge clk) !rst_n || !live || age_q[g] <= life_bound);
+
     f_progress_attempt :
     assert property (@(posedge clk) !rst_n || !live || attempt_q[g] <= attempt_bound);
 `else
     a_progress_gap :
     assert property (@(posedge clk) disable iff (!rst_n) live |-> age_q[g] <= gap_bound);
+
+    a_progress_life :
+    assert property (@(posedge clk) disable iff (!rst_n) live |-> age_q[g] <= life_bound);
 
     a_progress_attempt :
     assert property (@(posedge clk) disable iff (!rst_n) live |-> attempt_q[g] <= attempt_bound);

@@ -10,4 +10,4 @@ lint_off -rule UNUSEDSIGNAL -file "*sfh_arb.v" -match "Signal is not used: 'cfg_
 lint_off -rule UNUSEDSIGNAL -file "*sfh_arb.v" -match "Signal is not used: 'spc_walks_pending'"
 
 // the issue credit keeps the output queue from filling, so its full flag is left open
-lint_off -rule PINCONNECTEMPTY -file "*sfh_arb.v" -match "*'full'"
+lint_off -rule PINCONNECTEMPTY -file "*sfh_arb_xfer.v" -match "*'full'"

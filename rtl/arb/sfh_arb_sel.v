@@ -1,67 +1,156 @@
 module sfh_arb_sel (
-    input wire clk,
-    input wire rst_n,
-    input wire invalidate,
-    input wire [2:0] pop,
-
-    input wire [  2:0] hd_valid,
-    input wire [  2:0] hd_snapshot,
-    input wire [191:0] hd_session,
-    input wire [191:0] hd_first,
-    input wire [ 47:0] hd_count,
-    input wire [ 32:0] hd_bytes,
-    input wire [ 26:0] hd_start,
-    input wire [  2:0] hd_done,
-    input wire [  2:0] hd_good,
-
-    input wire [ 63:0] expected,
-    input wire [ 63:0] session,
-    input wire         session_valid,
-    input wire [255:0] retired,
-    input wire [  3:0] retired_valid,
-    input wire         real_open,
-    input wire         held_open,
-    input wire [  2:0] force_verified,
-    input wire [255:0] gap_first,
-    input wire [255:0] gap_end,
-    input wire [255:0] gap_lim,
-    input wire [255:0] lost_first,
-    input wire [255:0] lost_last,
-    input wire [  3:0] lost_valid,
-    input wire [ 63:0] spc_lim,
-    input wire [ 63:0] dropped_end,
-
-    output reg        sel_valid,
-    output reg [ 1:0] sel_line,
-    output reg        sel_snapshot,
-    output reg [63:0] sel_session,
-    output reg [63:0] sel_first,
-    output reg [15:0] sel_count,
-    output reg [63:0] sel_fend,
-    output reg [ 6:0] sel_words,
-    output reg [ 4:0] sel_last_bytes,
-    output reg [ 8:0] sel_start,
-    output reg        sel_done,
-    output reg        sel_good,
-    output reg        sel_sess_cur,
-    output reg        sel_sess_ret,
-    output reg        sel_cont,
-    output reg        sel_f_gt_e,
-    output reg        sel_e_big,
-    output reg [15:0] sel_e_lo,
-    output reg [ 3:0] sel_gf_neg,
-    output reg [ 3:0] sel_gf_big,
-    output reg [63:0] sel_gf_lo,
-    output reg [ 3:0] sel_ge_neg,
-    output reg [ 3:0] sel_ge_big,
-    output reg [63:0] sel_ge_lo,
-    output reg [ 3:0] sel_over_lim,
-    output reg        sel_over_spc,
-    output reg        sel_dropped_gt,
-    output reg        sel_lost_hit
+    clk,
+    rst_n,
+    invalidate,
+    pop,
+    hd_valid,
+    hd_snapshot,
+    hd_session,
+    hd_first,
+    hd_count,
+    hd_bytes,
+    hd_start,
+    hd_done,
+    hd_good,
+    expected,
+    session,
+    session_valid,
+    retired,
+    retired_valid,
+    real_open,
+    held_open,
+    free_avail,
+    force_verified,
+    gap_state,
+    gap_rank,
+    gap_first,
+    gap_end,
+    gap_lim,
+    lost_first,
+    lost_last,
+    lost_valid,
+    spc_lim,
+    dropped_end,
+    decide,
+    out_clear,
+    sel_valid,
+    sel_line,
+    sel_session,
+    sel_first,
+    sel_count,
+    sel_fend,
+    sel_words,
+    sel_last_bytes,
+    sel_start,
+    sel_dropped_gt,
+    fill_keep,
+    fill_front,
+    fill_back,
+    has_beyond,
+    split_blocked,
+    dispatch_keep,
+    d_pop,
+    d_dispatch,
+    d_cut,
+    d_snap,
+    d_session,
+    d_open,
+    d_no_entry,
+    d_kill,
+    d_duplicate,
+    d_retired,
+    d_dropped,
+    d_late
 );
 
   `include "sfh_params.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire invalidate;
+  input wire [SFH_NUM_LINES-1:0] pop;
+
+  input wire [SFH_NUM_LINES-1:0] hd_valid;
+  input wire [SFH_NUM_LINES-1:0] hd_snapshot;
+  input wire [SFH_NUM_LINES*SFH_SESSION_W-1:0] hd_session;
+  input wire [SFH_NUM_LINES*SFH_SEQ_W-1:0] hd_first;
+  input wire [SFH_NUM_LINES*SFH_COUNT_W-1:0] hd_count;
+  input wire [SFH_NUM_LINES*SFH_PAYLOAD_LEN_W-1:0] hd_bytes;
+  input wire [SFH_NUM_LINES*SFH_FIFO_ADDR_W-1:0] hd_start;
+  input wire [SFH_NUM_LINES-1:0] hd_done;
+  input wire [SFH_NUM_LINES-1:0] hd_good;
+
+  input wire [SFH_SEQ_W-1:0] expected;
+  input wire [SFH_SESSION_W-1:0] session;
+  input wire session_valid;
+  input wire [SFH_NUM_LOST_KEPT*SFH_SESSION_W-1:0] retired;
+  input wire [SFH_NUM_LOST_KEPT-1:0] retired_valid;
+  input wire real_open;
+  input wire held_open;
+  input wire free_avail;
+  input wire [SFH_NUM_LINES-1:0] force_verified;
+  input wire [SFH_NUM_GAPS*SFH_GAP_STATE_W-1:0] gap_state;
+  input wire [SFH_NUM_GAPS*SFH_GAP_ID_W-1:0] gap_rank;
+  input wire [SFH_NUM_GAPS*SFH_SEQ_W-1:0] gap_first;
+  input wire [SFH_NUM_GAPS*SFH_SEQ_W-1:0] gap_end;
+  input wire [SFH_NUM_GAPS*SFH_SEQ_W-1:0] gap_lim;
+  input wire [SFH_NUM_LOST_KEPT*SFH_SEQ_W-1:0] lost_first;
+  input wire [SFH_NUM_LOST_KEPT*SFH_SEQ_W-1:0] lost_last;
+  input wire [SFH_NUM_LOST_KEPT-1:0] lost_valid;
+  input wire [SFH_SEQ_W-1:0] spc_lim;
+  input wire [SFH_SEQ_W-1:0] dropped_end;
+  input wire decide;
+  input wire out_clear;
+
+  output reg sel_valid;
+  output reg [SFH_LINE_W-1:0] sel_line;
+  output reg [SFH_SESSION_W-1:0] sel_session;
+  output reg [SFH_SEQ_W-1:0] sel_first;
+  output reg [SFH_COUNT_W-1:0] sel_count;
+  output reg [SFH_SEQ_W-1:0] sel_fend;
+  output reg [SFH_FRAME_WORDS_W-1:0] sel_words;
+  output reg [SFH_WORD_BYTES_W-1:0] sel_last_bytes;
+  output reg [SFH_FIFO_ADDR_W-1:0] sel_start;
+  output reg sel_dropped_gt;
+
+  output wire [SFH_NUM_GAPS-1:0] fill_keep;
+  output wire [SFH_NUM_GAPS-1:0] fill_front;
+  output wire [SFH_NUM_GAPS-1:0] fill_back;
+  output wire has_beyond;
+  output wire split_blocked;
+  output wire [SFH_KEEP_W-1:0] dispatch_keep;
+  output wire d_pop;
+  output wire d_dispatch;
+  output wire d_cut;
+  output wire d_snap;
+  output wire d_session;
+  output wire d_open;
+  output wire d_no_entry;
+  output wire d_kill;
+  output wire d_duplicate;
+  output wire d_retired;
+  output wire d_dropped;
+  output wire d_late;
+
+  // classification of the selected frame, decided on in sfh_arb_keep
+  reg sel_snapshot;
+  reg sel_done;
+  reg sel_good;
+  reg sel_sess_cur;
+  reg sel_sess_ret;
+  reg sel_cont;
+  reg sel_f_gt_e;
+  reg sel_e_big;
+  reg [SFH_MSG_INDEX_W-1:0] sel_e_lo;
+  reg [SFH_NUM_GAPS-1:0] sel_gf_neg;
+  reg [SFH_NUM_GAPS-1:0] sel_gf_big;
+  reg [SFH_NUM_GAPS*SFH_MSG_INDEX_W-1:0] sel_gf_lo;
+  reg [SFH_NUM_GAPS-1:0] sel_ge_neg;
+  reg [SFH_NUM_GAPS-1:0] sel_ge_big;
+  reg [SFH_NUM_GAPS*SFH_MSG_INDEX_W-1:0] sel_ge_lo;
+  reg [SFH_NUM_GAPS-1:0] sel_over_lim;
+  reg sel_over_spc;
+  reg sel_lost_hit;
 
   localparam integer SEQ_HI_W = SFH_SEQ_W - SFH_MSG_INDEX_W;
 
@@ -139,7 +228,7 @@ module sfh_arb_sel (
   endgenerate
 
   // stage 2, pick one line and place the gap table around it
-  reg [1:0] pick;
+  reg [SFH_LINE_W-1:0] pick;
   reg pick_any;
   reg [SFH_SEQ_W-1:0] pick_first;
   reg [SFH_SEQ_W-1:0] pick_fend;
@@ -224,5 +313,53 @@ module sfh_arb_sel (
           (lost_last[gg*SFH_SEQ_W+:SFH_SEQ_W] >= pick_first);
     end
   endgenerate
+
+  sfh_arb_keep u_keep (
+      .decide       (decide),
+      .out_clear    (out_clear),
+      .real_open    (real_open),
+      .held_open    (held_open),
+      .free_avail   (free_avail),
+      .gap_state    (gap_state),
+      .gap_rank     (gap_rank),
+      .sel_line     (sel_line),
+      .sel_snapshot (sel_snapshot),
+      .sel_count    (sel_count),
+      .sel_done     (sel_done),
+      .sel_good     (sel_good),
+      .sel_sess_cur (sel_sess_cur),
+      .sel_sess_ret (sel_sess_ret),
+      .sel_cont     (sel_cont),
+      .sel_f_gt_e   (sel_f_gt_e),
+      .sel_e_big    (sel_e_big),
+      .sel_e_lo     (sel_e_lo),
+      .sel_gf_neg   (sel_gf_neg),
+      .sel_gf_big   (sel_gf_big),
+      .sel_gf_lo    (sel_gf_lo),
+      .sel_ge_neg   (sel_ge_neg),
+      .sel_ge_big   (sel_ge_big),
+      .sel_ge_lo    (sel_ge_lo),
+      .sel_over_lim (sel_over_lim),
+      .sel_over_spc (sel_over_spc),
+      .sel_lost_hit (sel_lost_hit),
+      .fill_keep    (fill_keep),
+      .fill_front   (fill_front),
+      .fill_back    (fill_back),
+      .has_beyond   (has_beyond),
+      .split_blocked(split_blocked),
+      .dispatch_keep(dispatch_keep),
+      .d_pop        (d_pop),
+      .d_dispatch   (d_dispatch),
+      .d_cut        (d_cut),
+      .d_snap       (d_snap),
+      .d_session    (d_session),
+      .d_open       (d_open),
+      .d_no_entry   (d_no_entry),
+      .d_kill       (d_kill),
+      .d_duplicate  (d_duplicate),
+      .d_retired    (d_retired),
+      .d_dropped    (d_dropped),
+      .d_late       (d_late)
+  );
 
 endmodule

@@ -286,3 +286,11 @@ localparam integer SFH_LINE_FIFO_WORDS = 1024;
 localparam integer SFH_LINE_FIFO_ADDR_W = 10;
 localparam integer SFH_LINE_DESC_DEPTH = 256;
 localparam integer SFH_LINE_DESC_ADDR_W = 8;
+
+// arbiter ports and gap requests
+localparam integer SFH_BWAIT_W = 16;
+localparam integer SFH_TIMEOUT_W = 24;
+localparam integer SFH_RETRY_W = 4;
+localparam integer SFH_OPEN_GAPS_W = 3;
+localparam integer SFH_GREQ_ATTEMPT_W = 8;
+localparam integer SFH_GAP_LIFE_SLACK = 16;

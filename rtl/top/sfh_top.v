@@ -1,52 +1,92 @@
 module sfh_top (
-    input wire clk,
-    input wire rst_n,
-
-    input  wire [63:0] s_a_tdata,
-    input  wire [ 7:0] s_a_tkeep,
-    input  wire        s_a_tvalid,
-    input  wire        s_a_tlast,
-    input  wire        s_a_tuser,
+    clk,
+    rst_n,
+    s_a_tdata,
+    s_a_tkeep,
+    s_a_tvalid,
+    s_a_tlast,
+    s_a_tuser,
 `ifndef SFH_NO_LINEB
-    input  wire [63:0] s_b_tdata,
-    input  wire [ 7:0] s_b_tkeep,
-    input  wire        s_b_tvalid,
-    input  wire        s_b_tlast,
-    input  wire        s_b_tuser,
+    s_b_tdata,
+    s_b_tkeep,
+    s_b_tvalid,
+    s_b_tlast,
+    s_b_tuser,
 `endif
-    input  wire [63:0] s_r_tdata,
-    input  wire [ 7:0] s_r_tkeep,
-    input  wire        s_r_tvalid,
-    output wire        s_r_tready,
-    input  wire        s_r_tlast,
-    input  wire [ 1:0] s_r_tuser,
-
-    output wire [159:0] m_gap_tdata,
-    output wire         m_gap_tvalid,
-    input  wire         m_gap_tready,
-
-    output wire [127:0] m_rec_tdata,
-    output wire         m_rec_tvalid,
-    input  wire         m_rec_tready,
-
-    output wire [63:0] m_hdg_tdata,
-    output wire        m_hdg_tvalid,
-
-    output wire irq,
-
-    input  wire        psel,
-    input  wire        penable,
-    input  wire        pwrite,
-    input  wire [15:0] paddr,
-    input  wire [31:0] pwdata,
-    input  wire [ 3:0] pstrb,
-    input  wire [ 2:0] pprot,
-    output wire [31:0] prdata,
-    output wire        pready,
-    output wire        pslverr
+    s_r_tdata,
+    s_r_tkeep,
+    s_r_tvalid,
+    s_r_tready,
+    s_r_tlast,
+    s_r_tuser,
+    m_gap_tdata,
+    m_gap_tvalid,
+    m_gap_tready,
+    m_rec_tdata,
+    m_rec_tvalid,
+    m_rec_tready,
+    m_hdg_tdata,
+    m_hdg_tvalid,
+    irq,
+    psel,
+    penable,
+    pwrite,
+    paddr,
+    pwdata,
+    pstrb,
+    pprot,
+    prdata,
+    pready,
+    pslverr
 );
 
   `include "sfh_params.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire [SFH_AXIS_W-1:0] s_a_tdata;
+  input wire [SFH_AXIS_KEEP_W-1:0] s_a_tkeep;
+  input wire s_a_tvalid;
+  input wire s_a_tlast;
+  input wire s_a_tuser;
+`ifndef SFH_NO_LINEB
+  input wire [SFH_AXIS_W-1:0] s_b_tdata;
+  input wire [SFH_AXIS_KEEP_W-1:0] s_b_tkeep;
+  input wire s_b_tvalid;
+  input wire s_b_tlast;
+  input wire s_b_tuser;
+`endif
+  input wire [SFH_AXIS_W-1:0] s_r_tdata;
+  input wire [SFH_AXIS_KEEP_W-1:0] s_r_tkeep;
+  input wire s_r_tvalid;
+  output wire s_r_tready;
+  input wire s_r_tlast;
+  input wire [1:0] s_r_tuser;
+
+  output wire [SFH_GAPREQ_W-1:0] m_gap_tdata;
+  output wire m_gap_tvalid;
+  input wire m_gap_tready;
+
+  output wire [SFH_REC_W-1:0] m_rec_tdata;
+  output wire m_rec_tvalid;
+  input wire m_rec_tready;
+
+  output wire [SFH_HEDGE_W-1:0] m_hdg_tdata;
+  output wire m_hdg_tvalid;
+
+  output wire irq;
+
+  input wire psel;
+  input wire penable;
+  input wire pwrite;
+  input wire [SFH_APB_ADDR_W-1:0] paddr;
+  input wire [SFH_APB_DATA_W-1:0] pwdata;
+  input wire [SFH_APB_DATA_W/8-1:0] pstrb;
+  input wire [2:0] pprot;
+  output wire [SFH_APB_DATA_W-1:0] prdata;
+  output wire pready;
+  output wire pslverr;
 
   wire                                                     rst_n_sync;
 
@@ -59,9 +99,9 @@ module sfh_top (
   wire [                                              4:0] cfg_count_off;
   wire [                                              5:0] cfg_ts_shift;
   wire [                                              3:0] cfg_type_off;
-  wire [                                             15:0] cfg_bwait;
-  wire [                                             23:0] cfg_req_timeout;
-  wire [                                              3:0] cfg_retry_limit;
+  wire [                                  SFH_BWAIT_W-1:0] cfg_bwait;
+  wire [                                SFH_TIMEOUT_W-1:0] cfg_req_timeout;
+  wire [                                  SFH_RETRY_W-1:0] cfg_retry_limit;
   wire [                            SFH_NUM_GROUPS*32-1:0] cfg_group_ip;
   wire [                            SFH_NUM_GROUPS*16-1:0] cfg_group_port;
   wire [                               SFH_NUM_GROUPS-1:0] cfg_group_valid;
@@ -160,7 +200,7 @@ module sfh_top (
 
   // speculation controller to fair value
   wire                                                     fvi_valid;
-  wire [                                              2:0] fvi_op;
+  wire [                                   SFH_FVOP_W-1:0] fvi_op;
   wire [                                    SFH_SYM_W-1:0] fvi_sym;
   wire                                                     fvi_rd_bank;
   wire                                                     fvi_wr_bank;
@@ -188,7 +228,7 @@ module sfh_top (
   wire [                                    SFH_SEQ_W-1:0] arb_expected;
   wire [                                SFH_SESSION_W-1:0] arb_session;
   wire                                                     arb_session_valid;
-  wire [                                              2:0] arb_open_gaps;
+  wire [                              SFH_OPEN_GAPS_W-1:0] arb_open_gaps;
   wire [                  SFH_NUM_LOST_KEPT*SFH_SEQ_W-1:0] arb_lost_first;
   wire [                  SFH_NUM_LOST_KEPT*SFH_SEQ_W-1:0] arb_lost_last;
   wire [                                    SFH_SEQ_W-1:0] spc_commit;

@@ -1,0 +1,248 @@
+module sfh_arb_keep (
+    decide,
+    out_clear,
+    real_open,
+    held_open,
+    free_avail,
+    gap_state,
+    gap_rank,
+    sel_line,
+    sel_snapshot,
+    sel_count,
+    sel_done,
+    sel_good,
+    sel_sess_cur,
+    sel_sess_ret,
+    sel_cont,
+    sel_f_gt_e,
+    sel_e_big,
+    sel_e_lo,
+    sel_gf_neg,
+    sel_gf_big,
+    sel_gf_lo,
+    sel_ge_neg,
+    sel_ge_big,
+    sel_ge_lo,
+    sel_over_lim,
+    sel_over_spc,
+    sel_lost_hit,
+    fill_keep,
+    fill_front,
+    fill_back,
+    has_beyond,
+    split_blocked,
+    dispatch_keep,
+    d_pop,
+    d_dispatch,
+    d_cut,
+    d_snap,
+    d_session,
+    d_open,
+    d_no_entry,
+    d_kill,
+    d_duplicate,
+    d_retired,
+    d_dropped,
+    d_late
+);
+
+  `include "sfh_params.vh"
+
+  input wire decide;
+  input wire out_clear;
+  input wire real_open;
+  input wire held_open;
+  input wire free_avail;
+  input wire [SFH_NUM_GAPS*SFH_GAP_STATE_W-1:0] gap_state;
+  input wire [SFH_NUM_GAPS*SFH_GAP_ID_W-1:0] gap_rank;
+
+  input wire [SFH_LINE_W-1:0] sel_line;
+  input wire sel_snapshot;
+  input wire [SFH_COUNT_W-1:0] sel_count;
+  input wire sel_done;
+  input wire sel_good;
+  input wire sel_sess_cur;
+  input wire sel_sess_ret;
+  input wire sel_cont;
+  input wire sel_f_gt_e;
+  input wire sel_e_big;
+  input wire [SFH_MSG_INDEX_W-1:0] sel_e_lo;
+  input wire [SFH_NUM_GAPS-1:0] sel_gf_neg;
+  input wire [SFH_NUM_GAPS-1:0] sel_gf_big;
+  input wire [SFH_NUM_GAPS*SFH_MSG_INDEX_W-1:0] sel_gf_lo;
+  input wire [SFH_NUM_GAPS-1:0] sel_ge_neg;
+  input wire [SFH_NUM_GAPS-1:0] sel_ge_big;
+  input wire [SFH_NUM_GAPS*SFH_MSG_INDEX_W-1:0] sel_ge_lo;
+  input wire [SFH_NUM_GAPS-1:0] sel_over_lim;
+  input wire sel_over_spc;
+  input wire sel_lost_hit;
+
+  output reg [SFH_NUM_GAPS-1:0] fill_keep;
+  output reg [SFH_NUM_GAPS-1:0] fill_front;
+  output reg [SFH_NUM_GAPS-1:0] fill_back;
+  output reg has_beyond;
+  output reg split_blocked;
+  output wire [SFH_KEEP_W-1:0] dispatch_keep;
+
+  output reg d_pop;
+  output reg d_dispatch;
+  output reg d_cut;
+  output reg d_snap;
+  output reg d_session;
+  output reg d_open;
+  output reg d_no_entry;
+  output reg d_kill;
+  output reg d_duplicate;
+  output reg d_retired;
+  output reg d_dropped;
+  output reg d_late;
+
+  integer g;
+  integer s;
+
+  // keep intervals of the selected frame
+  reg [SFH_MSG_INDEX_W-1:0] fill_lo[0:SFH_NUM_GAPS-1];
+  reg [SFH_MSG_INDEX_W-1:0] fill_hi[0:SFH_NUM_GAPS-1];
+  reg [SFH_NUM_GAPS-1:0] is_real;
+  reg [SFH_NUM_GAPS-1:0] fill_hit;
+  reg [SFH_NUM_GAPS-1:0] fill_split;
+  reg [SFH_KEEP_W-1:0] keep_frame;
+  reg [SFH_CLASS_W-1:0] beyond_class;
+  reg over_arch;
+
+  always @(*) begin
+    has_beyond = !sel_f_gt_e && !sel_e_big && (sel_e_lo < sel_count);
+    beyond_class = sel_cont ? SFH_CLASS_PROV : (real_open ? SFH_CLASS_POST : SFH_CLASS_LIVE);
+    split_blocked = 1'b0;
+    over_arch = 1'b0;
+    for (g = 0; g < SFH_NUM_GAPS; g = g + 1) begin
+      is_real[g] = gap_state[g*SFH_GAP_STATE_W+:SFH_GAP_STATE_W] == SFH_GAP_REAL;
+      fill_lo[g] = sel_gf_neg[g] ? {SFH_MSG_INDEX_W{1'b0}} :
+          (sel_gf_big[g] || sel_gf_lo[g*SFH_MSG_INDEX_W+:SFH_MSG_INDEX_W] >= sel_count) ?
+          sel_count : sel_gf_lo[g*SFH_MSG_INDEX_W+:SFH_MSG_INDEX_W];
+      fill_hi[g] = sel_ge_neg[g] ? {SFH_MSG_INDEX_W{1'b0}} :
+          (sel_ge_big[g] || sel_ge_lo[g*SFH_MSG_INDEX_W+:SFH_MSG_INDEX_W] >= sel_count) ?
+          sel_count : sel_ge_lo[g*SFH_MSG_INDEX_W+:SFH_MSG_INDEX_W];
+      fill_hit[g] = is_real[g] && (fill_lo[g] < fill_hi[g]);
+      fill_front[g] = !sel_gf_neg[g];
+      fill_back[g] = sel_ge_neg[g] || (!sel_ge_big[g] &&
+          sel_ge_lo[g*SFH_MSG_INDEX_W+:SFH_MSG_INDEX_W] <= sel_count);
+      fill_split[g] = fill_hit[g] && !fill_front[g] && !fill_back[g];
+      fill_keep[g] = fill_hit[g] && (!fill_split[g] || free_avail);
+      if (fill_hit[g] && fill_split[g] && !free_avail) begin
+        split_blocked = 1'b1;
+      end
+      if (is_real[g] && sel_over_lim[g]) begin
+        over_arch = 1'b1;
+      end
+    end
+
+    // fills in sequence order, then the part at and beyond expected
+    keep_frame = {SFH_KEEP_W{1'b0}};
+    for (s = 0; s < SFH_NUM_GAPS; s = s + 1) begin
+      for (g = 0; g < SFH_NUM_GAPS; g = g + 1) begin
+        if (fill_keep[g] && gap_rank[g*SFH_GAP_ID_W+:SFH_GAP_ID_W] == s[SFH_GAP_ID_W-1:0]) begin
+          keep_frame[s*SFH_KEEP_IV_W+SFH_KIV_LO_LSB+:SFH_MSG_INDEX_W] = fill_lo[g];
+          keep_frame[s*SFH_KEEP_IV_W+SFH_KIV_HI_LSB+:SFH_MSG_INDEX_W] = fill_hi[g];
+          keep_frame[s*SFH_KEEP_IV_W+SFH_KIV_CLASS_LSB+:SFH_CLASS_W]  = SFH_CLASS_FILL;
+          keep_frame[s*SFH_KEEP_IV_W+SFH_KIV_GAP_LSB+:SFH_GAP_ID_W]   = g[SFH_GAP_ID_W-1:0];
+        end
+      end
+    end
+    if (has_beyond) begin
+      keep_frame[SFH_NUM_GAPS*SFH_KEEP_IV_W+SFH_KIV_LO_LSB+:SFH_MSG_INDEX_W] = sel_e_lo;
+      keep_frame[SFH_NUM_GAPS*SFH_KEEP_IV_W+SFH_KIV_HI_LSB+:SFH_MSG_INDEX_W] = sel_count;
+      keep_frame[SFH_NUM_GAPS*SFH_KEEP_IV_W+SFH_KIV_CLASS_LSB+:SFH_CLASS_W]  = beyond_class;
+    end
+  end
+
+  wire [SFH_KEEP_W-1:0] keep_whole_snap = {
+    {(SFH_KEEP_W - SFH_KEEP_IV_W) {1'b0}}, {SFH_GAP_ID_W{1'b0}}, SFH_CLASS_SNAP, sel_count, 16'd0
+  };
+  wire [SFH_KEEP_W-1:0] keep_whole_live = {
+    {SFH_GAP_ID_W{1'b0}}, SFH_CLASS_LIVE, sel_count, 16'd0, {(SFH_KEEP_W - SFH_KEEP_IV_W) {1'b0}}
+  };
+
+  assign dispatch_keep = d_snap ? keep_whole_snap : (d_session ? keep_whole_live : keep_frame);
+
+  // frame decision
+  wire is_recovery = sel_line == SFH_LINE_R;
+  wire kept_any = (|fill_keep) || has_beyond;
+  wire cut_ok = sel_cont && !sel_over_spc;
+
+  always @(*) begin
+    d_pop = 1'b0;
+    d_dispatch = 1'b0;
+    d_cut = 1'b0;
+    d_snap = 1'b0;
+    d_session = 1'b0;
+    d_open = 1'b0;
+    d_no_entry = 1'b0;
+    d_kill = 1'b0;
+    d_duplicate = 1'b0;
+    d_retired = 1'b0;
+    d_dropped = 1'b0;
+    d_late = 1'b0;
+    if (decide) begin
+      if (sel_done && !sel_good) begin
+        d_pop = 1'b1;
+      end else if (sel_count == {SFH_COUNT_W{1'b0}}) begin
+        d_pop = sel_done;
+      end else if (sel_sess_cur) begin
+        if (sel_snapshot) begin
+          d_dispatch = sel_done && out_clear;
+          d_snap = 1'b1;
+        end else if (sel_f_gt_e) begin
+          if (sel_done && !held_open) begin
+            if (free_avail) begin
+              d_open = 1'b1;
+            end else begin
+              d_pop = 1'b1;
+              d_no_entry = 1'b1;
+              d_dropped = 1'b1;
+            end
+          end
+        end else if (cut_ok) begin
+          d_dispatch = out_clear;
+          d_cut = 1'b1;
+        end else if (sel_done) begin
+          if (!kept_any) begin
+            d_pop = 1'b1;
+            if (split_blocked) begin
+              d_no_entry = 1'b1;
+              d_dropped  = 1'b1;
+            end else if (is_recovery && sel_lost_hit) begin
+              d_late = 1'b1;
+              d_dropped = 1'b1;
+            end else begin
+              d_duplicate = 1'b1;
+            end
+          end else if (has_beyond && over_arch) begin
+            d_kill = 1'b1;
+          end else if (has_beyond && sel_over_spc) begin
+            d_pop = 1'b1;
+            d_dropped = 1'b1;
+          end else begin
+            d_dispatch = out_clear;
+          end
+        end
+      end else if (sel_sess_ret) begin
+        if (sel_done) begin
+          d_pop = 1'b1;
+          d_retired = 1'b1;
+          d_late = is_recovery;
+        end
+      end else if (sel_done) begin
+        if (!is_recovery && !sel_snapshot) begin
+          d_dispatch = out_clear;
+          d_session  = 1'b1;
+        end else begin
+          d_pop = 1'b1;
+          d_dropped = 1'b1;
+          d_late = is_recovery && !sel_snapshot;
+        end
+      end
+    end
+  end
+
+endmodule
