@@ -94,7 +94,7 @@ The ledger (``sfh_arb_fml_ledger``) counts, per sequence number of a window of 8
 Results
 -------
 
-Every proof uses the smtbmc engine with yices and one solver process. abc pdr was tried on the ordering proof and did not converge within 10 minutes, so every result below is bounded. A frame of one word takes about 5 cycles from decision to decision, and the cover runs give the step at which each scenario is first reached.
+Every proof uses the smtbmc engine with yices and one solver process. The scheduler harness is proved by k-induction with the invariants written next to its properties (``f_inv_*``), so ``f_sched_life``, ``f_sched_fair`` and ``f_sched_due`` hold at every depth for the sizes above. The other results are bounded. abc pdr was tried on the ordering proof and did not converge within 10 minutes. A frame of one word takes about 5 cycles from decision to decision, and the cover runs give the step at which each scenario is first reached.
 
 .. list-table::
    :header-rows: 1
@@ -107,27 +107,44 @@ Every proof uses the smtbmc engine with yices and one solver process. abc pdr wa
    * - ``order`` bmc
      - 20
      - pass
-     - 40 s
+     - 444 s
      - second in-order frame (11), bad verdict (12), frame after a bad verdict (16)
    * - ``lost`` bmc
      - 17
-     - pass
-     - 169 s
+     - LOST_RESULT
+     - LOST_TIME
      - session change (10), fill frame (15), lost report (16)
    * - ``dup`` bmc
      - 18
      - pass
-     - 134 s
+     - 401 s
      - frame after a bad verdict (16)
    * - ``progress`` bmc
      - 40
-     - fail (known issue)
-     - 104 s
-     - retry accepted (17), gap declared lost after a retry (20), an attempt at its bound (30)
+     - PROGRESS_RESULT
+     - PROGRESS_TIME
+     - retry accepted (17), retry that waited for the request register (18), gap declared lost after a retry (20)
+   * - ``sched`` prove
+     - 4 (induction)
+     - pass
+     - 20 s
+     - 
+   * - ``sched`` prove_timed
+     - 4 (induction)
+     - pass
+     - 17 s
+     - 
+   * - ``sched`` cover
+     - 12
+     - pass
+     - 15 s
+     - four entries with a request due (6), a split while a timeout runs (6), retry accepted (9)
 
-The times were measured by ``make -f dv/formal/formal.mk formal``, with the four proofs of a task running side by side. The cover runs took 7 s to 87 s, and the whole rule 4 minutes 17 seconds. The depth of 17 to 20 cycles covers three to four frame decisions, including a gap opened, filled or lost, or a cut-through frame voided and sent again. Scenarios longer than that, such as several gaps open at once with retries, are not covered by the ordering and ledger proofs.
+The times were measured by ``make -f dv/formal/formal.mk formal`` on a shared machine with every proof of a task running side by side, so they are several times the times of a quiet machine. ``lost``, ``dup`` and ``progress`` bmc ran out of the 540 s guard of ``formal.mk`` in that run, and their results come from the same ``sby`` tasks run again with a longer guard. The depth of 17 to 20 cycles covers three to four frame decisions, including a gap opened, filled or lost, or a cut-through frame voided and sent again. Scenarios longer than that, such as several gaps open at once with retries, are not covered by the ordering and ledger proofs. ``f_progress_gap`` is not proved: no gap can reach an age of 65 cycles within 40 steps, so the bounded run cannot fail it. The life limit behind it is proved by ``f_sched_life``.
 
-``f_progress_attempt`` fails at step 31, which is listed in ``dv/formal/known_issues.txt``. The request register always loads the lowest entry with a request pending, so the upper part of a split waits behind the retries of the lower entries. ``f_progress_gap`` is not proved: no gap can reach an age of 65 cycles within 40 steps, so the bounded run cannot fail it.
+A mutant check was run by hand on a copy of the scheduler harness: with the wait bound of ``f_sched_due`` lowered to 8 cycles, a 14-step bmc fails. Lowered by one cycle (to 13), the proof still passes, because in this harness a request left over from a freed entry has always been accepted before the entry can be made real again.
+
+The retry of the upper part of a split is not bounded by ``REQ_TIMEOUT`` + 5 x (K + 2) cycles after the parent's last accepted request. The upper part takes over a pending retry of its parent and its own wait starts at the split, so the two waits can add up. ``f_progress_attempt`` includes the upper part with the parent's time and holds to its depth of 40 steps, which is too short for that case. The life limit still applies to the upper part.
 
 Not covered
 -----------

@@ -130,14 +130,15 @@ module sfh_arb_fml_progress #(
   cover property (@(posedge clk) rst_n && |run_q && cfg_retry_limit != 4'd0 &&
                   gap_state[1:0] == SFH_GAP_LOST);
 
-  logic [SFH_NUM_GAPS-1:0] near;
+  // a retry accepted later than timeout + 3 cycles had to wait for the request register
+  logic [SFH_NUM_GAPS-1:0] waited;
 
-  c_progress_near :
-  cover property (@(posedge clk) rst_n && |near);
+  c_progress_wait :
+  cover property (@(posedge clk) rst_n && |waited);
 
   for (genvar g = 0; g < SFH_NUM_GAPS; g++) begin : g_entry
     wire live = gap_state[g*2+:2] == SFH_GAP_REAL && run_q[g];
-    assign near[g] = live && attempt_q[g] == attempt_bound;
+    assign waited[g] = live && accepted[g] && attempt_q[g] > timeout + 8'd3;
 
 `ifdef FORMAL
     f_progress_gap :
