@@ -111,8 +111,8 @@ Every proof uses the smtbmc engine with yices and one solver process. The schedu
      - second in-order frame (11), bad verdict (12), frame after a bad verdict (16)
    * - ``lost`` bmc
      - 17
-     - LOST_RESULT
-     - LOST_TIME
+     - pass
+     - 1,151 s
      - session change (10), fill frame (15), lost report (16)
    * - ``dup`` bmc
      - 18
@@ -121,8 +121,8 @@ Every proof uses the smtbmc engine with yices and one solver process. The schedu
      - frame after a bad verdict (16)
    * - ``progress`` bmc
      - 40
-     - PROGRESS_RESULT
-     - PROGRESS_TIME
+     - not finished, no failure through step 33
+     - 1,500 s (guard)
      - retry accepted (17), retry that waited for the request register (18), gap declared lost after a retry (20)
    * - ``sched`` prove
      - 4 (induction)
@@ -140,11 +140,11 @@ Every proof uses the smtbmc engine with yices and one solver process. The schedu
      - 15 s
      - four entries with a request due (6), a split while a timeout runs (6), retry accepted (9)
 
-The times were measured by ``make -f dv/formal/formal.mk formal`` on a shared machine with every proof of a task running side by side, so they are several times the times of a quiet machine. ``lost``, ``dup`` and ``progress`` bmc ran out of the 540 s guard of ``formal.mk`` in that run, and their results come from the same ``sby`` tasks run again with a longer guard. The depth of 17 to 20 cycles covers three to four frame decisions, including a gap opened, filled or lost, or a cut-through frame voided and sent again. Scenarios longer than that, such as several gaps open at once with retries, are not covered by the ordering and ledger proofs. ``f_progress_gap`` is not proved: no gap can reach an age of 65 cycles within 40 steps, so the bounded run cannot fail it. The life limit behind it is proved by ``f_sched_life``.
+The times were measured by ``make -f dv/formal/formal.mk formal`` on a shared machine with every proof of a task running side by side, so they are several times the times of a quiet machine. ``lost``, ``dup`` and ``progress`` bmc ran out of the 540 s guard of ``formal.mk`` in that run, and their results come from the same ``sby`` tasks run again with a guard of 1,500 s. The ``progress`` bmc was still solving step 34 when that guard ended it, so ``make formal`` fails on it until it completes on a less loaded machine. The depth of 17 to 20 cycles covers three to four frame decisions, including a gap opened, filled or lost, or a cut-through frame voided and sent again. Scenarios longer than that, such as several gaps open at once with retries, are not covered by the ordering and ledger proofs. ``f_progress_gap`` is not proved: no gap can reach an age of 65 cycles within 40 steps, so the bounded run cannot fail it. The life limit behind it is proved by ``f_sched_life``.
 
 A mutant check was run by hand on a copy of the scheduler harness: with the wait bound of ``f_sched_due`` lowered to 8 cycles, a 14-step bmc fails. Lowered by one cycle (to 13), the proof still passes, because in this harness a request left over from a freed entry has always been accepted before the entry can be made real again.
 
-The retry of the upper part of a split is not bounded by ``REQ_TIMEOUT`` + 5 x (K + 2) cycles after the parent's last accepted request. The upper part takes over a pending retry of its parent and its own wait starts at the split, so the two waits can add up. ``f_progress_attempt`` includes the upper part with the parent's time and holds to its depth of 40 steps, which is too short for that case. The life limit still applies to the upper part.
+The retry of the upper part of a split is not bounded by ``REQ_TIMEOUT`` + 5 x (K + 2) cycles after the parent's last accepted request. The upper part takes over a pending retry of its parent and its own wait starts at the split, so the two waits can add up. ``f_progress_attempt`` includes the upper part with the parent's time and has no failure through step 33, which is too short for that case. The life limit still applies to the upper part.
 
 Not covered
 -----------
