@@ -75,17 +75,34 @@ tail, the walk position and the one-frame undo entry. The replay buffer has
 one row per sequence number with its symbol, link and linked bit. The scan
 pointer, its target and the commit point follow the architecture. The
 fair-value pipeline has a read stage and a write stage with forwarding on
-symbol and physical bank. Live items have priority, then the scan, then the
-walks, and the choice between walks is free.
+symbol and physical bank. Live items have priority, then the candidates of
+the walks, then the scan.
 
-A walk reads one row per clock. When it has read its tail it sends a finish
-step that carries the tail slot, and rows it reads later are decided after
-that step. The finish step flips the symbol only if the chain tail still
-equals the slot it carries. At a good verdict every walk that has read all
-its rows below the frame becomes closing. A live message of a closing
-symbol then waits, a live item that follows another live item waits while a
-closing walk has work, and closing walks go ahead of the scan and the other
-walks.
+Each lagging symbol has a walk context that chases its chain as sfh_spc
+does. A clock has a read stage and a state-bit stage. The read stage works on
+the state at the start of the clock, so it sees a tail written in the
+previous clock, as the tail copy of a context does. It makes one of these
+reads: a relink, which reads the link of the last row read, or a row read,
+which reads a row and its link, or a finish step, which carries the slot of
+the last row read. The link returns in the next clock and is used as the next
+row address when it lies below the mirror of ``expected`` and the row's bank
+is free, and is kept in the context otherwise. A row read at the chain tail
+returns no link. Rows and finish steps go into a candidate queue of two
+entries and are decided at the state-bit stage in a later clock, in the
+order they were read. The finish step flips the symbol only if the chain tail
+still equals the slot it carries. Relinks go first, then closing contexts,
+then the scan, then the other contexts in symbol order, and a row read waits
+while the live row write of the same clock may use its bank.
+
+A context is caught up when it has a row read or kept, keeps no row below the
+mirror, receives no link below the mirror in that clock, and has no relink
+left over from the previous good verdict. At a good verdict every caught-up
+context becomes closing. A live message of a closing symbol then waits, and a
+live item that follows another live item waits while a candidate is queued.
+A bad verdict drops every kept row that came from a link read, and the
+chase resumes from the last row read. A restore that moves the scan pointer
+back restarts every walk at its chain head. A clock in which the record
+stream stalls makes its reads but decides nothing.
 
 A bank holds the number of the last message applied to it. Each write
 carries the value its message expects to find, which is the in-order
@@ -111,9 +128,14 @@ Ownership                                      a provisional write never meets a
                                                a committed path (fill, scan, snapshot) and a
                                                speculative path (provisional, post-gap, walk)
 Provisional bit                                no provisional bit is set while a gap is open
-Walk finish                                    a finish step that flips leaves no row of the chain
-                                               unread, and a closing walk flips within
-                                               2 x (frame length + symbols) clocks of its verdict
+Walk order                                     the rows of a walk are decided from its chain head
+                                               in chain order, and a finish step that flips finds
+                                               every row of the chain decided
+Walk finish                                    a walk whose replay of its last row below a good
+                                               cut-through frame precedes that frame's verdict is
+                                               closing from the verdict until it flips, and flips
+                                               within ``CLOSE_MAX`` counted clocks of the verdict
+                                               (stalled clocks are not counted)
 Chains                                         appended in increasing order, head never past tail,
                                                the scan only pops a chain head
 Deadlock                                       every state has a successor
@@ -122,8 +144,12 @@ Deadlock                                       every state has a successor
 Cover points confirm two open gaps with a speculative symbol, a stored fill
 waiting for the scan, a walk in progress, a restoring symbol under scan, a
 provisional frame appending to a walking symbol, a same-symbol write
-forwarded to the read stage, a live message of a closing symbol held, and a
-finish step that finds the tail moved.
+forwarded to the read stage, a live message of a closing symbol held, a
+finish step that finds the tail moved, a row read behind a finish step of
+its own walk, a relink of a closing walk in flight, a relink left over a
+good verdict, a full candidate queue while the record stream stalls under a
+closing walk, and a walk closed before its last row below the frame is
+decided.
 
 Results
 -------
@@ -160,12 +186,18 @@ checked here. The agent remembers one request at a time and sends one
 snapshot. The symbol of a message is fixed by its number.
 
 The speculation model has one-message gaps, no B-wait and no line B, so it
-never opens a gap while a walk is pending, and decision 6 is not checked.
-A walk step reads and decides its row in one clock. The read stage, the
-candidate queue and the link store latency of the one-row-per-cycle chase
-are not modelled, so the order of a finish step and the rows read after it
-is imposed rather than checked, and the bound is in model clocks, not the
-cycles of the interface.
+never opens a gap while a walk is pending, and decision 6 (the walk that
+meets a new gap) is not checked. The walk chase is modelled with one
+context per lagging symbol, contexts served in symbol order rather than in
+the order they became closing, no start step (a new walk holds its chain
+head as its kept row), and a read stage, candidate queue and candidate
+register folded into a queue of two entries. The undo log of a bad verdict
+is unwound in the verdict's own clock, so relinks held back by a long undo
+are not covered. The scan decides its rows in the clock it reads them and
+only when no walk candidate is queued. The bound is checked in model clocks
+(``CLOSE_MAX`` in the model), not in the cycles of the interface, and the
+40 cycles after a stall of the record stream, which cover the record path
+after the state-bit stage, are not modelled.
 The replay buffer does not wrap and has no window limit. The pipeline has
 two stages instead of the full depth of sfh_fv, so only the forwarding
 between adjacent stages is checked. Snapshot records reach sfh_spc only when
@@ -217,20 +249,26 @@ the plan. They belong in the specification.
    walks, and one with an empty chain becomes clean.
 #. On a bad verdict, a chain whose saved old tail has been popped by the
    scan in the meantime is emptied, because every row left on it belongs to
-   the rejected frame (see the second test case). A walk left with nothing
-   to replay completes at once: it flips ``ver`` if it had rebuilt the other
-   bank and otherwise makes the symbol clean.
+   the rejected frame (see the second test case). The chain of a walking
+   symbol is never emptied this way, because the scan does not pop it. A
+   walk that had read every row below the rejected frame resumes from its
+   last row read, and its next finish step finds the restored tail and
+   flips.
 #. The scan and the walks never read a row of the cut-through frame in
    flight, and the rows of a rejected frame are never read before the
    retransmission rewrites them.
 #. A finish step carries the slot of the tail row it was sent for and flips
-   only if the chain tail still equals it. The model checks this rule, but
-   the case that needs it, a newer row read ahead and queued behind the
-   finish step, lies in the read stage, which the model leaves out.
+   only if the chain tail still equals it. The model reaches the case that
+   needs it, a row appended after the finish step was sent and read behind
+   it, and the step then leaves the symbol lagging.
 #. A walk closes only at a good verdict that finds it caught up, and from
    then on the next live message of its symbol waits for the flip. Holding
    it at an earlier point could wait on a row of the frame in flight, whose
    verdict is behind the held message.
+#. A restore that moves the scan pointer back restarts every walk, which
+   also ends the hold of a closing walk. The finish bound of the interface
+   therefore cannot hold across such a restore (see the fourth test case).
+   The model restarts the bound with the walk.
 
 Test cases from the counterexamples
 -----------------------------------
@@ -311,6 +349,38 @@ Expected outcome   Rows 1 and 2 are skipped because they lie at or below
                    the applied point, and X's committed state stays the
                    snapshot's. No message of X is applied twice or after a
                    later one.
+=================  ========================================================
+
+Restore during a closing walk
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The speculation model found this with the finish bound as the interface
+states it. The trace ended with a walk under the bound that was no longer
+closing, because a restore of another symbol had restarted it. The same
+restart before the verdict leaves a walk that has replayed its last row
+below the frame without a hold at that verdict.
+
+=================  ========================================================
+Situation          Messages 1 and 2 are for symbol X. Gap G1 (0) has been
+                   declared lost, so X and Y are stale, and ``L`` is 0.
+Stimulus           A snapshot for X as of N = 0 arrives, and X is
+                   restoring. Message 1 arrives cut-through with a good
+                   FCS and is logged on X's chain. The scan ends and X
+                   walks. Message 2 for X arrives cut-through with a good
+                   FCS, and the walk replays row 1 before its ``VERDICT``
+                   record, so X is caught up at that verdict. Before X's
+                   ``SYM_COMMIT`` record, a snapshot for Y as of N = 0
+                   arrives, which moves the scan pointer back to 1.
+Expected outcome   By the interface, X's ``SYM_COMMIT`` record goes out at
+                   most ``2n + 40`` cycles after the ``VERDICT`` record of
+                   message 2, because only a bad ``VERDICT``, ``LOST`` or
+                   ``SESSION`` record lifts the bound. The restore restarts
+                   X's walk at row 1 and ends its hold, so with a long
+                   chain and a message of X in every frame the record
+                   comes later. Either the interface lists a restore that
+                   moves the scan pointer back among the exceptions, or a
+                   closing walk keeps its place and its hold across the
+                   restore.
 =================  ========================================================
 
 Running the models

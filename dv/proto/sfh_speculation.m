@@ -2,17 +2,24 @@
 -- cycle. A bank holds the sequence number of the last message applied plus
 -- one, and every write is checked against the in-order predecessor of its
 -- message, so a write that is out of order, repeated or skips a message of
--- its symbol fails at once.
+-- its symbol fails at once. Walks chase their chains through a link port with
+-- one clock of latency and send rows and finish steps through a candidate
+-- queue to the state-bit stage.
+--
+-- run: NGAP=2 LOSSES=0
+-- run: NGAP=1 LOSSES=1
 
 const
   MAXSEQ : 3;
   NSYM : 2;
   NGAP : 2;
+  -- lost gaps and snapshots on (1) or off (0)
+  LOSSES : 1;
   CTMAX : 2;
-  -- clocks from a good verdict to the flip of a walk it closed: the rows of
-  -- that frame and one finish step per symbol, each of which may wait one
-  -- clock behind a live item
-  CLOSE_MAX : 2 * (CTMAX + NSYM);
+  -- read stage, queue and candidate register in one
+  QMAX : 2;
+  -- counted clocks from a good verdict to the flip of a walk it closed
+  CLOSE_MAX : 2 * (CTMAX + NSYM + QMAX) + 2;
 
 type
   seq_t : 0..MAXSEQ;
@@ -20,12 +27,21 @@ type
   sym_t : 0..NSYM - 1;
   bank_t : 0..1;
   gap_id : 0..NGAP - 1;
+  sym_flags : array [sym_t] of boolean;
 
   sym_state : enum { st_clean, st_spec, st_poisoned, st_lagging,
                      st_restoring, st_stale };
   item_kind : enum { it_msg, it_verdict, it_gap, it_lost, it_snap };
   msg_class : enum { cl_prov, cl_post, cl_fill };
   path_t : enum { pa_prov, pa_post, pa_fill, pa_scan, pa_walk, pa_snap };
+  cand_kind : enum { ca_row, ca_fin };
+  decide_t : enum { dk_live, dk_cand, dk_scan, dk_scan_end, dk_idle, dk_stall };
+
+  cand : record
+    kind : cand_kind;
+    sym : sym_t;
+    slot : seq_t;
+  end;
 
   in_item : record
     kind : item_kind;
@@ -77,12 +93,35 @@ var
   built : array [sym_t] of boolean;
   head : array [sym_t] of ptr_t;
   tail : array [sym_t] of ptr_t;
-  walk_ptr : array [sym_t] of ptr_t;
   closing : array [sym_t] of boolean;
-  close_age : array [sym_t] of 0..CLOSE_MAX;
-  fin_pend : array [sym_t] of boolean;
-  fin_slot : array [sym_t] of ptr_t;
   last_live : boolean;
+
+  -- walk finish bound: running since a good verdict, and the last row
+  -- replayed since the symbol became lagging
+  due : array [sym_t] of boolean;
+  due_age : array [sym_t] of 0..CLOSE_MAX;
+  replayed : array [sym_t] of ptr_t;
+
+  -- walk contexts, one per lagging symbol: last row read, next row kept,
+  -- finish step in flight, last row decided, relink left over a frame end
+  c_read : array [sym_t] of boolean;
+  c_row : array [sym_t] of seq_t;
+  c_have : array [sym_t] of boolean;
+  c_next : array [sym_t] of ptr_t;
+  c_fin : array [sym_t] of boolean;
+  c_done : array [sym_t] of ptr_t;
+  c_late : array [sym_t] of boolean;
+
+  -- link read in flight, with the value the link store returns
+  lk_valid : boolean;
+  lk_ok : boolean;
+  lk_sym : sym_t;
+  lk_row : seq_t;
+  lk_val : ptr_t;
+
+  -- candidates between the read stage and the state-bit stage
+  q_count : 0..QMAX;
+  queue : array [0..QMAX - 1] of cand;
   row_written : array [seq_t] of boolean;
   row_linked : array [seq_t] of boolean;
   row_sym : array [seq_t] of sym_t;
@@ -193,7 +232,6 @@ procedure clear_chain(s : sym_t);
 begin
   head[s] := none();
   tail[s] := none();
-  walk_ptr[s] := none();
   for n : seq_t do
     if row_written[n] & row_sym[n] = s & row_linked[n] then
       row_linked[n] := false;
@@ -219,9 +257,6 @@ begin
   else
     assert tail[s] < n "chain appended out of order";
     next_row[tail[s]] := n;
-  endif;
-  if st[s] = st_lagging & walk_ptr[s] = none() then
-    walk_ptr[s] := n;
   endif;
   tail[s] := n;
 end;
@@ -250,22 +285,66 @@ end;
 procedure end_closing(s : sym_t);
 begin
   closing[s] := false;
-  undefine close_age[s];
 end;
 
-procedure end_finish(s : sym_t);
+procedure end_due(s : sym_t);
 begin
-  fin_pend[s] := false;
-  undefine fin_slot[s];
+  due[s] := false;
+  undefine due_age[s];
+end;
+
+-- a context that ends drops its candidates and its link read
+procedure end_walk(s : sym_t);
+var k : 0..QMAX;
+begin
+  k := 0;
+  for i : 0..QMAX - 1 do
+    if i < q_count then
+      if queue[i].sym != s then
+        queue[k] := queue[i];
+        k := k + 1;
+      endif;
+    endif;
+  endfor;
+  for i : 0..QMAX - 1 do
+    if i >= k then
+      undefine queue[i];
+    endif;
+  endfor;
+  q_count := k;
+  if lk_valid & lk_sym = s then
+    lk_valid := false;
+  endif;
+  c_read[s] := false;
+  undefine c_row[s];
+  c_have[s] := false;
+  undefine c_next[s];
+  c_fin[s] := false;
+  undefine c_done[s];
+  c_late[s] := false;
+  end_closing(s);
+end;
+
+-- a walk starts, or restarts, at its chain head
+procedure start_walk(s : sym_t);
+begin
+  end_walk(s);
+  c_have[s] := true;
+  c_next[s] := head[s];
+  c_done[s] := none();
+  built[s] := false;
 end;
 
 procedure make_stale(s : sym_t);
 begin
+  if st[s] = st_lagging then
+    end_walk(s);
+  endif;
   clear_chain(s);
   st[s] := st_stale;
   built[s] := false;
-  end_closing(s);
-  end_finish(s);
+  end_due(s);
+  replayed[s] := none();
 end;
 
 function any_closing() : boolean;
@@ -371,7 +450,23 @@ begin
   endif;
 end;
 
-procedure accept_item(m : in_item);
+-- the replay record of the last row of the chain below n has gone out
+function replayed_below(s : sym_t; n : ptr_t) : boolean;
+var r : ptr_t;
+var last : ptr_t;
+begin
+  last := none();
+  r := head[s];
+  while r != none() do
+    if r < n then
+      last := r;
+    endif;
+    r := next_row[r];
+  endwhile;
+  return last != none() & replayed[s] != none() & replayed[s] >= last;
+end;
+
+procedure accept_item(m : in_item; caught : sym_flags);
 var had_gap : boolean;
 begin
   had_gap := gap_open();
@@ -384,12 +479,16 @@ begin
         if prov[s] then
           ver[s] := 1 - ver[s];
         endif;
-        -- a walk that has read every row below the frame closes: live items
-        -- wait until it has flipped
-        if st[s] = st_lagging
-           & (walk_ptr[s] = none() | walk_ptr[s] >= ct_first) then
-          closing[s] := true;
-          close_age[s] := 0;
+        -- the bound of the interface starts once the last row below the
+        -- frame has been replayed
+        if st[s] = st_lagging then
+          if !due[s] & replayed_below(s, ct_first) then
+            due[s] := true;
+            due_age[s] := 0;
+          endif;
+          if caught[s] then
+            closing[s] := true;
+          endif;
         endif;
       else
         if undo_valid[s] then
@@ -406,21 +505,12 @@ begin
           else
             next_row[tail[s]] := none();
           endif;
-          if walk_ptr[s] != none() & walk_ptr[s] >= ct_first then
-            walk_ptr[s] := none();
-          endif;
-          -- a walk left with nothing to replay completes here
-          if st[s] = st_lagging & walk_ptr[s] = none() then
-            if built[s] then
-              ver[s] := 1 - ver[s];
-            endif;
-            st[s] := st_clean;
-            built[s] := false;
-            clear_chain(s);
-            end_closing(s);
-            end_finish(s);
-          endif;
+          assert !(st[s] = st_lagging & head[s] = none())
+            "bad verdict empties the chain of a walk";
         endif;
+      endif;
+      if !m.good then
+        end_due(s);
       endif;
       prov[s] := false;
       undo_valid[s] := false;
@@ -460,9 +550,19 @@ begin
     issue(m.sym, ver[m.sym], ver[m.sym], m.seq, pa_snap,
           ref_before(m.sym, m.seq + 1), false);
     st[m.sym] := st_restoring;
-    -- logged rows above the snapshot point may lie below the scan pointer
+    -- logged rows above the snapshot point may lie below the scan pointer,
+    -- and moving it back restarts every walk at its chain head. The restart
+    -- drops the hold of a caught-up walk, which the finish bound of the
+    -- interface does not allow for, so the bound restarts with the walk.
     if m.seq + 1 < scan_ptr then
       scan_ptr := m.seq + 1;
+      for s : sym_t do
+        if st[s] = st_lagging then
+          start_walk(s);
+          end_due(s);
+          replayed[s] := none();
+        endif;
+      endfor;
     endif;
     scanning := true;
     for n : seq_t do
@@ -489,9 +589,6 @@ begin
       if row_linked[n] then
         assert head[s] = n "scan applied a linked row that is not the chain head";
         head[s] := next_row[n];
-        if walk_ptr[s] = n then
-          walk_ptr[s] := next_row[n];
-        endif;
         row_linked[n] := false;
         next_row[n] := none();
         if head[s] = none() then
@@ -512,8 +609,8 @@ begin
         st[s] := st_clean;
       else
         st[s] := st_lagging;
-        walk_ptr[s] := head[s];
-        built[s] := false;
+        replayed[s] := none();
+        start_walk(s);
       endif;
     endif;
   endfor;
@@ -521,11 +618,15 @@ begin
   scan_to := expd;
 end;
 
-procedure walk_step(s : sym_t);
-var n : seq_t;
+-- a row reaches the state-bit stage: the first row reads the committed bank
+procedure walk_row(s : sym_t; n : seq_t);
 var b : bank_t;
 begin
-  n := walk_ptr[s];
+  if c_done[s] = none() then
+    assert head[s] = n "walk does not start at its chain head";
+  else
+    assert next_row[c_done[s]] = n "walk row out of chain order";
+  endif;
   b := 1 - ver[s];
   if built[s] then
     issue(s, b, b, n, pa_walk, n + 1, true);
@@ -533,57 +634,122 @@ begin
     issue(s, ver[s], b, n, pa_walk, n + 1, true);
   endif;
   built[s] := true;
-  walk_ptr[s] := next_row[n];
+  c_done[s] := n;
+  if replayed[s] = none() | replayed[s] < n then
+    replayed[s] := n;
+  endif;
 end;
 
--- finish step at the state-bit stage: it flips only if the tail is still the
--- row it was sent for
-procedure walk_finish(s : sym_t);
+-- a finish step flips only if the tail is still the row it carries
+procedure walk_finish(s : sym_t; slot : seq_t);
 begin
-  if st[s] = st_lagging & tail[s] = fin_slot[s] then
-    assert walk_ptr[s] = none() "finish step flips with a row unread";
+  if tail[s] = slot then
+    assert c_done[s] = tail[s] "finish step flips with a row of the chain not replayed";
     assert built[s] "walk finishes without a row replayed";
     ver[s] := 1 - ver[s];
     st[s] := st_clean;
     built[s] := false;
+    end_walk(s);
     clear_chain(s);
-    end_closing(s);
+    end_due(s);
+    replayed[s] := none();
+  else
+    c_fin[s] := false;
   endif;
-  end_finish(s);
 end;
 
-function walk_at_tail(s : sym_t) : boolean;
+procedure pop_cand();
 begin
-  return st[s] = st_lagging & walk_ptr[s] = none();
+  for i : 0..QMAX - 2 do
+    queue[i] := queue[i + 1];
+  endfor;
+  undefine queue[QMAX - 1];
+  q_count := q_count - 1;
 end;
 
-function walk_ready(s : sym_t) : boolean;
+procedure decide_cand();
+var e : cand;
 begin
-  return st[s] = st_lagging & walk_ptr[s] != none()
-         & !(ct_active & walk_ptr[s] >= ct_first);
+  e := queue[0];
+  pop_cand();
+  assert st[e.sym] = st_lagging "candidate of an ended walk decided";
+  if e.kind = ca_row then
+    walk_row(e.sym, e.slot);
+  else
+    walk_finish(e.sym, e.slot);
+  endif;
 end;
 
--- a closing walk has a row or a finish step to decide, or a finish to send
-function closing_ready() : boolean;
+-- mirror of expected: rows of the cut-through frame in flight lie above it
+function mirror() : ptr_t;
 begin
-  return exists s : sym_t do
-    closing[s] & ((walk_ready(s) & !fin_pend[s]) | fin_pend[s] | walk_at_tail(s))
-  endexists;
+  if ct_active | (inq_valid & inq.kind = it_verdict) then
+    return ct_first;
+  endif;
+  return expd;
 end;
 
--- the live item waits: its symbol is closing, or it follows a live item
--- while a closing walk has work
+function scan_can_step() : boolean;
+begin
+  return (scanning | gap_open()) & scan_ptr < scan_limit()
+         & !(ct_active & scan_ptr >= ct_first);
+end;
+
+function scan_can_end() : boolean;
+begin
+  return scanning & !gap_open() & scan_ptr >= scan_to & !ct_active;
+end;
+
+function arrives(s : sym_t) : boolean;
+begin
+  return lk_valid & lk_ok & lk_sym = s & st[s] = st_lagging;
+end;
+
+-- a row is ready to read: a kept next row below the mirror, or a link that
+-- returns this clock
+function row_ready(s : sym_t) : boolean;
+begin
+  if st[s] != st_lagging then
+    return false;
+  endif;
+  if c_have[s] then
+    return c_next[s] < mirror();
+  endif;
+  return arrives(s);
+end;
+
+function fin_ready(s : sym_t) : boolean;
+begin
+  return st[s] = st_lagging & c_read[s] & !c_have[s] & !arrives(s) & !c_fin[s]
+         & c_row[s] = tail[s];
+end;
+
+function relink_ready(s : sym_t) : boolean;
+begin
+  return st[s] = st_lagging & c_read[s] & !c_have[s] & !arrives(s) & c_row[s] != tail[s];
+end;
+
+function caught_up(s : sym_t) : boolean;
+begin
+  return st[s] = st_lagging & (c_read[s] | c_have[s])
+         & !(c_have[s] & c_next[s] < mirror())
+         & !(arrives(s) & lk_val < mirror()) & !c_late[s];
+end;
+
+-- the live item waits: a message of a closing symbol, or a live item after a
+-- live item while a closing walk is open and a candidate is ready
 function live_waits() : boolean;
 begin
-  return (inq.kind = it_msg & closing[inq.sym])
-         | (last_live & closing_ready());
+  if !any_closing() then
+    return false;
+  endif;
+  return (inq.kind = it_msg & closing[inq.sym]) | (last_live & q_count > 0);
 end;
 
 function live_goes() : boolean;
 begin
   return inq_valid & !live_waits();
 end;
-
 
 -- one cycle of the pipeline
 function committed_path(p : path_t) : boolean;
@@ -658,17 +824,32 @@ begin
     built[s] := false;
     head[s] := MAXSEQ + 1;
     tail[s] := MAXSEQ + 1;
-    walk_ptr[s] := MAXSEQ + 1;
     closing[s] := false;
-    undefine close_age[s];
-    fin_pend[s] := false;
-    undefine fin_slot[s];
+    due[s] := false;
+    undefine due_age[s];
+    replayed[s] := MAXSEQ + 1;
+    c_read[s] := false;
+    undefine c_row[s];
+    c_have[s] := false;
+    undefine c_next[s];
+    c_fin[s] := false;
+    undefine c_done[s];
+    c_late[s] := false;
     undo_valid[s] := false;
     undefine undo_tail[s];
     bank[s][0] := 0;
     bank[s][1] := 0;
   endfor;
   last_live := false;
+  lk_valid := false;
+  lk_ok := false;
+  undefine lk_sym;
+  undefine lk_row;
+  undefine lk_val;
+  q_count := 0;
+  for i : 0..QMAX - 1 do
+    undefine queue[i];
+  endfor;
   expd := 0;
   scan_ptr := 0;
   scan_to := 0;
@@ -798,7 +979,7 @@ ruleset g : gap_id do
   end;
 
   rule "gap declared lost"
-    !inq_valid & !ct_active & arb_gaps[g].open
+    LOSSES = 1 & !inq_valid & !ct_active & arb_gaps[g].open
   ==>
   begin
     for n : seq_t do
@@ -823,7 +1004,7 @@ endruleset;
 
 ruleset s : sym_t; n : seq_t do
   rule "snapshot record"
-    !inq_valid & !ct_active & st[s] = st_stale & n < arb_expd
+    LOSSES = 1 & !inq_valid & !ct_active & st[s] = st_stale & n < arb_expd
     & n + 1 >= lost_high
   ==>
   begin
@@ -837,7 +1018,7 @@ ruleset s : sym_t; n : seq_t do
   end;
 endruleset;
 
--- clock: live items first, then scan, then walks
+-- clock: live items first, then candidates, then the scan
 
 -- a bank that nothing reads is cleared so that dead values do not multiply
 -- the state count
@@ -860,90 +1041,256 @@ begin
   if !scanning & !gap_open() then
     scan_to := scan_ptr;
   endif;
-  last_live := false;
+  if lk_valid & !lk_ok then
+    lk_valid := false;
+  endif;
+  if !lk_valid then
+    lk_ok := false;
+    undefine lk_sym;
+    undefine lk_row;
+    undefine lk_val;
+  endif;
+end;
+
+-- the read stage works on the state at the start of the clock and takes
+-- effect after the decision: a relink first, then closing walks, then the
+-- scan, then the other walks, in symbol order. A read of a row waits when the
+-- live row write of the clock uses its bank (blk).
+procedure clock(d : decide_t; blk : boolean);
+var caught : sym_flags;
+var relink : boolean;
+var rl_sym : sym_t;
+var rd : boolean;
+var rd_row : boolean;
+var rd_sym : sym_t;
+var rd_slot : seq_t;
+var rd_tail : boolean;
+var rd_link : ptr_t;
+var close_want : boolean;
+var scan_first : boolean;
+var arr : sym_flags;
+var relink_ok : sym_flags;
+var arr_val : ptr_t;
+var room : boolean;
+var rollback : boolean;
+var flush : boolean;
+var was_lagging : sym_flags;
+var live_msg : boolean;
+begin
+  -- read stage, from the state at the start of the clock
   for s : sym_t do
-    if closing[s] then
-      assert close_age[s] < CLOSE_MAX "closing walk not finished within the bound";
-      close_age[s] := close_age[s] + 1;
+    caught[s] := caught_up(s);
+    arr[s] := arrives(s);
+    relink_ok[s] := relink_ready(s);
+  endfor;
+  if lk_valid then
+    arr_val := lk_val;
+  else
+    arr_val := none();
+  endif;
+  relink := false;
+  undefine rl_sym;
+  for s : sym_t do
+    if !relink & closing[s] & relink_ready(s) then
+      relink := true;
+      rl_sym := s;
     endif;
   endfor;
-end;
+  for s : sym_t do
+    if !relink & relink_ready(s) then
+      relink := true;
+      rl_sym := s;
+    endif;
+  endfor;
+  room := q_count < QMAX;
+  close_want := exists s : sym_t do
+    closing[s] & (row_ready(s) | fin_ready(s))
+  endexists;
+  scan_first := scan_can_step() | scan_can_end();
+  rd := false;
+  rd_row := false;
+  undefine rd_sym;
+  undefine rd_slot;
+  undefine rd_tail;
+  undefine rd_link;
+  if room then
+    for s : sym_t do
+      if !rd & (closing[s] | (!close_want & !scan_first))
+         & ((row_ready(s) & !relink) | fin_ready(s)) then
+        rd := true;
+        rd_sym := s;
+        rd_row := row_ready(s) & !relink;
+      endif;
+    endfor;
+  endif;
+  if rd & rd_row then
+    if c_have[rd_sym] then
+      rd_slot := c_next[rd_sym];
+    else
+      rd_slot := arr_val;
+    endif;
+    -- a returning link beyond the mirror is kept, and so is one whose bank
+    -- is busy
+    if !(rd_slot < mirror()) | blk then
+      rd := false;
+      undefine rd_slot;
+    else
+      rd_tail := rd_slot = tail[rd_sym];
+      rd_link := next_row[rd_slot];
+    endif;
+  endif;
+  if rd & !rd_row then
+    rd_slot := c_row[rd_sym];
+  endif;
+  if relink then
+    rd_link := next_row[c_row[rl_sym]];
+  endif;
+  live_msg := d = dk_live & inq.kind = it_msg;
 
-rule "clock, live item"
-  live_goes()
-==>
-begin
-  advance();
-  accept_item(inq);
-  inq_valid := false;
-  undefine inq;
-  canonical();
-  last_live := any_closing();
-end;
-
-rule "clock, scan"
-  !live_goes() & !closing_ready() & (scanning | gap_open()) & scan_ptr < scan_limit()
-  & !(ct_active & scan_ptr >= ct_first)
-==>
-begin
-  advance();
-  scan_step();
-  canonical();
-end;
-
-rule "clock, scan ends"
-  !live_goes() & !closing_ready() & scanning & !gap_open() & scan_ptr >= scan_to & !ct_active
-==>
-begin
-  advance();
-  scan_finish();
-  canonical();
-end;
-
-ruleset s : sym_t do
-  rule "clock, walk"
-    !live_goes() & !closing_ready() & walk_ready(s) & !fin_pend[s] & !scanning
-  ==>
-  begin
+  -- state-bit stage
+  for s : sym_t do
+    was_lagging[s] := st[s] = st_lagging;
+  endfor;
+  rollback := d = dk_live & inq.kind = it_verdict & !inq.good;
+  flush := d = dk_live & inq.kind = it_snap & inq.seq + 1 < scan_ptr;
+  if d != dk_stall then
     advance();
-    walk_step(s);
-    canonical();
-  end;
+  endif;
+  switch d
+  case dk_live:
+    accept_item(inq, caught);
+    -- a relink left over a frame end keeps the walk from closing at the next
+    if inq.kind = it_verdict & inq.good then
+      for s : sym_t do
+        if st[s] = st_lagging & relink_ok[s] & !(relink & rl_sym = s) then
+          c_late[s] := true;
+        endif;
+      endfor;
+    endif;
+    inq_valid := false;
+    undefine inq;
+  case dk_cand:
+    decide_cand();
+  case dk_scan:
+    scan_step();
+  case dk_scan_end:
+    scan_finish();
+  else
+  endswitch;
 
-  rule "walk sends its finish step"
-    walk_at_tail(s) & !fin_pend[s]
+  -- link returning this clock is kept when no row read takes it, and a bad
+  -- verdict or a flush drops it
+  if lk_valid then
+    if arr[lk_sym] & st[lk_sym] = st_lagging & !rollback & !flush then
+      c_have[lk_sym] := true;
+      c_next[lk_sym] := arr_val;
+    endif;
+  endif;
+  lk_valid := false;
+  if rollback then
+    for s : sym_t do
+      if st[s] = st_lagging & c_read[s] then
+        c_have[s] := false;
+        undefine c_next[s];
+      endif;
+    endfor;
+  endif;
+
+  -- read stage results, for walks still running
+  if !rollback & !flush then
+    if relink then
+      if st[rl_sym] = st_lagging & was_lagging[rl_sym] then
+        lk_valid := true;
+        lk_ok := true;
+        lk_sym := rl_sym;
+        lk_row := c_row[rl_sym];
+        lk_val := rd_link;
+        c_late[rl_sym] := false;
+      endif;
+    endif;
+    if rd then
+      if st[rd_sym] = st_lagging & was_lagging[rd_sym] then
+        assert q_count < QMAX "candidate queue overflow";
+        queue[q_count].sym := rd_sym;
+        queue[q_count].slot := rd_slot;
+        if rd_row then
+          queue[q_count].kind := ca_row;
+          c_have[rd_sym] := false;
+          undefine c_next[rd_sym];
+          c_read[rd_sym] := true;
+          c_row[rd_sym] := rd_slot;
+          if !rd_tail then
+            lk_valid := true;
+            lk_ok := true;
+            lk_sym := rd_sym;
+            lk_row := rd_slot;
+            lk_val := rd_link;
+          endif;
+        else
+          queue[q_count].kind := ca_fin;
+          c_fin[rd_sym] := true;
+        endif;
+        q_count := q_count + 1;
+      endif;
+    endif;
+  endif;
+
+  canonical();
+  last_live := d = dk_live & any_closing();
+  if d != dk_stall then
+    for s : sym_t do
+      if due[s] then
+        assert due_age[s] < CLOSE_MAX - 1 "caught-up walk not finished within the bound";
+        due_age[s] := due_age[s] + 1;
+      endif;
+    endfor;
+  endif;
+end;
+
+ruleset blk : boolean do
+  rule "clock, live item"
+    live_goes() & (!blk | inq.kind = it_msg)
   ==>
   begin
-    fin_pend[s] := true;
-    fin_slot[s] := tail[s];
-  end;
-
-  rule "clock, finish step"
-    !live_goes() & fin_pend[s] & (closing[s] | !closing_ready())
-  ==>
-  begin
-    advance();
-    walk_finish(s);
-    canonical();
-  end;
-
-  -- a closing walk reads ahead of the scan and the other walks
-  rule "clock, closing walk"
-    !live_goes() & closing[s] & walk_ready(s) & !fin_pend[s]
-  ==>
-  begin
-    advance();
-    walk_step(s);
-    canonical();
+    clock(dk_live, blk);
   end;
 endruleset;
 
-rule "clock, idle"
-  !inq_valid & !closing_ready() & !pipe_empty()
+rule "clock, candidate"
+  !live_goes() & q_count > 0
 ==>
 begin
-  advance();
-  canonical();
+  clock(dk_cand, false);
+end;
+
+rule "clock, scan"
+  !live_goes() & q_count = 0 & scan_can_step()
+==>
+begin
+  clock(dk_scan, false);
+end;
+
+rule "clock, scan ends"
+  !live_goes() & q_count = 0 & !scan_can_step() & scan_can_end()
+==>
+begin
+  clock(dk_scan_end, false);
+end;
+
+rule "clock, idle"
+  !live_goes() & q_count = 0 & !scan_can_step() & !scan_can_end()
+  & (!pipe_empty() | lk_valid | walk_pending())
+==>
+begin
+  clock(dk_idle, false);
+end;
+
+-- the record stream stalls: nothing is decided and the clock is not counted
+rule "clock, stall"
+  exists s : sym_t do due[s] endexists
+==>
+begin
+  clock(dk_stall, false);
 end;
 
 rule "stream finished"
@@ -974,6 +1321,11 @@ invariant "speculative symbols hold every pending row"
       st[s] = st_spec -> bank[s][1 - ver[s]] = ref_seen(s, expd)
     endforall;
 
+invariant "a walk under the finish bound is closed"
+  forall s : sym_t do
+    due[s] -> closing[s]
+  endforall;
+
 invariant "provisional only with no real gap"
   forall s : sym_t do
     prov[s] -> !gap_open()
@@ -986,9 +1338,10 @@ invariant "chains are ordered"
 
 -- reachability of the colliding cases
 
+-- covers of the other configuration are met trivially
 cover "two gaps open with a speculative symbol"
-  gaps[0].open & gaps[1].open
-  & exists s : sym_t do st[s] = st_spec endexists;
+  NGAP = 1 | (gaps[0].open & gaps[NGAP - 1].open
+              & exists s : sym_t do st[s] = st_spec endexists);
 
 cover "stored fill waits for the scan"
   gap_open() & exists s : sym_t do st[s] = st_poisoned endexists;
@@ -1000,10 +1353,25 @@ cover "live item of a closing symbol held"
   inq_valid & inq.kind = it_msg & closing[inq.sym];
 
 cover "finish step finds the tail moved"
-  exists s : sym_t do fin_pend[s] & st[s] = st_lagging & tail[s] != fin_slot[s] endexists;
+  exists i : 0..QMAX - 1 do
+    i < q_count & queue[i].kind = ca_fin & tail[queue[i].sym] != queue[i].slot
+  endexists;
+
+cover "row read behind a finish step of its walk"
+  q_count = 2 & queue[0].kind = ca_fin & queue[1].kind = ca_row
+  & queue[0].sym = queue[1].sym;
+
+cover "relink of a closing walk in flight"
+  lk_valid & closing[lk_sym] & c_row[lk_sym] = lk_row & !c_have[lk_sym];
+
+cover "record stream stalls under a closing walk"
+  exists s : sym_t do due[s] & closing[s] & q_count = QMAX endexists;
+
+cover "walk closed before its last row below the frame is decided"
+  exists s : sym_t do closing[s] & !due[s] endexists;
 
 cover "restoring symbol under scan"
-  scanning & exists s : sym_t do st[s] = st_restoring endexists;
+  LOSSES = 0 | (scanning & exists s : sym_t do st[s] = st_restoring endexists);
 
 cover "provisional frame appends to a walking symbol"
   exists s : sym_t do undo_valid[s] & st[s] = st_lagging endexists;
