@@ -28,7 +28,7 @@ Table
    * - ``test``
      - Bench, test and seed that should catch the fault: ``top/NAME:SEED`` for the top-level testbench, ``fv/NAME:SEED`` for ``make unit-fv`` and ``spc/NAME:SEED`` for ``make unit-spc``.
    * - ``note``
-     - Empty, or ``waived:`` and the reason for a waived survivor.
+     - Empty, ``waived:`` and the reason for a waived survivor, or ``equivalent:`` and the module in which ``eqy`` proves the mutant equivalent.
 
 The table was committed before any run. A row leaves it only if it does not build or its line is gone, and later draws only add rows. The ``old`` and ``new`` text of a drawn row is never edited.
 
@@ -85,7 +85,9 @@ Operators
 Running
 =======
 
-``dv/mutants/run.sh all`` first builds the unmutated tree once per bench in the table and runs every named test there. A row whose test does not pass on the unmutated tree is reported as not run, because its result would mean nothing. The rows then run three at a time. For each row the runner copies the tree (without ``build`` and ``.git``), looks up the line that reads as the ``old`` text (the one nearest the drawn line number, because edits above it move lines), replaces it with the ``new`` text, builds the bench with its own make rule (``tb-build``, or ``unit-fv`` and ``unit-spc`` with an empty run list) and runs the test with the seed and plusargs of its suite. ``run.sh ID...`` runs single rows and ``run.sh baseline`` only the unmutated tree.
+``dv/mutants/run.sh all`` first builds the unmutated tree once per bench named by the selected rows and runs every named test there. A row whose test does not pass on the unmutated tree is reported as not run, because its result would mean nothing. The rows then run three at a time. For each row the runner copies the tree (without ``build`` and ``.git``), looks up the line that reads as the ``old`` text (the one nearest the drawn line number, because edits above it move lines), replaces it with the ``new`` text, builds the bench with its own make rule (``tb-build``, or ``unit-fv`` and ``unit-spc`` with an empty run list, two compile jobs each unless ``MUTANT_BUILD_JOBS`` says otherwise, through ``ccache`` when it is installed) and runs the test with the seed and plusargs of its suite. ``-u`` selects rows by unit and ``-b`` by the bench of their test. ``run.sh ID...`` runs single rows against the unmutated results already in the build directory, and ``run.sh baseline`` runs only the unmutated tree.
+
+A survivor whose note reads ``equivalent: MODULE`` is compared with ``eqy`` against the unmutated tree, with ``MODULE`` as the top of both sides and the file lists of its unit and of ``rtl/common``. The row counts as equivalent only when ``eqy`` passes, and otherwise it stays a survivor.
 
 .. list-table::
    :header-rows: 1
@@ -97,14 +99,21 @@ Running
      - The test printed ``FAIL`` (its cycle watchdog included), or a bound checker assertion stopped the simulation.
    * - ``SURVIVED``
      - The test printed ``PASS`` and exited with status zero.
+   * - ``EQUIVALENT``
+     - The row survived and ``eqy`` proved the module named in its note unchanged.
    * - ``NOT-RUN``
      - The build failed, the test hit the wall-clock limit, gave no result line, or does not pass on the unmutated tree.
    * - ``LINE-GONE``
      - No line of the file reads as the ``old`` text any more. It counts as not run.
 
-The wall-clock limit is 900 s for a top-level test and 300 s for a unit test. The top-level limit is above the suite's, because the testbench's watchdog of 600,000 cycles takes about 300 s at the simulation speed of this testbench, and a hang must end at the watchdog to count as caught. The limits can be changed with ``MUTANT_TOP_LIMIT`` and ``MUTANT_UNIT_LIMIT``. The run ends with ``N killed, N survived, N not run``.
+The wall-clock limit is 900 s for a top-level test and 300 s for a unit test. The top-level limit is above the suite's, because the testbench's watchdog of 600,000 cycles takes about 300 s at the simulation speed of this testbench, and a hang must end at the watchdog to count as caught. The limits can be changed with ``MUTANT_TOP_LIMIT`` and ``MUTANT_UNIT_LIMIT``. The run ends with ``N killed, N proved equivalent, N survived, N not run``.
 
-``make mutants`` (``dv/mutants/mutants.mk``) runs the rows of the units in ``MUTANTS_UNITS`` and fails when a row survives without a waiver or does not run. A unit is added to ``MUTANTS_UNITS`` once its own tests pass.
+Make targets
+------------
+
+``make mutants-ci`` runs every row whose test is on a unit bench (``fv/`` or ``spc/``). It is part of ``make test`` and therefore of CI. It fails when a row survives without a waiver, does not run, or survives after ``eqy`` failed to prove it equivalent, so a row that was killed and survives after a change of the RTL or the test fails CI. It builds the unmutated ``unit-fv`` and ``unit-spc`` benches and one bench per row, four rows at a time with two compile jobs each (``MUTANTS_CI_JOBS``, ``MUTANTS_CI_BUILD_JOBS``), under ``build/mutants_ci``.
+
+The rows whose test is on the top-level testbench stay out of CI. Each of them needs a full build of the top-level testbench, which takes several minutes, and a run of up to 900 s. ``make mutants`` runs the rows of the units in ``MUTANTS_UNITS``, the top-level rows included, outside CI, and fails like ``mutants-ci``. A unit is added to ``MUTANTS_UNITS`` once its own tests pass.
 
 Results
 =======

@@ -66,12 +66,23 @@ time: a cut-through frame of one or two provisional messages followed by its
 verdict, a gap marker, post-gap messages, fills, a lost marker or a snapshot
 record. A frame whose verdict will be bad may carry a wrong symbol in any
 message, which covers a corrupted locator. Messages are numbered 0 to 3 for
-two symbols, and up to two gaps of one message each are open at once.
+two symbols.
+
+The model runs in two configurations, each listed in a ``-- run:`` line of
+the model and set by ``run_model.sh`` in a copy under ``build/proto``. The
+first has two gap entries and no lost gaps or snapshots (``NGAP=2
+LOSSES=0``), so walks start from poisoned symbols. The second has one gap
+entry with lost gaps and snapshots (``NGAP=1 LOSSES=1``), so walks start
+from restoring symbols and meet restores. Both together with the chase
+below did not fit in the memory of the build machine, so two open gaps are
+not checked together with lost gaps and snapshots. The third test case below
+needs both, and was found by the earlier form of the model, in which a walk
+read and decided one row per clock and both were present.
 
 The block side holds, for each symbol, its state (clean, speculative,
 poisoned, lagging, restoring, stale), ``ver``, the provisional bit, a bit
 telling that the other bank has been rebuilt by a walk, the chain head and
-tail, the walk position and the one-frame undo entry. The replay buffer has
+tail, the walk context and the one-frame undo entry. The replay buffer has
 one row per sequence number with its symbol, link and linked bit. The scan
 pointer, its target and the commit point follow the architecture. The
 fair-value pipeline has a read stage and a write stage with forwarding on
@@ -156,22 +167,31 @@ Results
 
 Both models were run with ``dv/proto/run_model.sh``, the script behind
 ``make model`` (rumur 2025.02.02, two verifier threads, ``gcc -O2 -mcx16``).
-The times are the verifier's wall-clock times on the project build machine,
-without translation and compilation. The speculation model needs about
-1.2 GB of memory.
+The times are the verifier's wall-clock times without translation and
+compilation. The gap model was run on the project build machine. The
+speculation model was run on a build machine shared with other jobs (a load
+average above 20 on 8 cores), so its times are upper bounds. Its second
+configuration needs about 450 MB of memory.
 
-=========================  ============  ================  ========  ======
-Model                      States        Rules fired       Time      Result
-=========================  ============  ================  ========  ======
-sfh_gap_protocol           1,594,391     8,687,591         35 s      pass
-sfh_speculation            17,089,857    32,316,832        129 s     pass
-=========================  ============  ================  ========  ======
+=================================  ============  ================  ========  ======
+Model                              States        Rules fired       Time      Result
+=================================  ============  ================  ========  ======
+sfh_gap_protocol                   1,594,391     8,687,591         35 s      pass
+sfh_speculation, NGAP=2 LOSSES=0   212,019       410,992           8 s       pass
+sfh_speculation, NGAP=1 LOSSES=1   4,698,282     8,794,087         184 s     pass
+=================================  ============  ================  ========  ======
 
 The gap model with numbers 0 to 4 did not finish within 300 seconds (more
 than 18 million states explored), so the model uses 0 to 3. The speculation
-model first ran past 300 seconds as well (more than 38 million states). It
-now clears every bank that nothing reads after each cycle, which brought it
-to the figure above without removing any behaviour.
+model clears every bank that nothing reads after each cycle, and every field
+of a walk context, link read or queue entry that is not in use. With the
+chase in place and both gap entries, lost gaps and snapshots in one
+configuration, the verifier had not finished after 6 million states and 257
+seconds at about 90 bytes per state, so the model is split in two.
+
+The walk finish bound is ``CLOSE_MAX`` = 14 counted clocks. Both
+configurations pass with it. The first configuration fails with
+``CLOSE_MAX`` = 5, so its longest finish is 4 or 5 counted clocks.
 
 What the models leave out
 -------------------------

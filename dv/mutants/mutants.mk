@@ -4,7 +4,12 @@
 MUTANTS_UNITS ?= ing arb msx sym spc fv out
 MUTANTS_JOBS ?= 3
 
-.PHONY: mutants mutants-baseline
+# rows named against the unit benches, which build in about a minute each
+MUTANTS_CI_BENCHES := fv spc
+MUTANTS_CI_JOBS ?= 4
+MUTANTS_CI_BUILD_JOBS ?= 2
+
+.PHONY: mutants mutants-baseline mutants-ci
 
 mutants:
 	@mkdir -p build/mutants
@@ -13,3 +18,8 @@ mutants:
 mutants-baseline:
 	@mkdir -p build/mutants
 	@dv/mutants/run.sh baseline
+
+mutants-ci:
+	@mkdir -p build/mutants_ci
+	@MUTANT_BUILD=$(CURDIR)/build/mutants_ci MUTANT_BUILD_JOBS=$(MUTANTS_CI_BUILD_JOBS) \
+	  dv/mutants/run.sh -c -j $(MUTANTS_CI_JOBS) -b "$(MUTANTS_CI_BENCHES)" all

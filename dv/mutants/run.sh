@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# usage: dv/mutants/run.sh [-c] [-j JOBS] [-u "UNITS"] all | baseline | ID...
+# usage: dv/mutants/run.sh [-c] [-j JOBS] [-u "UNITS"] [-b "BENCHES"] all | baseline | ID...
 set -u
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -7,22 +7,30 @@ table=$root/dv/mutants/mutants.tsv
 out=${MUTANT_BUILD:-$root/build/mutants}
 jobs=3
 units=""
+benches=""
 check=0
 
 TOP_LIMIT=${MUTANT_TOP_LIMIT:-900}
 UNIT_LIMIT=${MUTANT_UNIT_LIMIT:-300}
-BUILD_LIMIT=${MUTANT_BUILD_LIMIT:-1800}
+BUILD_LIMIT=${MUTANT_BUILD_LIMIT:-3600}
+BUILD_JOBS=${MUTANT_BUILD_JOBS:-2}
 
-while getopts "cj:u:" option; do
+while getopts "cj:u:b:" option; do
   case $option in
     c) check=1 ;;
     j) jobs=$OPTARG ;;
     u) units=$OPTARG ;;
+    b) benches=$OPTARG ;;
     *) exit 2 ;;
   esac
 done
 shift $((OPTIND - 1))
-[ $# -gt 0 ] || { echo "usage: $0 [-c] [-j JOBS] [-u UNITS] all | baseline | ID..."; exit 2; }
+[ $# -gt 0 ] || { echo "usage: $0 [-c] [-j JOBS] [-u UNITS] [-b BENCHES] all | baseline | ID..."; exit 2; }
+
+# the generated C++ of a mutant differs from the unmutated build in a few files only
+if [ -z "${OBJCACHE+set}" ] && command -v ccache >/dev/null 2>&1; then
+  export OBJCACHE=ccache
+fi
 
 # table rows
 rows() {
@@ -41,13 +49,15 @@ copy_tree() {
   tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$dest" -xf -
 }
 
-# build one bench in a tree, the log goes to $2
+# build one bench in a tree, the log goes to $2; the generated C++ is compiled without
+# optimisation, which takes a fraction of the time for the same behaviour
 build_bench() {
   local tree=$1 log=$2 bench=$3
+  local flags=(-C "$tree" --no-print-directory NPROC="$BUILD_JOBS" OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0)
   case $bench in
-    top) timeout "$BUILD_LIMIT" make -C "$tree" --no-print-directory tb-build >"$log" 2>&1 ;;
-    fv) timeout "$BUILD_LIMIT" make -C "$tree" --no-print-directory unit-fv UNIT_FV_RUNS= >"$log" 2>&1 ;;
-    spc) timeout "$BUILD_LIMIT" make -C "$tree" --no-print-directory unit-spc UNIT_SPC_RUNS= >"$log" 2>&1 ;;
+    top) timeout "$BUILD_LIMIT" make "${flags[@]}" TB_BUILD_JOBS="$BUILD_JOBS" tb-build >"$log" 2>&1 ;;
+    fv) timeout "$BUILD_LIMIT" make "${flags[@]}" unit-fv UNIT_FV_RUNS= >"$log" 2>&1 ;;
+    spc) timeout "$BUILD_LIMIT" make "${flags[@]}" unit-spc UNIT_SPC_RUNS= >"$log" 2>&1 ;;
     *) echo "unknown bench $bench" >"$log"; return 1 ;;
   esac
 }
@@ -86,22 +96,40 @@ run_test() {
   fi
 }
 
-# unmutated tree, one build per bench and one run per test of the table
+# rows of the selected units and benches
+selected() {
+  rows | cut -f 1,2,9 | while read -r id unit test; do
+    if [ -n "$units" ] && [[ " $units " != *" $unit "* ]]; then continue; fi
+    if [ -n "$benches" ] && [[ " $benches " != *" ${test%%/*} "* ]]; then continue; fi
+    echo "$id"
+  done
+}
+
+# tests named by the given rows
+tests_of() {
+  local id
+  for id in "$@"; do
+    rows | awk -F '\t' -v id="$id" '$1 == id { print $9 }'
+  done | grep -v '^-*$' | sort -u
+}
+
+# unmutated tree, one build per bench and one run per test of the given rows
 baseline() {
-  local bench_list bench entry name seed base=$out/baseline
+  local bench_list bench entry name seed base=$out/baseline tests
   mkdir -p "$base"
-  bench_list=$(rows | cut -f 9 | cut -d/ -f1 | sort -u)
+  tests=$(tests_of "$@")
+  bench_list=$(printf '%s\n' $tests | cut -d/ -f1 | sort -u)
   copy_tree "$base/tree"
   for bench in $bench_list; do
     (
       rm -f "$base/$bench".*.result
       if ! build_bench "$base/tree" "$base/build.$bench.log" "$bench"; then
-        for entry in $(rows | cut -f 9 | grep "^$bench/" | sort -u); do
+        for entry in $(printf '%s\n' $tests | grep "^$bench/"); do
           echo "NOT-RUN build error, see $base/build.$bench.log" >"$base/${entry//\//.}.result"
         done
         exit 0
       fi
-      for entry in $(rows | cut -f 9 | grep "^$bench/" | sort -u); do
+      for entry in $(printf '%s\n' $tests | grep "^$bench/"); do
         name=${entry#*/}
         seed=${name##*:}
         name=${name%%:*}
@@ -110,15 +138,43 @@ baseline() {
     ) &
   done
   wait
-  for entry in $(rows | cut -f 9 | sort -u); do
+  for entry in $tests; do
     printf 'baseline %s: %s\n' "$entry" "$(cat "$base/${entry//\//.}.result" 2>/dev/null || echo 'NOT-RUN no result')"
   done
+}
+
+# equivalence of the mutated and unmutated module, print "PASS" or the reason it failed
+prove_equivalent() {
+  local tree=$1 dir=$2 unit=$3 top=$4 side src
+  local list=()
+  while read -r src; do
+    [ -n "$src" ] && list+=("$src")
+  done < <(cat "$root/rtl/common/common.f" "$root/rtl/$unit/$unit.f")
+  {
+    for side in gold gate; do
+      printf '[%s]\nread_verilog -sv -I%s/rtl/include' "$side" "$root"
+      for src in "${list[@]}"; do
+        if [ $side = gold ]; then printf ' %s/%s' "$root" "$src"; else printf ' %s/%s' "$tree" "$src"; fi
+      done
+      printf '\nprep -top %s\nflatten\n\n' "$top"
+    done
+    printf '[collect *]\n\n[strategy sby]\nuse sby\ndepth 2\nengine smtbmc bitwuzla\n'
+  } >"$dir/equivalence.eqy"
+  rm -rf "$dir/eqy"
+  if ! command -v eqy >/dev/null 2>&1; then
+    echo "eqy not found"
+  elif timeout "$BUILD_LIMIT" eqy -f "$dir/equivalence.eqy" -d "$dir/eqy" >"$dir/eqy.log" 2>&1 \
+      && grep -q 'PASS' "$dir/eqy/status" 2>/dev/null; then
+    echo PASS
+  else
+    echo "eqy did not prove it, see $dir/eqy.log"
+  fi
 }
 
 # one mutant: copy, check the line, apply, build, run
 one() {
   local row=$1
-  local id unit file line old new test bench name seed dir tree current status
+  local id unit file line old new test note bench name seed dir tree current status proof top
   id=$(field "$row" 1)
   unit=$(field "$row" 2)
   file=$(field "$row" 4)
@@ -126,6 +182,7 @@ one() {
   old=$(field "$row" 7)
   new=$(field "$row" 8)
   test=$(field "$row" 9)
+  note=$(field "$row" 10)
   dir=$out/$id
   tree=$dir/tree
   mkdir -p "$dir"
@@ -141,6 +198,10 @@ one() {
   name=${name%%:*}
 
   base=$out/baseline/${test//\//.}.result
+  if [ "$need_base" -eq 1 ] && [ ! -f "$base" ]; then
+    echo "$id NOT-RUN no result for $test on the unmutated tree" >"$dir/result"
+    return
+  fi
   if [ -f "$base" ] && ! grep -q '^PASS' "$base"; then
     echo "$id NOT-RUN $test does not pass on the unmutated tree ($(cut -c1-80 "$base"))" >"$dir/result"
     return
@@ -189,6 +250,19 @@ one() {
     FAIL*) status="KILLED ${status#FAIL }" ;;
     PASS*) status="SURVIVED ${status#PASS }" ;;
   esac
+
+  # a survivor noted as equivalent counts only with a passing eqy proof of the named module
+  if [[ $status == SURVIVED* ]] && [[ $note == equivalent:* ]]; then
+    top=${note#equivalent:}
+    top=${top# }
+    top=${top%% *}
+    proof=$(prove_equivalent "$tree" "$dir" "$unit" "$top")
+    if [ "$proof" = PASS ]; then
+      status="EQUIVALENT eqy proves $top unchanged"
+    else
+      status="$status, $proof"
+    fi
+  fi
   echo "$id $status" >"$dir/result"
 
   # the copy is only needed to rebuild by hand
@@ -199,15 +273,15 @@ one() {
 main() {
   mkdir -p "$out"
   if [ "$1" = baseline ]; then
-    baseline
+    baseline $(selected)
     return 0
   fi
 
+  need_base=0
   if [ "$1" = all ]; then
-    baseline
-    ids=$(rows | cut -f 1,2 | while read -r id unit; do
-      if [ -z "$units" ] || [[ " $units " == *" $unit "* ]]; then echo "$id"; fi
-    done)
+    ids=$(selected)
+    need_base=1
+    baseline $ids
   else
     ids="$*"
   fi
@@ -229,6 +303,7 @@ main() {
   wait
 
   killed=0
+  equivalent=0
   survived=0
   notrun=0
   unwaived=0
@@ -237,6 +312,7 @@ main() {
     note=$(rows | awk -F '\t' -v id="$id" '$1 == id { print $10 }')
     case $(echo "$result" | cut -d' ' -f2) in
       KILLED) killed=$((killed + 1)) ;;
+      EQUIVALENT) equivalent=$((equivalent + 1)) ;;
       SURVIVED)
         survived=$((survived + 1))
         if [[ $note == waived:* ]]; then
@@ -249,7 +325,7 @@ main() {
     esac
     echo "$result"
   done
-  echo "$killed killed, $survived survived, $notrun not run"
+  echo "$killed killed, $equivalent proved equivalent, $survived survived, $notrun not run"
 
   # a survivor needs a waiver in the note column, and a row that did not run is never a pass
   if [ $check -eq 1 ] && [ $unwaived -gt 0 ]; then
