@@ -2,7 +2,7 @@
 Planted RTL faults
 ==================
 
-The mutant table ``dv/mutants/mutants.tsv`` holds 30 one-line faults in the RTL of the seven units. These are deliberate test bugs. Each one is applied only to a copy of the tree under ``build/mutants/<id>/``, the testbench of its named test is built from that copy, and the test is run with its seed. A fault is caught when the test fails. The product RTL never carries a mutant or a switch for one.
+The mutant table ``dv/mutants/mutants.tsv`` holds one-line faults in the RTL of the seven units, 30 as drawn and 28 since m26 and m12 left it under the table rules below. These are deliberate test bugs. Each one is applied only to a copy of the tree under ``build/mutants/<id>/``, the testbench of its named test is built from that copy, and the test is run with its seed. A fault is caught when the test fails. The product RTL never carries a mutant or a switch for one.
 
 Table
 =====
@@ -118,7 +118,42 @@ The rows whose test is on the top-level testbench stay out of CI. Each of them n
 Results
 =======
 
-The results below come from ``dv/mutants/run.sh all``, the command behind ``make mutants``, with each row run on a copy of the tree taken when the row started. The unmutated tree passed every named top-level test and ``fv/random:101``. The three named ``unit-spc`` tests failed on the unmutated tree, so the ``spc`` rows did not run.
+Unit-bench rows
+---------------
+
+The rows of the unit benches were run with ``make mutants-ci`` on the RTL of commit 439b0ac, on a build machine shared with other jobs (a load average near 30 on 8 cores). The unmutated ``unit-fv`` bench passed ``fv/random:101``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 7 18 58
+
+   * - Row
+     - Unit
+     - Result
+     - Detail
+   * - m09, m10, m11, m13, m25
+     - spc
+     - NOT-RUN
+     - In the first run the unmutated ``unit-spc`` build passed the build limit of 1,800 s, and every ``spc`` row was reported as not run. The limit is now 3,600 s and the benches are compiled at ``-O0``. The second run had not finished the unmutated ``unit-spc`` build after 40 minutes when this table was written, so these rows have no result on this commit yet.
+   * - m12
+     - spc
+     - LINE-GONE
+     - ``sfh_spc_replay.v`` no longer has the line ``wire walk_row = walk_req && row_ok[walk_ctx];``, because the walk chase replaced the read request logic. The row leaves the table under the table rules.
+   * - m27
+     - fv
+     - KILLED
+     - Record value off in the low bits at cycle 4,166.
+   * - m28
+     - fv
+     - SURVIVED
+     - Waived (see `Waivers`_).
+
+The first run took 32 minutes and the second had run for over 40 when this was written, because a ``unit-spc`` build alone takes more than half an hour under that load. The target of a few minutes for ``mutants-ci`` on an unloaded machine with 8 cores has not been measured. With m12 gone, m27 killed and m28 waived, ``make mutants-ci`` stands at 1 killed, 1 survived (waived) and 5 not run, and fails.
+
+Top-level rows
+--------------
+
+The top-level rows were not run again on this commit. The results below come from the earlier run of ``dv/mutants/run.sh all`` recorded with commit f3e2b4f, with each row run on a copy of the tree taken when the row started. That run passed every named top-level test and ``fv/random:101`` on the unmutated tree. The three named ``unit-spc`` tests failed on the unmutated tree then, so the ``spc`` rows did not run.
 
 .. list-table::
    :header-rows: 1
@@ -235,8 +270,10 @@ The results below come from ``dv/mutants/run.sh all``, the command behind ``make
 
 The first run used a wall-clock limit of 240 s, which ended m03 before its watchdog. m03 was run again alone with the present limit of 900 s, and the watchdog fired at 301 s. With that row the table stands at 13 killed, 10 survived and 7 not run. The equivalence notes above are reasoning only. No row has been proved equivalent with ``eqy`` or ``mcy`` yet.
 
-Missing tests
--------------
+Open survivors
+--------------
+
+The survivors below are open. None of them has a new test or an ``eqy`` proof yet, and none was run again on this commit, so the top-level group ``run_checks_test`` planned for their tests does not exist yet. The equivalence notes of m02, m06, m17 and m20 are reasoning only and need an ``equivalent:`` note with a passing proof, or a waiver, before ``make mutants`` can pass.
 
 .. list-table::
    :header-rows: 1
@@ -258,4 +295,13 @@ m22 needs no new test, because ``late_fill`` compares the lost interval that the
 Waivers
 =======
 
-No row is waived. At most two survivors may be waived, each with its reason in the ``note`` column.
+At most two survivors may be waived, each with its reason in the ``note`` column. One row is waived.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Row
+     - Reason
+   * - m28
+     - Only bit 0 of the final sum of ``sfh_fv_prefix_add`` changes, and its one user, ``sfh_fv_loop``, keeps the sum from bit ``SFH_ALPHA_FRAC`` (24) up. An ``eqy`` run on ``sfh_fv_loop`` was started but did not finish its partitioning in the time available, so the row is waived on this reasoning rather than proved.

@@ -189,9 +189,11 @@ chase in place and both gap entries, lost gaps and snapshots in one
 configuration, the verifier had not finished after 6 million states and 257
 seconds at about 90 bytes per state, so the model is split in two.
 
-The walk finish bound is ``CLOSE_MAX`` = 14 counted clocks. Both
-configurations pass with it. The first configuration fails with
-``CLOSE_MAX`` = 5, so its longest finish is 4 or 5 counted clocks.
+The walk finish bound of the model is ``CLOSE_MAX`` = 14, and a walk that
+is still due at the end of its ``CLOSE_MAX``-th counted clock, the
+verdict's clock included, fails it. Both configurations also pass with
+``CLOSE_MAX`` = 7, and the first one with 6 but not with 5, so its longest
+finish takes six counted clocks from the verdict to the flip.
 
 What the models leave out
 -------------------------
