@@ -4,7 +4,7 @@
 MUTANTS_UNITS ?= ing arb msx sym spc fv out
 MUTANTS_JOBS ?= 3
 
-# rows named against the unit benches, which build in about a minute each
+# rows whose test is on a unit bench, run in CI
 MUTANTS_CI_BENCHES := fv spc
 MUTANTS_CI_JOBS ?= 4
 MUTANTS_CI_BUILD_JOBS ?= 2
