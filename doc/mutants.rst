@@ -135,7 +135,11 @@ The rows of the unit benches were run with ``make mutants-ci`` on the RTL of com
      - spc
      - KILLED
      - ``gap_in_order`` at cycle 11,551, a ``SYM_COMMIT`` record with the wrong value. The drawn line is now line 761 of the post-gap branch.
-   * - m10, m11, m13, m25
+   * - m10
+     - spc
+     - SURVIVED
+     - Open. With the chain-valid bit left set after the scan pops the last row of a chain, ``random_a`` gives 9,022 records and 83 walks instead of 9,009 and 61, and still passes, because a walk over rows at or below the applied point changes no value. The missing test is a check in the ``unit-spc`` bench that compares the ``REPLAY`` and ``SYM_COMMIT`` records of each symbol with the model, or at least that no ``REPLAY`` record carries a sequence number at or below its symbol's applied point.
+   * - m11, m13, m25
      - spc
      - NOT-RUN
      - In the first run the unmutated ``unit-spc`` build passed the build limit of 1,800 s, and every ``spc`` row was reported as not run. The limit is now 3,600 s and the benches are compiled at ``-O0``. In the second run the unmutated ``unit-spc`` bench passed ``gap_in_order:2``, ``random_a:101`` and ``walk_live:4`` after a build of about 30 minutes, and these rows were still building or waiting when this table was written, so they have no result on this commit yet.
@@ -152,7 +156,7 @@ The rows of the unit benches were run with ``make mutants-ci`` on the RTL of com
      - SURVIVED
      - Waived (see `Waivers`_).
 
-The first run took 32 minutes and the second had run for over 40 when this was written, because a ``unit-spc`` build alone takes about half an hour under that load. The target of a few minutes for ``mutants-ci`` on an unloaded machine with 8 cores has not been measured. With m12 gone, m09 and m27 killed and m28 waived, ``make mutants-ci`` stands at 2 killed, 1 survived (waived) and 4 not run, and fails until the four rows have run.
+The first run took 32 minutes and the second had run for over 40 when this was written, because a ``unit-spc`` build alone takes about half an hour under that load. The target of a few minutes for ``mutants-ci`` on an unloaded machine with 8 cores has not been measured. With m12 gone, m09 and m27 killed, m10 open and m28 waived, ``make mutants-ci`` stands at 2 killed, 2 survived (one waived) and 3 not run, and fails.
 
 Top-level rows
 --------------
