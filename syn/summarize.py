@@ -14,6 +14,7 @@ import sys
 
 UNITS = ["u_ing_a", "u_ing_b", "u_ing_r", "u_arb", "u_msx", "u_sym", "u_spc", "u_fv", "u_out"]
 OPTIONAL_UNITS = {"no_lineb": {"u_ing_b"}}
+FLOW_STEPS = ["1_1_yosys_canonicalize", "1_2_yosys", "1_synth"]
 MACRO_PATTERN = re.compile(r"^fake(ram7?|regfile)_\d+x\d+$")
 
 
@@ -98,59 +99,116 @@ def cell_areas(libs_file):
     return areas
 
 
-def top_instances(netlist):
-    """Instance name to module name for the cells of sfh_top."""
+def netlist_modules(netlist, known):
+    """Child instances (instance, module) of each module of the netlist."""
     if not netlist.is_file():
         raise SummaryError(f"missing netlist {netlist}")
-    text = netlist.read_text()
-    match = re.search(r"^module sfh_top\s*\(.*?^endmodule", text, re.M | re.S)
-    if not match:
+    children = {}
+    for match in re.finditer(r"^module (\\\S+|[A-Za-z_][\w$]*)\s*\(.*?^endmodule", netlist.read_text(),
+                             re.M | re.S):
+        found = []
+        for line in match.group(0).splitlines():
+            cell = re.match(r"^\s+(\\\S+|[A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\($", line)
+            if cell:
+                module, instance = (module_key(x) for x in cell.groups())
+                found.append((instance, module))
+        children[module_key(match.group(1))] = found
+    if "sfh_top" not in children:
         raise SummaryError(f"{netlist} has no sfh_top module")
-    instances = []
-    for line in match.group(0).splitlines():
-        found = re.match(r"^\s+(\\\S+|[A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\($", line)
-        if found:
-            module, instance = (module_key(x) for x in found.groups())
-            instances.append((instance, module))
-    return instances
+    return children
 
 
-def unit_of(instance):
-    """Unit of a cell of sfh_top, also for cells of a flattened unit."""
-    return re.split(r"[./]", instance)[0] if instance.startswith("u_") else None
+def ram_wrappers(children, module="sfh_top", path=""):
+    """Instance paths of the RAM wrappers below a module."""
+    found = []
+    for instance, child in children.get(module, []):
+        child_path = f"{path}/{instance}" if path else instance
+        if child.startswith(("sfh_ram_sp", "sfh_ram_1r1w")):
+            found.append(child_path)
+        elif child in children:
+            found += ram_wrappers(children, child, child_path)
+    return found
+
+
+def unit_of(name, units):
+    """Top-level instance that a cell or pin lies in, or top."""
+    first = name.split("/")[0]
+    return first if "/" in name and first in units else "top"
 
 
 def load_timing(path):
     if not path.is_file():
         raise SummaryError(f"missing timing report {path}")
-    report = {"paths": [], "failing_units": {}, "unit_worst": []}
+    report = {"paths": [], "cells": {}, "slack": {}}
     for line in path.read_text().splitlines():
         fields = line.split()
         if not fields:
             continue
         key = fields[0]
-        if key == "worst_setup_slack":
-            report["wns"] = float(fields[1])
-        elif key == "worst_hold_slack":
-            report["hold"] = float(fields[1])
-        elif key == "failing_endpoints":
-            report["failing"] = int(fields[1])
-        elif key == "failing_unit":
-            report["failing_units"][fields[1]] = int(fields[2])
-        elif key == "path":
-            report["paths"].append(fields[2:])
-        elif key == "unit_worst":
-            report["unit_worst"].append(fields[1:])
-        elif key == "loop":
-            report["loop"] = fields[1:]
-        else:
-            raise SummaryError(f"{path}: unparsed line: {line}")
-    for section in ("wns", "failing", "loop"):
+        try:
+            if key == "synthesized" and len(fields) == 4:
+                report["synthesized"] = (int(fields[1]), float(fields[2]), float(fields[3]))
+            elif key in ("repair_design", "repair_timing") and len(fields) == 3:
+                report[key] = (float(fields[1]), float(fields[2]))
+            elif key == "repaired" and len(fields) == 3:
+                report["repaired"] = (int(fields[1]), float(fields[2]))
+            elif key == "cells" and len(fields) == 5:
+                report["cells"][fields[1]] = (int(fields[2]), float(fields[3]), int(fields[4]))
+            elif key == "slack" and len(fields) == 4:
+                report["slack"][fields[1]] = (float(fields[2]), int(fields[3]))
+            elif key == "path" and len(fields) == 6:
+                report["paths"].append((float(fields[2]), int(fields[3]), fields[4], fields[5]))
+            elif key == "loop" and len(fields) == 5:
+                report["loop"] = (float(fields[1]), int(fields[2]), fields[3], fields[4])
+            else:
+                raise ValueError
+        except ValueError:
+            raise SummaryError(f"{path}: unparsed line: {line}") from None
+    for section in ("synthesized", "repair_design", "repair_timing", "repaired", "loop"):
         if section not in report:
             raise SummaryError(f"{path}: section {section} missing")
-    if not report["paths"]:
-        raise SummaryError(f"{path}: no worst paths")
+    for section in ("cells", "slack", "paths"):
+        if not report[section]:
+            raise SummaryError(f"{path}: section {section} missing")
     return report
+
+
+def load_time(path):
+    """Wall-clock time and peak memory from a GNU time -v report."""
+    if not path.is_file():
+        raise SummaryError(f"missing time report {path}")
+    text = path.read_text()
+    wall = re.search(r"Elapsed \(wall clock\) time \(h:mm:ss or m:ss\): ([\d:.]+)", text)
+    peak = re.search(r"Maximum resident set size \(kbytes\): (\d+)", text)
+    status = re.search(r"Exit status: (\d+)", text)
+    if not wall or not peak or not status:
+        raise SummaryError(f"{path}: no run time or peak memory")
+    if status.group(1) != "0":
+        raise SummaryError(f"{path}: step exited with status {status.group(1)}")
+    seconds = 0.0
+    for part in wall.group(1).split(":"):
+        seconds = seconds * 60 + float(part)
+    return seconds, int(peak.group(1)) / 1024 / 1024
+
+
+def load_flow_logs(folder):
+    """Wall-clock time and peak memory of the flow's synthesis steps, from their own logs."""
+    seconds = 0.0
+    peak = 0.0
+    for step in FLOW_STEPS:
+        path = folder / f"{step}.log"
+        if not path.is_file():
+            raise SummaryError(f"missing flow log {path}")
+        found = re.search(r"Elapsed time: ([\d:.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB",
+                          path.read_text())
+        if not found:
+            raise SummaryError(f"{path}: no run time or peak memory")
+        step_seconds = 0.0
+        for part in found.group(1).split(":"):
+            step_seconds = step_seconds * 60 + float(part)
+        seconds += step_seconds
+        peak = max(peak, int(found.group(2)) / 1024 / 1024)
+    return seconds, peak
 
 
 def table(rows, header):
@@ -162,9 +220,13 @@ def table(rows, header):
     return lines
 
 
+def slack_text(value):
+    return "-" if value is None else f"{value:.1f}"
+
+
 def summarize(build, folder):
     modules = load_stat(folder / "stat.json")
-    instances = top_instances(folder / "sfh_top.v")
+    children = netlist_modules(folder / "sfh_top.v", modules)
     timing = load_timing(folder / "timing.txt")
     areas = cell_areas(folder / "libs.txt")
     cache = {}
@@ -175,65 +237,99 @@ def summarize(build, folder):
     if design["num_cells"] != cells or abs(design["area"] - area) > 1e-3 * area:
         raise SummaryError(f"{build}: {cells} cells, {area:.1f} um2 disagree with Yosys "
                            f"({design['num_cells']} cells, {design['area']:.1f} um2)")
+    or_cells, or_area, or_wns = timing["synthesized"]
+    if or_cells != cells or abs(or_area - area) > 1e-3 * area:
+        raise SummaryError(f"{build}: OpenROAD reads {or_cells} cells, {or_area:.1f} um2, "
+                           f"Yosys counts {cells} cells, {area:.1f} um2")
 
-    out = [f"build {build}", ""]
-    out.append(f"total cells {cells}, area {area:.1f} um2, macros {sum(macros.values())}")
-    for macro in sorted(macros):
-        out.append(f"  {macro} x{macros[macro]}")
-    out.append("")
-
+    # synthesized cells of each top-level instance
     per_unit = {}
-    for instance, module in instances:
-        unit = unit_of(instance) or "top"
-        entry = per_unit.setdefault(unit, [0, 0.0, 0, set()])
+    kept = {}
+    for instance, module in children["sfh_top"]:
+        unit = instance if instance.startswith("u_") else "top"
+        entry = per_unit.setdefault(unit, [0, 0.0, 0, 0.0, 0, None, 0])
         if module in modules:
-            unit_cells, unit_area, unit_macros = totals(modules, areas, module, cache)
-            entry[3].add(module.split("$")[0])
+            unit_cells = totals(modules, areas, module, cache)[0]
+            kept.setdefault(unit, set()).add(module.split("$")[0])
         else:
             if module not in areas:
                 raise SummaryError(f"{build}: no area for cell type {module}")
-            unit_cells, unit_area = 1, areas[module]
-            unit_macros = {module: 1} if MACRO_PATTERN.match(module) else {}
+            unit_cells = 1
         entry[0] += unit_cells
-        entry[1] += unit_area
-        entry[2] += sum(unit_macros.values())
+    units = {u for u in per_unit if u != "top"}
+    per_unit.setdefault("top", [0, 0.0, 0, 0.0, 0, None, 0])
+
+    # repaired cells, worst slack and failing endpoints of each top-level instance
+    for parent, (unit_cells, unit_area, unit_macros) in timing["cells"].items():
+        entry = per_unit.setdefault(unit_of(parent + "/cell", units), [0, 0.0, 0, 0.0, 0, None, 0])
+        entry[2] += unit_cells
+        entry[3] += unit_area
+        entry[4] += unit_macros
+    for parent, (slack, failing) in timing["slack"].items():
+        entry = per_unit.setdefault(unit_of(parent + "/cell", units), [0, 0.0, 0, 0.0, 0, None, 0])
+        entry[5] = slack if entry[5] is None else min(entry[5], slack)
+        entry[6] += failing
+
+    repaired_cells, repaired_area = timing["repaired"]
+    if sum(e[2] for e in per_unit.values()) != repaired_cells:
+        raise SummaryError(f"{build}: unit cells do not add up to {repaired_cells}")
+    if sum(e[4] for e in per_unit.values()) != sum(macros.values()):
+        raise SummaryError(f"{build}: unit macros do not add up to {sum(macros.values())}")
+
+    out = [f"build {build}", ""]
+    synth_time, synth_memory = load_flow_logs(folder / "logs" / "asap7" / f"sfh_{build}" / "base")
+    repair_time, repair_memory = load_time(folder / "repair.time")
+    out.append(f"flow synthesis {synth_time / 60:.1f} min, peak memory {synth_memory:.1f} GB")
+    out.append(f"buffering and timing {repair_time / 60:.1f} min, peak memory {repair_memory:.1f} GB")
+    out.append(f"synthesized {cells} cells, {area:.1f} um2, macros {sum(macros.values())}")
+    for macro in sorted(macros):
+        out.append(f"  {macro} x{macros[macro]}")
+    out.append(f"repaired {repaired_cells} cells, {repaired_area:.1f} um2")
+    out.append(f"worst setup slack {or_wns:.1f} ps unbuffered, "
+               f"{timing['repair_design'][0]:.1f} ps after repair_design, "
+               f"{timing['repair_timing'][0]:.1f} ps after repair_timing "
+               f"(total negative slack {timing['repair_timing'][1]:.1f} ps)")
+    loop = timing["loop"]
+    out.append(f"fv update loop slack {loop[0]:.1f} ps, depth {loop[1]}, {loop[2]} -> {loop[3]}")
+    out.append("")
+
+    expected = UNITS + ["top"]
+    rows = []
+    for unit in expected + sorted(set(per_unit) - set(expected)):
+        if unit not in per_unit or per_unit[unit][2] == 0:
+            if unit in OPTIONAL_UNITS.get(build, set()) or unit == "top":
+                rows.append([unit, "(no cells)", "-", "-", "-", "-", "-", "-"])
+                continue
+            raise SummaryError(f"{build}: unit instance {unit} not found")
+        synth_cells, _, unit_cells, unit_area, unit_macros, slack, failing = per_unit[unit]
+        if slack is None and unit != "top":
+            raise SummaryError(f"{build}: no timed endpoint in {unit}")
+        rows.append([unit, " ".join(sorted(kept.get(unit, []))) or "-", synth_cells, unit_cells,
+                     f"{unit_area:.1f}", unit_macros, slack_text(slack), failing])
+    out += table(rows, ["instance", "kept modules", "synth cells", "cells", "area um2", "macros",
+                        "wns ps", "failing"])
+    out.append("")
 
     rows = []
-    for unit in UNITS + ["top"]:
-        if unit not in per_unit:
-            if unit in OPTIONAL_UNITS.get(build, set()) or unit == "top":
-                rows.append([unit, "(no cells)", "-", "-", "-"])
-                continue
-            raise SummaryError(f"{build}: unit instance {unit} not found in sfh_top")
-        unit_cells, unit_area, unit_macros, kept = per_unit.pop(unit)
-        rows.append([unit, " ".join(sorted(kept)) or "(flattened)", unit_cells,
-                     f"{unit_area:.1f}", unit_macros])
-    for unit in sorted(per_unit):
-        unit_cells, unit_area, unit_macros, kept = per_unit[unit]
-        rows.append([unit, " ".join(sorted(kept)) or "(flattened)", unit_cells,
-                     f"{unit_area:.1f}", unit_macros])
-    if sum(r[2] for r in rows if r[2] != "-") != cells:
-        raise SummaryError(f"{build}: unit cells do not add up to {cells}")
-    out += table(rows, ["instance", "kept modules", "cells", "area um2", "macros"])
+    for wrapper in ram_wrappers(children):
+        slacks = [v for p, v in timing["slack"].items() if p == wrapper or p.startswith(wrapper + "/")]
+        if not slacks:
+            raise SummaryError(f"{build}: no timed endpoint in RAM wrapper {wrapper}")
+        wrapper_cells = sum(v[0] for p, v in timing["cells"].items()
+                            if p == wrapper or p.startswith(wrapper + "/"))
+        wrapper_macros = sum(v[2] for p, v in timing["cells"].items()
+                             if p == wrapper or p.startswith(wrapper + "/"))
+        rows.append([wrapper, wrapper_cells, wrapper_macros, f"{min(s for s, _ in slacks):.1f}",
+                     sum(f for _, f in slacks)])
+    if not rows:
+        raise SummaryError(f"{build}: no RAM wrapper found in the netlist")
+    out += table(rows, ["RAM wrapper", "cells", "macros", "wns ps", "failing"])
     out.append("")
 
-    out.append(f"worst setup slack {timing['wns']:.1f} ps, "
-               f"{timing['failing']} failing endpoints")
-    if "hold" in timing:
-        out.append(f"worst hold slack {timing['hold']:.1f} ps (before clock tree, information only)")
-    loop = timing["loop"]
-    out.append(f"fv update loop slack {loop[0]} ps, depth {loop[1]}, {loop[3]} -> {loop[4]}")
+    rows = [[i + 1, f"{p[0]:.1f}", p[1], unit_of(p[2], units), unit_of(p[3], units), p[2], p[3]]
+            for i, p in enumerate(timing["paths"])]
+    out += table(rows, ["rank", "slack ps", "depth", "from", "to", "startpoint", "endpoint"])
     out.append("")
-
-    rows = [[i + 1] + p for i, p in enumerate(timing["paths"])]
-    out += table(rows, ["rank", "slack ps", "depth", "units", "startpoint", "endpoint"])
-    out.append("")
-
-    if timing["unit_worst"]:
-        rows = [[u[0], timing["failing_units"].get(u[0], 0)] + u[1:] for u in timing["unit_worst"]]
-        out += table(rows, ["end unit", "failing", "slack ps", "depth", "units", "startpoint",
-                            "endpoint"])
-        out.append("")
     return out
 
 

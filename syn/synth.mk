@@ -13,7 +13,7 @@ synth: syn-ram-check
 
 syn-check-tools:
 	@test -n "$(FLOW_HOME)" && test -f "$(FLOW_HOME)/Makefile" || { echo "synth: FLOW_HOME does not point to OpenROAD-flow-scripts"; exit 1; }
-	@for tool in yosys sta iverilog vvp python3; do \
+	@for tool in yosys openroad iverilog vvp python3 /usr/bin/time; do \
 	  command -v $$tool > /dev/null || { echo "synth: $$tool not found"; exit 1; }; done
 
 syn-ram-check: syn-check-tools
@@ -28,7 +28,10 @@ $(addprefix syn-,$(SYN_BUILDS)): syn-%: syn-check-tools
 	cd $(SYN_DIR)/$* && yosys -q -l stat.log -p "read_liberty -lib $$(cat libs.txt); \
 	  read_verilog sfh_top.v; hierarchy -top sfh_top; \
 	  tee -q -o stat.json stat -json $$(for lib in $$(cat libs.txt); do printf -- '-liberty %s ' $$lib; done)"
-	cd $(SYN_DIR)/$* && SFH_LIBS="$$(cat libs.txt)" SFH_NETLIST=sfh_top.v SFH_SDC=$(abspath syn/constraint.sdc) \
-	  SFH_REPORT=timing.txt sta -no_splash -exit $(abspath syn/sta.tcl) > sta.log 2>&1 \
-	  || { tail -30 $(SYN_DIR)/$*/sta.log; exit 1; }
-	@! grep -E "^Error|^Warning [0-9]+: .*(not found|unknown|undefined|unconnected)" $(SYN_DIR)/$*/sta.log || { echo "synth: sta problems in $*"; exit 1; }
+	rm -f $(SYN_DIR)/$*/timing.txt $(SYN_DIR)/$*/paths.txt
+	cd $(SYN_DIR)/$* && SFH_REPORT=timing.txt SFH_PATHS=paths.txt /usr/bin/time -v -o repair.time \
+	  $(SYN_ORFS) SFH_BUILD=$* run RUN_SCRIPT=$(abspath syn/repair.tcl) > repair.log 2>&1 \
+	  || { tail -30 $(SYN_DIR)/$*/repair.log; exit 1; }
+	@! grep -E "^\[?ERROR|^Error" $(SYN_DIR)/$*/repair.log || { echo "synth: openroad errors in $*"; exit 1; }
+	@test -s $(SYN_DIR)/$*/paths.txt || { echo "synth: no path report for $*"; exit 1; }
+	python3 syn/summarize.py $(SYN_DIR)/$*/summary.txt $*=$(SYN_DIR)/$*
