@@ -145,6 +145,53 @@ proc describe {path_end} {
   return [list $slack $depth $start $end]
 }
 
+# worst slack and failing endpoints below each hierarchy path, then the ten worst paths
+proc report_timing_stage {out stage} {
+  set endpoints [sta::endpoints]
+  if {[llength $endpoints] == 0} {
+    error "no timing endpoints"
+  }
+  set worst [dict create]
+  set failing [dict create]
+  foreach pin $endpoints {
+    set slack [get_property $pin slack_max]
+    if {![string is double -strict $slack] || $slack > 1e20} {
+      continue
+    }
+    set parent [pin_parent $pin]
+    if {![dict exists $worst $parent] || $slack < [dict get $worst $parent]} {
+      dict set worst $parent $slack
+    }
+    dict incr failing $parent [expr {$slack < 0}]
+  }
+  dict for {parent slack} $worst {
+    puts $out "slack $stage $parent [format %.1f $slack] [dict get $failing $parent]"
+  }
+
+  set path_ends [find_timing_paths -path_delay max -group_path_count 10 -endpoint_path_count 1 \
+    -sort_by_slack]
+  if {[llength $path_ends] < 10} {
+    error "fewer than ten constrained setup paths after $stage"
+  }
+  set rank 0
+  foreach path_end [lrange $path_ends 0 9] {
+    incr rank
+    puts $out "path $stage $rank [join [describe $path_end] { }]"
+  }
+
+  # fair-value update loop, from the previous value to the new one
+  set loop_nets [get_nets -quiet {u_fv/fv_prev_s17* u_fv/u_loop/fv_prev_s17*}]
+  if {[llength $loop_nets] == 0} {
+    error "fv_prev_s17 of u_fv not found in the netlist"
+  }
+  set loop_ends [find_timing_paths -path_delay max -through $loop_nets -group_path_count 1]
+  if {[llength $loop_ends] == 0} {
+    error "no timed path through fv_prev_s17 of u_fv"
+  }
+  puts $out "loop $stage [join [describe [lindex $loop_ends 0]] { }]"
+  flush $out
+}
+
 # synthesized netlist
 set original [dict create]
 foreach inst [$block getInsts] {
@@ -162,10 +209,12 @@ append_env_var repair_args SLEW_MARGIN -slew_margin 1
 append_env_var repair_args MATCH_CELL_FOOTPRINT -match_cell_footprint 0
 log_cmd repair_design -pre_placement -verbose {*}$repair_args
 puts $out "repair_design [format %.1f [sta::worst_slack -max]] [format %.1f [sta::total_negative_slack -max]]"
+report_timing_stage $out repair_design
 
 # the same setup repair as the flow's floorplan step
 repair_timing_helper -setup -skip_last_gasp -sequence "unbuffer,sizeup,swap,vt_swap"
 puts $out "repair_timing [format %.1f [sta::worst_slack -max]] [format %.1f [sta::total_negative_slack -max]]"
+report_timing_stage $out repair_timing
 
 lassign [count_cells $block] cells area
 puts $out "repaired $cells [format %.1f $area]"
@@ -173,51 +222,6 @@ lassign [parent_cells $block] cells area macros
 dict for {parent count} $cells {
   puts $out "cells $parent $count [format %.1f [dict get $area $parent]] [dict get $macros $parent]"
 }
-
-# worst slack and failing endpoints below each hierarchy path
-set endpoints [sta::endpoints]
-if {[llength $endpoints] == 0} {
-  error "no timing endpoints"
-}
-set worst [dict create]
-set failing [dict create]
-foreach pin $endpoints {
-  set slack [get_property $pin slack_max]
-  if {![string is double -strict $slack] || $slack > 1e20} {
-    continue
-  }
-  set parent [pin_parent $pin]
-  if {![dict exists $worst $parent] || $slack < [dict get $worst $parent]} {
-    dict set worst $parent $slack
-  }
-  dict incr failing $parent [expr {$slack < 0}]
-}
-dict for {parent slack} $worst {
-  puts $out "slack $parent [format %.1f $slack] [dict get $failing $parent]"
-}
-
-# ten worst paths, one per endpoint
-set path_ends [find_timing_paths -path_delay max -group_path_count 10 -endpoint_path_count 1 \
-  -sort_by_slack]
-if {[llength $path_ends] == 0} {
-  error "no constrained setup path found"
-}
-set rank 0
-foreach path_end $path_ends {
-  incr rank
-  puts $out "path $rank [join [describe $path_end] { }]"
-}
-
-# fair-value update loop, from the previous value to the new one
-set loop_nets [get_nets -quiet {u_fv/fv_prev_s17* u_fv/u_loop/fv_prev_s17*}]
-if {[llength $loop_nets] == 0} {
-  error "fv_prev_s17 of u_fv not found in the netlist"
-}
-set loop_ends [find_timing_paths -path_delay max -through $loop_nets -group_path_count 1]
-if {[llength $loop_ends] == 0} {
-  error "no timed path through fv_prev_s17 of u_fv"
-}
-puts $out "loop [join [describe [lindex $loop_ends 0]] { }]"
 close $out
 
 report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 \

@@ -136,10 +136,14 @@ def unit_of(name, units):
     return first if "/" in name and first in units else "top"
 
 
+STAGES = ("repair_design", "repair_timing")
+
+
 def load_timing(path):
     if not path.is_file():
         raise SummaryError(f"missing timing report {path}")
-    report = {"paths": [], "cells": {}, "slack": {}}
+    report = {"cells": {}, "slack": {s: {} for s in STAGES}, "paths": {s: [] for s in STAGES},
+              "loop": {}}
     for line in path.read_text().splitlines():
         fields = line.split()
         if not fields:
@@ -148,28 +152,36 @@ def load_timing(path):
         try:
             if key == "synthesized" and len(fields) == 4:
                 report["synthesized"] = (int(fields[1]), float(fields[2]), float(fields[3]))
-            elif key in ("repair_design", "repair_timing") and len(fields) == 3:
+            elif key in STAGES and len(fields) == 3:
                 report[key] = (float(fields[1]), float(fields[2]))
             elif key == "repaired" and len(fields) == 3:
                 report["repaired"] = (int(fields[1]), float(fields[2]))
             elif key == "cells" and len(fields) == 5:
                 report["cells"][fields[1]] = (int(fields[2]), float(fields[3]), int(fields[4]))
-            elif key == "slack" and len(fields) == 4:
-                report["slack"][fields[1]] = (float(fields[2]), int(fields[3]))
-            elif key == "path" and len(fields) == 6:
-                report["paths"].append((float(fields[2]), int(fields[3]), fields[4], fields[5]))
-            elif key == "loop" and len(fields) == 5:
-                report["loop"] = (float(fields[1]), int(fields[2]), fields[3], fields[4])
+            elif key == "slack" and len(fields) == 5 and fields[1] in STAGES:
+                report["slack"][fields[1]][fields[2]] = (float(fields[3]), int(fields[4]))
+            elif key == "path" and len(fields) == 7 and fields[1] in STAGES:
+                if int(fields[2]) != len(report["paths"][fields[1]]) + 1:
+                    raise ValueError
+                report["paths"][fields[1]].append((float(fields[3]), int(fields[4]), fields[5], fields[6]))
+            elif key == "loop" and len(fields) == 6 and fields[1] in STAGES:
+                report["loop"][fields[1]] = (float(fields[2]), int(fields[3]), fields[4], fields[5])
             else:
                 raise ValueError
         except ValueError:
             raise SummaryError(f"{path}: unparsed line: {line}") from None
-    for section in ("synthesized", "repair_design", "repair_timing", "repaired", "loop"):
+    for section in ("synthesized", "repaired") + STAGES:
         if section not in report:
             raise SummaryError(f"{path}: section {section} missing")
-    for section in ("cells", "slack", "paths"):
-        if not report[section]:
-            raise SummaryError(f"{path}: section {section} missing")
+    if not report["cells"]:
+        raise SummaryError(f"{path}: section cells missing")
+    for stage in STAGES:
+        if not report["slack"][stage]:
+            raise SummaryError(f"{path}: section slack of {stage} missing")
+        if len(report["paths"][stage]) != 10:
+            raise SummaryError(f"{path}: {len(report['paths'][stage])} paths after {stage}, not 10")
+        if stage not in report["loop"]:
+            raise SummaryError(f"{path}: section loop of {stage} missing")
     return report
 
 
@@ -243,37 +255,43 @@ def summarize(build, folder):
                            f"Yosys counts {cells} cells, {area:.1f} um2")
 
     # synthesized cells of each top-level instance
+    def new_entry():
+        return {"synth": 0, "cells": 0, "area": 0.0, "macros": 0,
+                "slack": {stage: None for stage in STAGES}, "failing": 0}
+
     per_unit = {}
     kept = {}
     for instance, module in children["sfh_top"]:
         unit = instance if instance.startswith("u_") else "top"
-        entry = per_unit.setdefault(unit, [0, 0.0, 0, 0.0, 0, None, 0])
+        entry = per_unit.setdefault(unit, new_entry())
         if module in modules:
-            unit_cells = totals(modules, areas, module, cache)[0]
+            entry["synth"] += totals(modules, areas, module, cache)[0]
             kept.setdefault(unit, set()).add(module.split("$")[0])
+        elif module in areas:
+            entry["synth"] += 1
         else:
-            if module not in areas:
-                raise SummaryError(f"{build}: no area for cell type {module}")
-            unit_cells = 1
-        entry[0] += unit_cells
+            raise SummaryError(f"{build}: no area for cell type {module}")
     units = {u for u in per_unit if u != "top"}
-    per_unit.setdefault("top", [0, 0.0, 0, 0.0, 0, None, 0])
+    per_unit.setdefault("top", new_entry())
 
     # repaired cells, worst slack and failing endpoints of each top-level instance
     for parent, (unit_cells, unit_area, unit_macros) in timing["cells"].items():
-        entry = per_unit.setdefault(unit_of(parent + "/cell", units), [0, 0.0, 0, 0.0, 0, None, 0])
-        entry[2] += unit_cells
-        entry[3] += unit_area
-        entry[4] += unit_macros
-    for parent, (slack, failing) in timing["slack"].items():
-        entry = per_unit.setdefault(unit_of(parent + "/cell", units), [0, 0.0, 0, 0.0, 0, None, 0])
-        entry[5] = slack if entry[5] is None else min(entry[5], slack)
-        entry[6] += failing
+        entry = per_unit.setdefault(unit_of(parent + "/cell", units), new_entry())
+        entry["cells"] += unit_cells
+        entry["area"] += unit_area
+        entry["macros"] += unit_macros
+    for stage in STAGES:
+        for parent, (slack, failing) in timing["slack"][stage].items():
+            entry = per_unit.setdefault(unit_of(parent + "/cell", units), new_entry())
+            worst = entry["slack"][stage]
+            entry["slack"][stage] = slack if worst is None else min(worst, slack)
+            if stage == STAGES[-1]:
+                entry["failing"] += failing
 
     repaired_cells, repaired_area = timing["repaired"]
-    if sum(e[2] for e in per_unit.values()) != repaired_cells:
+    if sum(e["cells"] for e in per_unit.values()) != repaired_cells:
         raise SummaryError(f"{build}: unit cells do not add up to {repaired_cells}")
-    if sum(e[4] for e in per_unit.values()) != sum(macros.values()):
+    if sum(e["macros"] for e in per_unit.values()) != sum(macros.values()):
         raise SummaryError(f"{build}: unit macros do not add up to {sum(macros.values())}")
 
     out = [f"build {build}", ""]
@@ -285,51 +303,58 @@ def summarize(build, folder):
     for macro in sorted(macros):
         out.append(f"  {macro} x{macros[macro]}")
     out.append(f"repaired {repaired_cells} cells, {repaired_area:.1f} um2")
-    out.append(f"worst setup slack {or_wns:.1f} ps unbuffered, "
-               f"{timing['repair_design'][0]:.1f} ps after repair_design, "
-               f"{timing['repair_timing'][0]:.1f} ps after repair_timing "
-               f"(total negative slack {timing['repair_timing'][1]:.1f} ps)")
-    loop = timing["loop"]
-    out.append(f"fv update loop slack {loop[0]:.1f} ps, depth {loop[1]}, {loop[2]} -> {loop[3]}")
+    out.append(f"worst setup slack {or_wns:.1f} ps unbuffered")
+    for stage in STAGES:
+        out.append(f"worst setup slack {timing[stage][0]:.1f} ps after {stage} "
+                   f"(total negative slack {timing[stage][1]:.1f} ps)")
+    for stage in STAGES:
+        loop = timing["loop"][stage]
+        out.append(f"fv update loop after {stage}: slack {loop[0]:.1f} ps, depth {loop[1]}, "
+                   f"{loop[2]} -> {loop[3]}")
     out.append("")
 
     expected = UNITS + ["top"]
     rows = []
     for unit in expected + sorted(set(per_unit) - set(expected)):
-        if unit not in per_unit or per_unit[unit][2] == 0:
+        if unit not in per_unit or per_unit[unit]["cells"] == 0:
             if unit in OPTIONAL_UNITS.get(build, set()) or unit == "top":
-                rows.append([unit, "(no cells)", "-", "-", "-", "-", "-", "-"])
+                rows.append([unit, "(no cells)", "-", "-", "-", "-", "-", "-", "-"])
                 continue
             raise SummaryError(f"{build}: unit instance {unit} not found")
-        synth_cells, _, unit_cells, unit_area, unit_macros, slack, failing = per_unit[unit]
-        if slack is None and unit != "top":
-            raise SummaryError(f"{build}: no timed endpoint in {unit}")
-        rows.append([unit, " ".join(sorted(kept.get(unit, []))) or "-", synth_cells, unit_cells,
-                     f"{unit_area:.1f}", unit_macros, slack_text(slack), failing])
+        entry = per_unit[unit]
+        for stage in STAGES:
+            if entry["slack"][stage] is None and unit != "top":
+                raise SummaryError(f"{build}: no timed endpoint in {unit} after {stage}")
+        rows.append([unit, " ".join(sorted(kept.get(unit, []))) or "-", entry["synth"],
+                     entry["cells"], f"{entry['area']:.1f}", entry["macros"]] +
+                    [slack_text(entry["slack"][stage]) for stage in STAGES] + [entry["failing"]])
     out += table(rows, ["instance", "kept modules", "synth cells", "cells", "area um2", "macros",
-                        "wns ps", "failing"])
+                        "wns design ps", "wns timing ps", "failing"])
     out.append("")
 
     rows = []
+    final = timing["slack"][STAGES[-1]]
     for wrapper in ram_wrappers(children):
-        slacks = [v for p, v in timing["slack"].items() if p == wrapper or p.startswith(wrapper + "/")]
-        if not slacks:
+        inside = [p for p in final if p == wrapper or p.startswith(wrapper + "/")]
+        if not inside:
             raise SummaryError(f"{build}: no timed endpoint in RAM wrapper {wrapper}")
         wrapper_cells = sum(v[0] for p, v in timing["cells"].items()
                             if p == wrapper or p.startswith(wrapper + "/"))
         wrapper_macros = sum(v[2] for p, v in timing["cells"].items()
                              if p == wrapper or p.startswith(wrapper + "/"))
-        rows.append([wrapper, wrapper_cells, wrapper_macros, f"{min(s for s, _ in slacks):.1f}",
-                     sum(f for _, f in slacks)])
+        rows.append([wrapper, wrapper_cells, wrapper_macros,
+                     f"{min(final[p][0] for p in inside):.1f}", sum(final[p][1] for p in inside)])
     if not rows:
         raise SummaryError(f"{build}: no RAM wrapper found in the netlist")
     out += table(rows, ["RAM wrapper", "cells", "macros", "wns ps", "failing"])
     out.append("")
 
-    rows = [[i + 1, f"{p[0]:.1f}", p[1], unit_of(p[2], units), unit_of(p[3], units), p[2], p[3]]
-            for i, p in enumerate(timing["paths"])]
-    out += table(rows, ["rank", "slack ps", "depth", "from", "to", "startpoint", "endpoint"])
-    out.append("")
+    for stage in STAGES:
+        out.append(f"ten worst paths after {stage}")
+        rows = [[i + 1, f"{p[0]:.1f}", p[1], unit_of(p[2], units), unit_of(p[3], units), p[2], p[3]]
+                for i, p in enumerate(timing["paths"][stage])]
+        out += table(rows, ["rank", "slack ps", "depth", "from", "to", "startpoint", "endpoint"])
+        out.append("")
     return out
 
 

@@ -1,6 +1,6 @@
 SYN_BUILDS := default no_lineb no_spec
 SYN_DIR := build/syn
-SYN_CORES ?= 3
+SYN_CORES ?= 2
 SYN_ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
   NUM_CORES=$(SYN_CORES)
 
