@@ -2,7 +2,7 @@
 Scheelite-FH synthesis
 =============================
 
-``sfh_top`` is synthesized for ASAP7 with the stock OpenROAD flow scripts and timed at the slow corner with OpenSTA. Synthesis is hierarchical, so cells, area and failing paths can be assigned to the units. Layout is not part of this step.
+``sfh_top`` is synthesized for ASAP7 with the stock OpenROAD flow scripts. The netlist is then buffered and sized by the flow's resizer, as the flow would do before placement, and timed at the slow corner. Synthesis is hierarchical, so cells, area and failing paths can be assigned to the units. Layout is not part of this step.
 
 Running
 =======
@@ -18,11 +18,11 @@ Running
    * - ``syn-ram-check``
      - Cycle-by-cycle comparison of the ASAP7 RAM wrappers with the generic ones (see `Memory mapping`_)
    * - ``syn-default``, ``syn-no_lineb``, ``syn-no_spec``
-     - Flow synthesis of one build, Yosys statistics of the netlist, OpenSTA report
+     - Flow synthesis of one build, Yosys statistics of the netlist, buffering, sizing and timing in OpenROAD (``syn/repair.tcl``), summary of the build
    * - summary
      - ``build/syn/summary.txt``, written by ``syn/summarize.py``
 
-``FLOW_HOME`` must point to the flow scripts. Each build runs in ``build/syn/BUILD`` with ``NUM_CORES=3``, and builds run one after another. A missing tool, a failing flow step, an unparsed report line or a missing report section stops ``make synth`` with an error.
+``FLOW_HOME`` must point to the flow scripts. Each build runs in ``build/syn/BUILD`` with ``NUM_CORES`` set from ``SYN_CORES`` (2 unless given), and builds run one after another. A missing tool, a failing flow step, an error in the OpenROAD log, an unparsed report line or a missing report section stops ``make synth`` with an error. One build can be run on its own with ``make syn-BUILD``.
 
 .. list-table::
    :header-rows: 1
@@ -38,7 +38,7 @@ Running
      - ``u_ing_b`` and its ports are removed
    * - ``no_spec``
      - ``SFH_NO_SPEC``
-     - The RTL does not yet use this define, so the netlist equals ``default``
+     - Speculation is removed from ``u_spc``
 
 Flow settings
 =============
@@ -87,7 +87,31 @@ Constraints
    * - ``rst_n``
      - False path
 
-``rst_n`` is asynchronous to ``clk`` and only reaches ``u_rst_sync``, so it has no timing relationship to check. The synchronized reset has no buffer tree before placement, so ``syn/sta.tcl`` disables recovery and removal checks and times data pins only.
+``rst_n`` is asynchronous to ``clk`` and only reaches ``u_rst_sync``, so it has no timing relationship to check. The synchronized reset tree is only built at placement, so ``syn/repair.tcl`` disables recovery and removal checks and times data pins only.
+
+Buffered timing
+===============
+
+``syn/repair.tcl`` runs in OpenROAD through the flow's ``run`` target, with the same configuration, Liberty files and SDC as synthesis. It reads the synthesized database (``1_synth.odb``) and applies the resizer in two steps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Step
+     - Contents
+   * - ``eliminate_dead_logic``
+     - Removes cells whose outputs have no load
+   * - ``repair_design -pre_placement``
+     - Buffers every net over its maximum slew, capacitance or fanout and sizes the drivers
+   * - ``repair_timing -setup``
+     - The setup repair of the flow's floorplan step, with the moves ``unbuffer``, ``sizeup``, ``swap`` and ``vt_swap`` and no last-gasp pass
+
+The worst setup slack and the number of failing endpoints of every hierarchy path, the ten worst paths (one per endpoint) and the worst path of the fair-value update loop (through ``fv_prev_s17`` of ``u_fv``) are reported after each of the two steps. An endpoint belongs to the unit of its pin. A cell added by the resizer belongs to the unit of the cell that drives it, or, behind an input port or a tie cell, of the cells it drives. Logic depth is the number of cells on a path after the launching flop or port, buffers included.
+
+``syn/summarize.py`` writes the figures of a build to ``build/syn/BUILD/summary.txt``, and ``make synth`` collects every build in ``build/syn/summary.txt``. Per unit it gives the cells after synthesis and after repair, area, macros, worst setup slack after each step and failing endpoints, followed by the slack of every RAM wrapper and the ten worst paths. It stops with an error when the Yosys and OpenROAD cell counts or areas disagree, or when the cells and macros of the units do not add up to the design's.
+
+Nothing is placed, so nets carry pin capacitance only (ASAP7 has no wire-load model) and the clock is ideal. The slacks are optimistic by the wire delay of each net, so a path that fails here will also fail after placement.
 
 Memory mapping
 ==============
@@ -140,12 +164,20 @@ The wrappers do not rely on a macro holding its output. A fakeram output changes
 
 The default build holds 565 macros.
 
-``syn/asap7/sim/run_ram_check.sh`` (``make syn-ram-check``) simulates both wrappers in Icarus against the generic ones for twelve sizes, covering every branch (flops, single and multiple rows and columns, folded words, a depth that is not a power of two, each register-file type). The first ``DEPTH`` cycles write every word, and 6,000 random cycles follow, with same-address reads and writes forced on a quarter of the register-file reads. The read data of every cycle must match, at least 4,000 cycles must return defined data, and the macro type and count must equal the expected ones in the script. The macro models are written by ``syn/asap7/sim/gen_macro_models.py`` from the platform's macro list, because the platform's own Verilog views have a different pin list and write by OR. The models drive X wherever the macro output is not defined. Three deliberate test bugs applied to copies of the wrappers (no output hold, wrong write-lane mask, hold select on writes) each made the check fail.
+``syn/asap7/sim/run_ram_check.sh`` (``make syn-ram-check``) simulates both wrappers in Icarus against the generic ones for twelve sizes, covering every branch (flops, single and multiple rows and columns, folded words, a depth that is not a power of two, each register-file type). The first ``DEPTH`` cycles write every word, and 6,000 random cycles follow, with same-address reads and writes forced on a quarter of the register-file reads. The read data of every cycle must match, at least 4,000 cycles must return defined data, and the macro type and count must equal the expected ones in the script. The macro models are written by ``syn/asap7/sim/gen_macro_models.py`` from the platform's macro list, because the platform's own Verilog views have a different pin list and write by OR. The models drive X wherever the macro output is not defined. Three deliberate test bugs applied to copies of the wrappers (no output hold, wrong write-lane mask, hold select on writes) each made the check fail. ``make syn-ram-check`` passes on the RTL of commit 439b0ac.
 
 Results
 =======
 
-The figures below are for the ``default`` build of the current tree at the time of the run, measured with the flow, statistics and timing steps of ``make syn-default`` and summarized by ``syn/summarize.py``. That run still used the platform's ``SYNTH_MINIMUM_KEEP_SIZE`` of 1,000, which flattened the ``sfh_ing`` and ``sfh_msx`` top modules, so their own glue logic is counted under ``top``. ``no_lineb`` and ``no_spec`` were not run.
+Buffered timing
+---------------
+
+No build has been timed after buffering yet. ``make syn-default`` was started on the RTL of commit 439b0ac and stopped in flow synthesis, before the buffering step, because the host ran out of memory (Yosys had reached 3.2 GB after 40 minutes, in technology mapping). ``make syn-no_lineb`` was started and stopped for the same reason, and ``make syn-no_spec`` was not started. There are therefore no figures for cells after repair, worst setup slack per unit or the ten worst paths of any build, and the difference between the ``no_spec`` and ``default`` netlists has not been measured.
+
+Synthesis before buffering
+--------------------------
+
+The figures below are for the ``default`` build of an earlier RTL commit, measured with the flow and statistics steps of ``make syn-default``. That run still used the platform's ``SYNTH_MINIMUM_KEEP_SIZE`` of 1,000, which flattened the ``sfh_ing`` and ``sfh_msx`` top modules, so their own glue logic is counted under ``top``.
 
 .. list-table::
    :header-rows: 1
@@ -199,18 +231,16 @@ The figures below are for the ``default`` build of the current tree at the time 
      - 294,886.7
      - 565
 
-Worst setup slack is -62,999 ps with 10,372 failing endpoints (4,510 in ``u_spc``, 4,511 in ``u_fv``, 1,351 in ``u_out``). The netlist has no buffer trees yet, and the failing paths are dominated by unbuffered high-fanout nets. The ten worst paths all run from ``u_spc/s1_q[15]`` to the write masks of ``u_spc/u_ptr_l`` (30 cells deep), where one net drives 835 loads with a 29 ns transition and the lane-select inverter in the wrapper drives 416 mask pins. The worst path ending in ``u_fv`` (-8,024 ps, 4 cells) runs from ``u_out/sweep_active`` to the write address of the ``u_fv`` state banks, which fans out to 320 macros. The worst path in ``u_out`` (-1,512 ps, 8 cells) runs from ``u_gate/gap_low_count_q[1]`` to ``u_gate/g1_sym[0]``. These slacks are not meaningful until buffering, which the flow does in its floorplan step.
-
-The fair-value update loop meets timing with 1,144.6 ps of slack, 29 cells deep, from ``u_fv/fv_ready_q[0]`` through the forwarding multiplexer to ``u_fv/u_loop/fv_s18[44]``. Worst hold slack before clock tree synthesis is 47.7 ps.
+That run timed the netlist before any buffering and found a worst setup slack of -62,999 ps. The failing paths were dominated by unbuffered nets (one net of 835 loads in ``u_spc``, and the sweep address of ``u_out`` to 320 macros of ``u_fv``), so the figure says nothing about logic depth and is replaced by the buffered timing above once that has run.
 
 Run time
 --------
 
-The flow step of the default build took 52 minutes 45 seconds. Reading and elaborating the design took 37 s, the coarse synthesis up to the memory check 7 minutes, and technology mapping started after 14 minutes. The flow's ABC mapping runs per module, one module at a time. Most modules map in seconds, ``sfh_out_regs`` took about 4 minutes, and ``sfh_spc_state`` (4,096 per-symbol state flops with three 4,096-way read ports and three per-symbol address compares) took about 20 minutes. A build therefore exceeds the 20-minute target. The statistics and timing steps take about 3 minutes more.
+The flow step of the default build took 52 minutes 45 seconds on an otherwise idle host. Reading and elaborating the design took 37 s, the coarse synthesis up to the memory check 7 minutes, and technology mapping started after 14 minutes. The flow's ABC mapping runs per module, one module at a time. Most modules map in seconds, ``sfh_out_regs`` took about 4 minutes, and ``sfh_spc_state`` (4,096 per-symbol state flops with three 4,096-way read ports and three per-symbol address compares) took about 20 minutes. A build therefore exceeds the 20-minute target.
 
 Not run
 =======
 
 Floorplan, placement, routing, hold timing after clock tree synthesis and the fast corner are not part of ``make synth`` and were not run.
 
-``make synth`` has not been run end to end, and no build has been run with ``SYNTH_MINIMUM_KEEP_SIZE = 0``. Timing after buffering (``repair_design``) was not run.
+``make synth`` has not been run end to end. No build has completed flow synthesis with ``SYNTH_MINIMUM_KEEP_SIZE = 0``, and no build has been timed after buffering.
