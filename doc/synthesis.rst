@@ -172,7 +172,7 @@ Results
 Buffered timing
 ---------------
 
-No build has been timed after buffering yet. ``make syn-default`` was started on the RTL of commit 439b0ac and stopped in flow synthesis, before the buffering step, because the host ran out of memory (Yosys had reached 3.2 GB after 40 minutes, in technology mapping). ``make syn-no_lineb`` was started and stopped for the same reason, and ``make syn-no_spec`` was not started. There are therefore no figures for cells after repair, worst setup slack per unit or the ten worst paths of any build, and the difference between the ``no_spec`` and ``default`` netlists has not been measured.
+No build has been timed after buffering yet. ``make syn-default`` was started twice on the RTL of commit 439b0ac, on a host shared with other builds. The first run was stopped by the host running out of memory after 40 minutes, in technology mapping, with Yosys at 3.2 GB. The second run had reached the same step after 44 minutes when it was stopped, again before the buffering step. ``make syn-no_lineb`` was started and stopped for lack of memory, and ``make syn-no_spec`` was not started. There are therefore no figures for cells after repair, worst setup slack per unit or the ten worst paths of any build, and the difference between the ``no_spec`` and ``default`` netlists has not been measured.
 
 Synthesis before buffering
 --------------------------
