@@ -169,7 +169,7 @@ The default build holds 565 macros.
 Results
 =======
 
-Buffered timing
+After buffering
 ---------------
 
 No build has been timed after buffering yet. ``make syn-default`` was started twice on the RTL of commit 439b0ac, on a host shared with other builds. The first run was stopped by the host running out of memory after 40 minutes, in technology mapping, with Yosys at 3.2 GB. The second run had reached the same step after 44 minutes when it was stopped, again before the buffering step. ``make syn-no_lineb`` was started and stopped for lack of memory, and ``make syn-no_spec`` was not started. There are therefore no figures for cells after repair, worst setup slack per unit or the ten worst paths of any build, and the difference between the ``no_spec`` and ``default`` netlists has not been measured.
@@ -231,12 +231,12 @@ The figures below are for the ``default`` build of an earlier RTL commit, measur
      - 294,886.7
      - 565
 
-That run timed the netlist before any buffering and found a worst setup slack of -62,999 ps. The failing paths were dominated by unbuffered nets (one net of 835 loads in ``u_spc``, and the sweep address of ``u_out`` to 320 macros of ``u_fv``), so the figure says nothing about logic depth and is replaced by the buffered timing above once that has run.
+That run timed the netlist before any buffering and found a worst setup slack of -62,999 ps. The failing paths were dominated by unbuffered nets (one net of 835 loads in ``u_spc``, and the sweep address of ``u_out`` to 320 macros of ``u_fv``), so the figure says nothing about logic depth and is replaced by the figures after buffering once those exist.
 
 Run time
 --------
 
-The flow step of the default build took 52 minutes 45 seconds on an otherwise idle host. Reading and elaborating the design took 37 s, the coarse synthesis up to the memory check 7 minutes, and technology mapping started after 14 minutes. The flow's ABC mapping runs per module, one module at a time. Most modules map in seconds, ``sfh_out_regs`` took about 4 minutes, and ``sfh_spc_state`` (4,096 per-symbol state flops with three 4,096-way read ports and three per-symbol address compares) took about 20 minutes. A build therefore exceeds the 20-minute target.
+The flow step of the default build took 52 minutes 45 seconds. Reading and elaborating the design took 37 s, the coarse synthesis up to the memory check 7 minutes, and technology mapping started after 14 minutes. The flow's ABC mapping runs per module, one module at a time. Most modules map in seconds, ``sfh_out_regs`` took about 4 minutes, and ``sfh_spc_state`` (4,096 per-symbol state flops with three 4,096-way read ports and three per-symbol address compares) took about 20 minutes. A build therefore exceeds the 20-minute target.
 
 Not run
 =======
