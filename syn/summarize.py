@@ -14,6 +14,7 @@ import sys
 
 UNITS = ["u_ing_a", "u_ing_b", "u_ing_r", "u_arb", "u_msx", "u_sym", "u_spc", "u_fv", "u_out"]
 OPTIONAL_UNITS = {"no_lineb": {"u_ing_b"}}
+FLOW_STEPS = ["1_1_yosys_canonicalize", "1_2_yosys", "1_synth"]
 MACRO_PATTERN = re.compile(r"^fake(ram7?|regfile)_\d+x\d+$")
 
 
@@ -98,59 +99,128 @@ def cell_areas(libs_file):
     return areas
 
 
-def top_instances(netlist):
-    """Instance name to module name for the cells of sfh_top."""
+def netlist_modules(netlist, known):
+    """Child instances (instance, module) of each module of the netlist."""
     if not netlist.is_file():
         raise SummaryError(f"missing netlist {netlist}")
-    text = netlist.read_text()
-    match = re.search(r"^module sfh_top\s*\(.*?^endmodule", text, re.M | re.S)
-    if not match:
+    children = {}
+    for match in re.finditer(r"^module (\\\S+|[A-Za-z_][\w$]*)\s*\(.*?^endmodule", netlist.read_text(),
+                             re.M | re.S):
+        found = []
+        for line in match.group(0).splitlines():
+            cell = re.match(r"^\s+(\\\S+|[A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\($", line)
+            if cell:
+                module, instance = (module_key(x) for x in cell.groups())
+                found.append((instance, module))
+        children[module_key(match.group(1))] = found
+    if "sfh_top" not in children:
         raise SummaryError(f"{netlist} has no sfh_top module")
-    instances = []
-    for line in match.group(0).splitlines():
-        found = re.match(r"^\s+(\\\S+|[A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\($", line)
-        if found:
-            module, instance = (module_key(x) for x in found.groups())
-            instances.append((instance, module))
-    return instances
+    return children
 
 
-def unit_of(instance):
-    """Unit of a cell of sfh_top, also for cells of a flattened unit."""
-    return re.split(r"[./]", instance)[0] if instance.startswith("u_") else None
+def ram_wrappers(children, module="sfh_top", path=""):
+    """Instance paths of the RAM wrappers below a module."""
+    found = []
+    for instance, child in children.get(module, []):
+        child_path = f"{path}/{instance}" if path else instance
+        if child.startswith(("sfh_ram_sp", "sfh_ram_1r1w")):
+            found.append(child_path)
+        elif child in children:
+            found += ram_wrappers(children, child, child_path)
+    return found
+
+
+def unit_of(name, units):
+    """Top-level instance that a cell or pin lies in, or top."""
+    first = name.split("/")[0]
+    return first if "/" in name and first in units else "top"
+
+
+STAGES = ("repair_design", "repair_timing")
 
 
 def load_timing(path):
     if not path.is_file():
         raise SummaryError(f"missing timing report {path}")
-    report = {"paths": [], "failing_units": {}, "unit_worst": []}
+    report = {"cells": {}, "slack": {s: {} for s in STAGES}, "paths": {s: [] for s in STAGES},
+              "loop": {}}
     for line in path.read_text().splitlines():
         fields = line.split()
         if not fields:
             continue
         key = fields[0]
-        if key == "worst_setup_slack":
-            report["wns"] = float(fields[1])
-        elif key == "worst_hold_slack":
-            report["hold"] = float(fields[1])
-        elif key == "failing_endpoints":
-            report["failing"] = int(fields[1])
-        elif key == "failing_unit":
-            report["failing_units"][fields[1]] = int(fields[2])
-        elif key == "path":
-            report["paths"].append(fields[2:])
-        elif key == "unit_worst":
-            report["unit_worst"].append(fields[1:])
-        elif key == "loop":
-            report["loop"] = fields[1:]
-        else:
-            raise SummaryError(f"{path}: unparsed line: {line}")
-    for section in ("wns", "failing", "loop"):
+        try:
+            if key == "synthesized" and len(fields) == 4:
+                report["synthesized"] = (int(fields[1]), float(fields[2]), float(fields[3]))
+            elif key in STAGES and len(fields) == 3:
+                report[key] = (float(fields[1]), float(fields[2]))
+            elif key == "repaired" and len(fields) == 3:
+                report["repaired"] = (int(fields[1]), float(fields[2]))
+            elif key == "cells" and len(fields) == 5:
+                report["cells"][fields[1]] = (int(fields[2]), float(fields[3]), int(fields[4]))
+            elif key == "slack" and len(fields) == 5 and fields[1] in STAGES:
+                report["slack"][fields[1]][fields[2]] = (float(fields[3]), int(fields[4]))
+            elif key == "path" and len(fields) == 7 and fields[1] in STAGES:
+                if int(fields[2]) != len(report["paths"][fields[1]]) + 1:
+                    raise ValueError
+                report["paths"][fields[1]].append((float(fields[3]), int(fields[4]), fields[5], fields[6]))
+            elif key == "loop" and len(fields) == 6 and fields[1] in STAGES:
+                report["loop"][fields[1]] = (float(fields[2]), int(fields[3]), fields[4], fields[5])
+            else:
+                raise ValueError
+        except ValueError:
+            raise SummaryError(f"{path}: unparsed line: {line}") from None
+    for section in ("synthesized", "repaired") + STAGES:
         if section not in report:
             raise SummaryError(f"{path}: section {section} missing")
-    if not report["paths"]:
-        raise SummaryError(f"{path}: no worst paths")
+    if not report["cells"]:
+        raise SummaryError(f"{path}: section cells missing")
+    for stage in STAGES:
+        if not report["slack"][stage]:
+            raise SummaryError(f"{path}: section slack of {stage} missing")
+        if len(report["paths"][stage]) != 10:
+            raise SummaryError(f"{path}: {len(report['paths'][stage])} paths after {stage}, not 10")
+        if stage not in report["loop"]:
+            raise SummaryError(f"{path}: section loop of {stage} missing")
     return report
+
+
+def load_time(path):
+    """Wall-clock time and peak memory from a GNU time -v report."""
+    if not path.is_file():
+        raise SummaryError(f"missing time report {path}")
+    text = path.read_text()
+    wall = re.search(r"Elapsed \(wall clock\) time \(h:mm:ss or m:ss\): ([\d:.]+)", text)
+    peak = re.search(r"Maximum resident set size \(kbytes\): (\d+)", text)
+    status = re.search(r"Exit status: (\d+)", text)
+    if not wall or not peak or not status:
+        raise SummaryError(f"{path}: no run time or peak memory")
+    if status.group(1) != "0":
+        raise SummaryError(f"{path}: step exited with status {status.group(1)}")
+    seconds = 0.0
+    for part in wall.group(1).split(":"):
+        seconds = seconds * 60 + float(part)
+    return seconds, int(peak.group(1)) / 1024 / 1024
+
+
+def load_flow_logs(folder):
+    """Wall-clock time and peak memory of the flow's synthesis steps, from their own logs."""
+    seconds = 0.0
+    peak = 0.0
+    for step in FLOW_STEPS:
+        path = folder / f"{step}.log"
+        if not path.is_file():
+            raise SummaryError(f"missing flow log {path}")
+        found = re.search(r"Elapsed time: ([\d:.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB",
+                          path.read_text())
+        if not found:
+            raise SummaryError(f"{path}: no run time or peak memory")
+        step_seconds = 0.0
+        for part in found.group(1).split(":"):
+            step_seconds = step_seconds * 60 + float(part)
+        seconds += step_seconds
+        peak = max(peak, int(found.group(2)) / 1024 / 1024)
+    return seconds, peak
 
 
 def table(rows, header):
@@ -162,9 +232,13 @@ def table(rows, header):
     return lines
 
 
+def slack_text(value):
+    return "-" if value is None else f"{value:.1f}"
+
+
 def summarize(build, folder):
     modules = load_stat(folder / "stat.json")
-    instances = top_instances(folder / "sfh_top.v")
+    children = netlist_modules(folder / "sfh_top.v", modules)
     timing = load_timing(folder / "timing.txt")
     areas = cell_areas(folder / "libs.txt")
     cache = {}
@@ -175,64 +249,111 @@ def summarize(build, folder):
     if design["num_cells"] != cells or abs(design["area"] - area) > 1e-3 * area:
         raise SummaryError(f"{build}: {cells} cells, {area:.1f} um2 disagree with Yosys "
                            f"({design['num_cells']} cells, {design['area']:.1f} um2)")
+    or_cells, or_area, or_wns = timing["synthesized"]
+    if or_cells != cells or abs(or_area - area) > 1e-3 * area:
+        raise SummaryError(f"{build}: OpenROAD reads {or_cells} cells, {or_area:.1f} um2, "
+                           f"Yosys counts {cells} cells, {area:.1f} um2")
 
-    out = [f"build {build}", ""]
-    out.append(f"total cells {cells}, area {area:.1f} um2, macros {sum(macros.values())}")
-    for macro in sorted(macros):
-        out.append(f"  {macro} x{macros[macro]}")
-    out.append("")
+    # synthesized cells of each top-level instance
+    def new_entry():
+        return {"synth": 0, "cells": 0, "area": 0.0, "macros": 0,
+                "slack": {stage: None for stage in STAGES}, "failing": 0}
 
     per_unit = {}
-    for instance, module in instances:
-        unit = unit_of(instance) or "top"
-        entry = per_unit.setdefault(unit, [0, 0.0, 0, set()])
+    kept = {}
+    for instance, module in children["sfh_top"]:
+        unit = instance if instance.startswith("u_") else "top"
+        entry = per_unit.setdefault(unit, new_entry())
         if module in modules:
-            unit_cells, unit_area, unit_macros = totals(modules, areas, module, cache)
-            entry[3].add(module.split("$")[0])
+            entry["synth"] += totals(modules, areas, module, cache)[0]
+            kept.setdefault(unit, set()).add(module.split("$")[0])
+        elif module in areas:
+            entry["synth"] += 1
         else:
-            if module not in areas:
-                raise SummaryError(f"{build}: no area for cell type {module}")
-            unit_cells, unit_area = 1, areas[module]
-            unit_macros = {module: 1} if MACRO_PATTERN.match(module) else {}
-        entry[0] += unit_cells
-        entry[1] += unit_area
-        entry[2] += sum(unit_macros.values())
+            raise SummaryError(f"{build}: no area for cell type {module}")
+    units = {u for u in per_unit if u != "top"}
+    per_unit.setdefault("top", new_entry())
+
+    # repaired cells, worst slack and failing endpoints of each top-level instance
+    for parent, (unit_cells, unit_area, unit_macros) in timing["cells"].items():
+        entry = per_unit.setdefault(unit_of(parent + "/cell", units), new_entry())
+        entry["cells"] += unit_cells
+        entry["area"] += unit_area
+        entry["macros"] += unit_macros
+    for stage in STAGES:
+        for parent, (slack, failing) in timing["slack"][stage].items():
+            entry = per_unit.setdefault(unit_of(parent + "/cell", units), new_entry())
+            worst = entry["slack"][stage]
+            entry["slack"][stage] = slack if worst is None else min(worst, slack)
+            if stage == STAGES[-1]:
+                entry["failing"] += failing
+
+    repaired_cells, repaired_area = timing["repaired"]
+    if sum(e["cells"] for e in per_unit.values()) != repaired_cells:
+        raise SummaryError(f"{build}: unit cells do not add up to {repaired_cells}")
+    if sum(e["macros"] for e in per_unit.values()) != sum(macros.values()):
+        raise SummaryError(f"{build}: unit macros do not add up to {sum(macros.values())}")
+
+    out = [f"build {build}", ""]
+    synth_time, synth_memory = load_flow_logs(folder / "logs" / "asap7" / f"sfh_{build}" / "base")
+    repair_time, repair_memory = load_time(folder / "repair.time")
+    out.append(f"flow synthesis {synth_time / 60:.1f} min, peak memory {synth_memory:.1f} GB")
+    out.append(f"buffering and timing {repair_time / 60:.1f} min, peak memory {repair_memory:.1f} GB")
+    out.append(f"synthesized {cells} cells, {area:.1f} um2, macros {sum(macros.values())}")
+    for macro in sorted(macros):
+        out.append(f"  {macro} x{macros[macro]}")
+    out.append(f"repaired {repaired_cells} cells, {repaired_area:.1f} um2")
+    out.append(f"worst setup slack {or_wns:.1f} ps unbuffered")
+    for stage in STAGES:
+        out.append(f"worst setup slack {timing[stage][0]:.1f} ps after {stage} "
+                   f"(total negative slack {timing[stage][1]:.1f} ps)")
+    for stage in STAGES:
+        loop = timing["loop"][stage]
+        out.append(f"fv update loop after {stage}: slack {loop[0]:.1f} ps, depth {loop[1]}, "
+                   f"{loop[2]} -> {loop[3]}")
+    out.append("")
+
+    expected = UNITS + ["top"]
+    rows = []
+    for unit in expected + sorted(set(per_unit) - set(expected)):
+        if unit not in per_unit or per_unit[unit]["cells"] == 0:
+            if unit in OPTIONAL_UNITS.get(build, set()) or unit == "top":
+                rows.append([unit, "(no cells)", "-", "-", "-", "-", "-", "-", "-"])
+                continue
+            raise SummaryError(f"{build}: unit instance {unit} not found")
+        entry = per_unit[unit]
+        for stage in STAGES:
+            if entry["slack"][stage] is None and unit != "top":
+                raise SummaryError(f"{build}: no timed endpoint in {unit} after {stage}")
+        rows.append([unit, " ".join(sorted(kept.get(unit, []))) or "-", entry["synth"],
+                     entry["cells"], f"{entry['area']:.1f}", entry["macros"]] +
+                    [slack_text(entry["slack"][stage]) for stage in STAGES] + [entry["failing"]])
+    out += table(rows, ["instance", "kept modules", "synth cells", "cells", "area um2", "macros",
+                        "wns design ps", "wns timing ps", "failing"])
+    out.append("")
 
     rows = []
-    for unit in UNITS + ["top"]:
-        if unit not in per_unit:
-            if unit in OPTIONAL_UNITS.get(build, set()) or unit == "top":
-                rows.append([unit, "(no cells)", "-", "-", "-"])
-                continue
-            raise SummaryError(f"{build}: unit instance {unit} not found in sfh_top")
-        unit_cells, unit_area, unit_macros, kept = per_unit.pop(unit)
-        rows.append([unit, " ".join(sorted(kept)) or "(flattened)", unit_cells,
-                     f"{unit_area:.1f}", unit_macros])
-    for unit in sorted(per_unit):
-        unit_cells, unit_area, unit_macros, kept = per_unit[unit]
-        rows.append([unit, " ".join(sorted(kept)) or "(flattened)", unit_cells,
-                     f"{unit_area:.1f}", unit_macros])
-    if sum(r[2] for r in rows if r[2] != "-") != cells:
-        raise SummaryError(f"{build}: unit cells do not add up to {cells}")
-    out += table(rows, ["instance", "kept modules", "cells", "area um2", "macros"])
+    final = timing["slack"][STAGES[-1]]
+    for wrapper in ram_wrappers(children):
+        inside = [p for p in final if p == wrapper or p.startswith(wrapper + "/")]
+        if not inside:
+            raise SummaryError(f"{build}: no timed endpoint in RAM wrapper {wrapper}")
+        wrapper_cells = sum(v[0] for p, v in timing["cells"].items()
+                            if p == wrapper or p.startswith(wrapper + "/"))
+        wrapper_macros = sum(v[2] for p, v in timing["cells"].items()
+                             if p == wrapper or p.startswith(wrapper + "/"))
+        rows.append([wrapper, wrapper_cells, wrapper_macros,
+                     f"{min(final[p][0] for p in inside):.1f}", sum(final[p][1] for p in inside)])
+    if not rows:
+        raise SummaryError(f"{build}: no RAM wrapper found in the netlist")
+    out += table(rows, ["RAM wrapper", "cells", "macros", "wns ps", "failing"])
     out.append("")
 
-    out.append(f"worst setup slack {timing['wns']:.1f} ps, "
-               f"{timing['failing']} failing endpoints")
-    if "hold" in timing:
-        out.append(f"worst hold slack {timing['hold']:.1f} ps (before clock tree, information only)")
-    loop = timing["loop"]
-    out.append(f"fv update loop slack {loop[0]} ps, depth {loop[1]}, {loop[3]} -> {loop[4]}")
-    out.append("")
-
-    rows = [[i + 1] + p for i, p in enumerate(timing["paths"])]
-    out += table(rows, ["rank", "slack ps", "depth", "units", "startpoint", "endpoint"])
-    out.append("")
-
-    if timing["unit_worst"]:
-        rows = [[u[0], timing["failing_units"].get(u[0], 0)] + u[1:] for u in timing["unit_worst"]]
-        out += table(rows, ["end unit", "failing", "slack ps", "depth", "units", "startpoint",
-                            "endpoint"])
+    for stage in STAGES:
+        out.append(f"ten worst paths after {stage}")
+        rows = [[i + 1, f"{p[0]:.1f}", p[1], unit_of(p[2], units), unit_of(p[3], units), p[2], p[3]]
+                for i, p in enumerate(timing["paths"][stage])]
+        out += table(rows, ["rank", "slack ps", "depth", "from", "to", "startpoint", "endpoint"])
         out.append("")
     return out
 
