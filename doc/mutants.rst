@@ -111,7 +111,7 @@ The wall-clock limit is 900 s for a top-level test and 300 s for a unit test. Th
 Make targets
 ------------
 
-``make mutants-ci`` runs every row whose test is on a unit bench (``fv/`` or ``spc/``). It is part of ``make test`` and therefore of CI. It fails when a row survives without a waiver, does not run, or survives after ``eqy`` failed to prove it equivalent, so a row that was killed and survives after a change of the RTL or the test fails CI. It builds the unmutated ``unit-fv`` and ``unit-spc`` benches and one bench per row, four rows at a time with two compile jobs each (``MUTANTS_CI_JOBS``, ``MUTANTS_CI_BUILD_JOBS``), under ``build/mutants_ci``.
+``make mutants-ci`` runs every row whose test is on a unit bench (``fv/`` or ``spc/``). It is not yet part of ``make test`` and CI, because m10 survives with no test and m11, m13 and m25 have not run on the current RTL, so the target would fail. It joins ``make test`` once every row has run and m10 has its test. It fails when a row survives without a waiver, does not run, or survives after ``eqy`` failed to prove it equivalent, so a row that was killed and survives after a change of the RTL or the test fails CI. It builds the unmutated ``unit-fv`` and ``unit-spc`` benches and one bench per row, four rows at a time with two compile jobs each (``MUTANTS_CI_JOBS``, ``MUTANTS_CI_BUILD_JOBS``), under ``build/mutants_ci``.
 
 The rows whose test is on the top-level testbench stay out of CI. Each of them needs a full build of the top-level testbench, which takes several minutes, and a run of up to 900 s. ``make mutants`` runs the rows of the units in ``MUTANTS_UNITS``, the top-level rows included, outside CI, and fails like ``mutants-ci``. A unit is added to ``MUTANTS_UNITS`` once its own tests pass.
 
