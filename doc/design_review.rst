@@ -2,7 +2,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported only faults they could show with a failing case. A second reading of the plan added DR-18 to DR-23. Each row gives the case, its severity, the fix now in the design, and the test or run that covers it. A row whose cover is "planned" has no passing test yet and is listed in the known issues of the README.
+The plan was reviewed before design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported only faults they could show with a failing case. A second reading of the plan added DR-18 to DR-23. DR-24 to DR-40 come from later reviews of the landed RTL, of the walk redesign and of the planned read-ahead stage, from the protocol models and from failing tests. Each row gives the case, its severity, the fix now in the design, and the test or run that covers it. A row whose cover is "planned" or "open", or whose test fails, has no passing test yet and is listed in the known issues of the README.
 
 .. list-table::
    :header-rows: 1
@@ -37,7 +37,7 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - A snapshot as of N arrives after the symbol moved past N. The first plan either discarded it forever or restored it without the later messages.
      - hang or stale symbol signalling
      - Stale symbols log their messages. A restore sets committed state as of N and the scan applies the logged rows above N before the symbol turns clean. Only a snapshot older than the buffer is late.
-     - planned: ``snapshot_after_live`` (snapshots not built yet)
+     - ``dr05_snapshot_after_live`` (passes)
    * - DR-06
      - A corrupted locator in a bad-FCS post-gap frame appended a row to the wrong chain. The range was refilled for the right symbol and one slot sat on two chains.
      - data corruption or hang
@@ -62,7 +62,7 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - A restored symbol still marked speculative was flipped back to its stale speculative bank.
      - data corruption
      - Stale symbols are never speculative. A restore makes the symbol restoring, which no flip touches.
-     - planned: ``snapshot_during_gap`` (snapshots not built yet)
+     - ``dr10_restore_in_gap`` (passes)
    * - DR-11
      - At one beat per cycle a one-frame backlog took about 27 frames to clear, and a four-frame fill could not finish inside the window.
      - missed target
@@ -102,7 +102,7 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - Gaps at 100 and 200 are open. 100 fills, 200 is declared lost, and every symbol turns stale. A snapshot of S as of 150, taken before the loss, is accepted because it is newer than the oldest buffered row. The scan applies S's rows above 150, passes 200, and S turns clean without message 200.
      - data corruption
      - A snapshot record whose N is below the last sequence number of the newest lost interval is discarded and counted as late.
-     - planned: ``snapshot_before_loss`` (snapshots not built yet; the rule is in the specification and the protocol model)
+     - ``snapshot_before_loss`` (fails, listed as a known failure; see DR-39)
    * - DR-19
      - Line A loses session X's last frame and then delivers session Y's first frame. The Y frame retires X, so line B's copy is dropped. No gap was open, so nothing is declared lost and every symbol stays clean without ten messages.
      - data corruption
@@ -112,7 +112,7 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - With one gap lost and another open at 140, a snapshot restores S as of 200 and S turns poisoned. The retransmission of 140, an older bid for S, is applied in place on top of the snapshot, and the applied point falls back to 140.
      - data corruption
      - Every message, including fills and live messages, is checked against its symbol's applied point. A message at or below it only consumes its sequence number.
-     - planned: ``fill_below_snapshot`` (snapshots not built yet; the applied-point check on every message is built)
+     - ``fill_below_snapshot`` (fails, listed as a known failure; see DR-39)
    * - DR-21
      - Four gaps are open and a frame with 500 to 509 would open a fifth, so both copies are dropped. After the four gaps fill, hedging resumes on books that lack 490 to 509, and no request goes out.
      - data corruption
@@ -128,3 +128,88 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - lost frames, stalled fair values
      - A gap in B-wait becomes real when B-wait expires even with walks pending. A walk that reaches a row beyond the start of the oldest real gap flips its symbol there and continues speculatively. A fill for a symbol still walking waits until that flip.
      - ``walk_then_new_gap`` (passes)
+   * - DR-24
+     - A walk read one row of its chain every 2 cycles, and it finished only if no row had been appended since its tail was read. A fill touching one symbol with a long chain replayed at 0.5 messages per cycle, and a symbol with a message in every frame could stay lagging, with hedging off, for as long as its traffic lasted.
+     - missed target, hedging held off
+     - A walk context chases its chain one row per cycle, with the link store output driving the next read address. A walk that has caught up with ``expected`` closes under a hold of the next live item of its own symbol, and its ``SYM_COMMIT`` goes out within 2n + 40 cycles of the frame's ``VERDICT``.
+     - ``replay_rate_one_chain`` and ``busy_symbol_walk`` (pass), speculation model (``make model``)
+   * - DR-25
+     - In the first design of the chase, a finish step decided from a stale tail could skip the row appended just before it.
+     - data corruption
+     - The finish step carries the slot it was issued for and is decided only against that slot.
+     - speculation model, both configurations (``make model``)
+   * - DR-26
+     - While a caught-up walk closes, the held message of its symbol blocks every item behind it. A frame behind it can miss the 48-cycle latency, and a B-wait fill behind it can stretch suppression past the lag plus 32 cycles.
+     - missed target
+     - None yet. The hold is limited to items of the closing symbol and to the few cycles of the close.
+     - open: no test measures latency or suppression behind a held item
+   * - DR-27
+     - The walk-finish bound allows 40 cycles after a stall of the record stream, which no test checks, because ``busy_symbol_walk`` never stalls ``m_rec_tready``.
+     - unverified bound
+     - None needed if the bound holds.
+     - open: a variant of ``busy_symbol_walk`` with record stalls
+   * - DR-28
+     - The specification says that a walking symbol hit by the window limit becomes stale, while the arbiter drops the frame past the lower of ``C`` and the lowest walk position plus 8,192, counts it, and recovers its range as a gap.
+     - specification error
+     - None yet. The specification has to be brought in line with the arbiter.
+     - open
+   * - DR-29
+     - A snapshot that moves the scan pointer back while a walk is closing restarts that walk at its chain head and drops its hold, so with a long chain and a message of the symbol in every frame the walk-finish bound is missed. Only a bad ``VERDICT``, ``LOST`` or ``SESSION`` record lifts the bound.
+     - missed bound
+     - None yet.
+     - speculation model, configuration 2 (the model restarts the bound at such a restore); no top-level test
+   * - DR-30
+     - The arbiter checks the window against the commit point before a snapshot record reaches the speculation controller. A frame dispatched just after a restore as of ``N`` near ``C - 8,191`` overwrites replay rows that the rescan from ``N + 1`` still needs.
+     - data corruption
+     - None yet.
+     - open: a restore with ``N`` near ``C - 8,191`` followed at once by a frame on line A
+   * - DR-31
+     - The decision stage of ``sfh_spc`` reads the 4,096-way state multiplexer and the pointer RAM, makes several 64-bit sequence compares and writes back in one cycle, which will not meet 2,560 ps once buffered.
+     - missed clock
+     - Planned: the state is read a stage ahead with the write in flight forwarded, and the 64-bit compares become narrow compares against registered offsets. It is not in this RTL.
+     - open: buffered timing has not been run
+   * - DR-32
+     - Sixteen descriptors did not hold a B-wait hold of minimum-size frames at line rate with the other line idle, so frames were dropped for FIFO overflow.
+     - lost frames
+     - Each line FIFO holds 256 descriptors in a RAM and 1,024 words, enough for the largest ``BWAIT`` plus two maximum frames of shortest frames at line rate.
+     - ``bwait_hold_min_frames`` (fails, listed as a known failure)
+   * - DR-33
+     - ``dt`` was taken modulo 2^32, so a symbol quiet for more than 2^32 ticks got a small ``dt`` and almost no decay.
+     - wrong fair value
+     - Planned: 64-bit ticks and last ticks. It is not in this RTL.
+     - open: ``tick_wrap`` (not yet in the suite)
+   * - DR-34
+     - The request register always served the lowest pending gap entry, so the upper part of a split gap waited behind the retries of lower entries.
+     - missed bound
+     - Requests are served round robin, and each entry's first request and retry go out within a stated wait. The upper part of a split takes over its parent's pending retry, so its wait counts from the split.
+     - ``split_gap_lower_silent`` (passes), request-wait proof ``f_sched_due`` by k-induction (``make formal``)
+   * - DR-35
+     - Suppressed hedge decisions were evaluated again only in idle cycles of the hedge gate, so under full-rate traffic a symbol with a pending decision and no new message could wait forever.
+     - hedge withheld
+     - The pending walk has one gate slot in 16, with a round-robin group pick over registered summaries, which bounds the wait after the gate opens.
+     - ``pending_hedge_load`` (passes)
+   * - DR-36
+     - ``pready`` was high while the block was in reset, so an APB write in reset completed on the bus and was lost.
+     - lost register write
+     - Planned: ``pready`` low in reset and in the first cycle after it, and no register or table write taken before then. It is not in this RTL.
+     - open: ``apb_in_reset`` (not yet in the suite)
+   * - DR-37
+     - The pending walk of ``sfh_out`` picked, decoded and cleared over 4,096 bits in the cycle of the gate decision.
+     - missed clock
+     - Planned: set, clear and group clear registered a cycle later, with forwarding. It is not in this RTL.
+     - open: buffered timing has not been run
+   * - DR-38
+     - Without speculation, the scan that applies logged messages after a fill could chase ``expected`` for as long as steady traffic lasted.
+     - hang
+     - Once the scan is within 16 of ``expected``, the first message of the next frame waits at the input until the scan has ended, at most 24 decision cycles plus stalls.
+     - ``make test-top-no_spec`` (bound asserted in the checker)
+   * - DR-39
+     - With snapshot restores during an open gap or after a lost interval, hedges go out while a gap is open (``fill_below_snapshot``) or inside a closed gate window (``snapshot_before_loss``).
+     - hedge during a gap
+     - None yet. The cause is not found.
+     - ``fill_below_snapshot`` and ``snapshot_before_loss`` (fail, listed as known failures)
+   * - DR-40
+     - With a range dropped for want of a fifth gap entry, a ``COMMIT`` record goes out before ``expected`` has passed the dropped range.
+     - data corruption or early hedge
+     - None yet. The cause is not found. The test passed on the block before snapshot restores, walk chases and round-robin requests were added.
+     - ``fifth_gap_dropped`` (fails, listed as a known failure)

@@ -40,50 +40,66 @@ The test command is `make lint test elab`, which is what `.ci/run` runs. It need
 
 | Target | What it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the default and `SFH_NO_LINEB` builds, and a check that the register header matches the register map |
-| `make test` | Top-level tests, the own testbenches of `sfh_fv` and `sfh_spc`, and the reference model's self-test |
-| `make elab` | Yosys reads the whole design and fails on a latch, a combinational loop, an undriven or multiply driven net, or a frontend warning |
-| `make model` | The two rumur protocol models (outside CI; needs the `rumur` package) |
-| `make formal` | SymbiYosys proofs of the arbiter (outside CI for now) |
-| `make synth` | ASAP7 synthesis and slow-corner timing of the three builds (outside CI) |
+| `make lint` | Verilator `-Wall` and slang on the default, `SFH_NO_SPEC` and `SFH_NO_LINEB` builds, and a check that the register header matches the register map |
+| `make test` | Top-level tests of the three builds, each with its own testbench, side by side; the comparison of committed records of the `SFH_NO_SPEC` and default builds; the own testbenches of `sfh_fv` and `sfh_spc`; the reference model's self-test; the accuracy run |
+| `make elab` | Yosys reads each build and fails on a latch, a combinational loop, an undriven or multiply driven net, or a frontend warning |
+| `make model` | The two rumur protocol models, the speculation model in two configurations (outside CI; needs the `rumur` package) |
+| `make formal` | SymbiYosys proofs of the arbiter and its request scheduler (outside CI) |
+| `make mutants`, `make mutants-ci` | Planted one-line faults (deliberate test bugs) applied to copies of the tree: all rows, or the rows of the unit benches (outside CI, see the known issues) |
+| `make synth` | ASAP7 synthesis of the three builds, buffering and sizing by the OpenROAD resizer before placement, slow-corner setup slack per unit and the ten worst paths (outside CI) |
+
+A clean run of `.ci/run` with an empty object cache took @CITIME@ on this 8-core machine, against an aim of 10 minutes. Most of it is the C++ compile of the top-level testbench, whose largest generated file alone compiles for about 38 minutes, the three builds side by side.
 
 ## Measured results
 
-Each figure was measured on this repository by the make target named beside it. Targets are the requirements' figures.
+Each figure was measured on this repository by the make target named beside it. Targets are the requirements' figures. The top-level figures come from the run of `.ci/run` above.
 
 | Figure | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
-| Latency, first beat on the winning line to the record of the frame's first message, no gap open | at most 48 cycles | worst 46, mean 44.7 over 78 frames | `make test` (`latency`) |
-| Replay rate under full-rate 32-byte live traffic | at least 0.6 messages per cycle | 0.625 (one seed) | `make test` (`replay_rate`) |
-| Untouched symbols resume after the last fill | within 16 cycles | 2 cycles from the last fill record to the `COMMIT` record, 11 to the first hedge (measured at the ports, see `doc/verification.rst`) | `make test` (`fill_commit_latency`) |
-| Hedge suppression per gap, 1% independent loss per line, line B lagging | at most lag + 32 cycles | worst 366 at lag 338 (limit 370); 129, 279 and 419 at lags 100, 250 and 390 | `make test` (`lineb_loss`, `lineb_lag_sweep`) |
-| Gap closed or declared lost after its first request | within timeout x (retries + 1) + 64 cycles | worst margin 26 cycles under the limit of 6,064 | `make test` (`timeout_retry`) |
+| Latency, first beat on the winning line to the record of the frame's first message, no gap open | at most 48 cycles | @LATENCY@ | `make test` (`latency`) |
+| Replay rate under full-rate 32-byte live traffic, four symbols walked | at least 0.6 messages per cycle | @RATE4@ | `make test` (`replay_rate`) |
+| Replay rate, one symbol with a chain of over 2,000 rows, full-rate live traffic | at least 0.6 messages per cycle | @RATE1@ | `make test` (`replay_rate_one_chain`) |
+| Walk finish of a symbol present in every frame at full rate | `SYM_COMMIT` within 2n + 40 cycles of the `VERDICT` at which it caught up | @BUSY@ | `make test` (`busy_symbol_walk`) |
+| Untouched symbols resume after the last fill | within 16 cycles | @RESUME@ | `make test` (`fill_commit_latency`) |
+| Pending hedge after a fill, full-rate live traffic on other symbols | within the bound of the pending walk (4,224 cycles) | @PENDING@ | `make test` (`pending_hedge_load`) |
+| Hedge suppression per gap, 1% independent loss per line, line B lagging | at most lag + 32 cycles | @LINEB@ | `make test` (`lineb_loss`, `lineb_lag_sweep`) |
+| Gap closed or declared lost after its first request | within timeout x (retries + 1) + 64 cycles | @TIMEOUT@ | `make test` (`timeout_retry`, `split_gap_lower_silent`) |
 | Fair value against a double-precision model, 10^6 updates per symbol, 32 symbols, two time constants | within 2^-8 price units | worst 2.7e-4 price units (C model; the RTL equals the C model bit for bit in `unit-fv`) | `make accuracy` |
 | Gap protocol model | no error, under 5 minutes | 1,594,391 states, 35 s | `make model` |
-| Speculation pipeline model | no error, under 5 minutes | 17,089,857 states, 129 s | `make model` |
-| Arbiter ordering, nothing lost, nothing duplicated | proved at small sizes | bounded proofs at depths 20, 17 and 18 pass | `make formal` |
-| Synthesis of the default build (RTL of an earlier commit of this session, before buffering) | 390.625 MHz at the slow corner | 783,487 cells, 294,887 um2, 565 macros; EWMA loop +1,145 ps; whole design -62,999 ps on unbuffered high-fanout nets | `make synth` (`syn-default`) |
+| Speculation pipeline model with the walk chase, two configurations | no error, under 5 minutes each | 212,019 states in 8 s and 4,698,282 states in 184 s (on a loaded machine) | `make model` |
+| Arbiter ordering, nothing lost, nothing duplicated | proved at small sizes | bounded proofs at depths 20, 17 and 18 pass (the last two run directly with a guard of 1,500 s, see `doc/formal.rst`) | `make formal` |
+| Request wait of every gap entry | bounded whatever the other entries do | proved by k-induction at timeout 1 to 7 and 0 to 3 retries | `make formal` (`sched`) |
+| Synthesis of the default build (RTL of commit f3e2b4f, before buffering) | 390.625 MHz at the slow corner | 783,487 cells, 294,887 um2, 565 macros; timing before buffering, not meaningful | `make synth` (`syn-default`) |
 
-Not measured yet: synthesis of the `SFH_NO_LINEB` and `SFH_NO_SPEC` builds, timing after buffering, layout (`make pnr` does not exist yet), coverage, and the netlist test from X.
+Not measured: timing after buffering of any build, synthesis of the `SFH_NO_LINEB` and `SFH_NO_SPEC` builds, layout, coverage, and the netlist test from X.
 
 ## Known issues
 
 Each line names what does not work or was not done, and why. Tests listed in `dv/tests/known_failures.txt` stay in the suite and do not fail CI.
 
-- `snapshot_restore` fails: snapshot records are not applied yet, so every snapshot record is counted as late and a stale symbol stays stale until reset.
-- The `SFH_NO_SPEC` build is not built: the define has no effect in the RTL, so it is neither linted, tested nor synthesized as a separate build.
-- The single-line build `SFH_NO_LINEB` is linted and elaborated but has no simulation run of its own.
-- The replay rate passes with a thin margin (0.625 against 0.6) on one seed, because one chain replays at most one row every 2 cycles and the last walks trail the frame in flight.
-- The line FIFO's 16 descriptors do not cover a 470-cycle B-wait hold of short frames at line rate with line B idle; the tests that hold line B idle use a B-wait of 150 cycles.
-- Synthesis of one build takes about 53 minutes, and the per-symbol state flops of `sfh_spc` alone take about 20 minutes of mapping. Timing was read before buffering, so the worst slack of -62,999 ps reflects unbuffered nets (one net of 835 loads in `sfh_spc`, and the sweep address to 320 macros in `sfh_fv`) rather than logic depth. No timing path has been fixed in the RTL yet.
-- The progress property of the arbiter (a gap closes or is lost within its bound) is not proved: the bound is out of reach of the proof depth, and the per-attempt lemma fails because the request register always serves the lowest pending entry first, so the upper part of a split gap waits behind retries of lower entries.
+- `fifth_gap_dropped` fails in all three builds (DR-40): a `COMMIT` record goes out before `expected` has passed the range dropped for want of a fifth gap entry. The test passed before snapshot restores, walk chases and round-robin requests were merged, and the cause is not found.
+- `fill_below_snapshot` and `snapshot_before_loss` fail in all three builds (DR-39): after snapshot restores, hedges go out while a gap is open or inside a closed gate window, and in `snapshot_before_loss` the arbiter checker's gap life check fires. The committed records of the `SFH_NO_SPEC` build equal the default build's. The cause is not found, so DR-18 and DR-20 have no passing test.
+- `bwait_hold_min_frames` fails: its planned loss of a line A frame opened no gap, so the hold of the largest `BWAIT` is never exercised and the line FIFO sizing (DR-32) has no passing test. Whether the test drops a frame that carries no message or the block misses the gap is not found.
+- No build has been timed after buffering. Two runs of the default build's flow synthesis were stopped, one by the host's out-of-memory killer after 40 minutes and one before its technology mapping finished, while other jobs shared the machine. No path has been fixed against buffered figures. `sfh_arb` alone, mapped by Yosys and ABC on the slow-corner library without wires, has a longest path of about 2,560 ps with no margin (not a make target).
+- The decision stage of `sfh_spc` still reads the 4,096-way state multiplexer and the pointer RAM, makes 64-bit sequence compares and writes back in one cycle (DR-31). A read-ahead design with narrow compares against registered offsets exists, but its RTL has not passed a test and is not in this block.
+- `sfh_spc.v` (1,210 lines) and `sfh_spc_replay.v` (806 lines) are over the 600-line guide.
+- A symbol quiet for more than 2^32 ticks gets a small `dt` and almost no decay, because `dt` is taken modulo 2^32 (DR-33). A fix with 64-bit ticks has not passed the top-level tests and is not in this block.
+- `pready` is high while the block is in reset, so an APB write in reset completes on the bus and is lost (DR-36). The fix has not passed the top-level tests and is not in this block.
+- The pending walk of `sfh_out` picks, decodes and clears over 4,096 bits in one cycle (DR-37), which is expected to fail the clock once buffered.
+- While a caught-up walk closes, the held message of its symbol blocks every item behind it, so a frame behind it can miss the 48-cycle latency and a B-wait fill behind it can stretch suppression past the lag plus 32 cycles (DR-26). No test measures this.
+- The walk-finish bound's allowance of 40 cycles after a record-stream stall is not checked by any test (DR-27).
+- A snapshot that moves the scan pointer back while a walk is closing restarts the walk and drops its hold, so the walk-finish bound can be missed (DR-29, found by the speculation model).
+- A frame dispatched just after a restore as of `N` near `C - 8,191` can overwrite replay rows that the rescan still needs, because the arbiter checks the window before the restore reaches `sfh_spc` (DR-30, found by a design review; no test).
+- The specification says that a walking symbol hit by the window limit becomes stale, while the arbiter drops the frame and recovers its range as a gap (DR-28).
+- The retry of the upper part of a split gap is bounded from the split rather than from its parent's last accepted request, so its wait can add to its parent's. The gap life limit still applies.
+- Without speculation, a poisoned symbol that becomes clean at the scan end produces no record, so its pending hedge decision waits for the next `COMMIT`, `SYM_COMMIT` or `RESTORE` record or the next walk of pending bits.
+- The `progress` bounded proof of the arbiter had not finished at depth 40 after 1,500 s (no failure through step 33), so `make formal` fails on it, and the `lost` and `dup` proofs exceed the 540 s guard of `make formal` on a loaded machine.
+- Mutants: `make mutants-ci` (the rows of the unit benches) is not in CI, because m10 survives with no test and m11, m13 and m25 have not run on the current RTL; m28 is waived (bit 0 of the sum is unused). The top-level rows were last run on commit f3e2b4f, where 10 survived; they and their missing tests are listed in `doc/mutants.rst`, and none is proved equivalent.
+- A clean run of `.ci/run` takes far longer than the 10-minute aim. Verilator inlines every test task of the top-level testbench into one coroutine of about 240,000 generated lines, which compiles for over half an hour, once per build. `.ci/run` caches the compiled objects with ccache, so a second run on the same machine is faster.
 - B-wait expiry and the closing of a held gap are acted on between frames only, so B-wait can end up to one frame late.
 - A frame that triggers the window limit is dropped and its range requested again, rather than delivered once it fits.
-- Pending hedge decisions are evaluated again in idle cycles of the hedge gate rather than at the instant the gate opens, and a restoring symbol that becomes clean produces no record, so its pending decision waits for the next walk of pending bits.
-- The 32-bit timestamp tick wraps every 2^32 ticks, so with `TS_SHIFT` 0 (nanosecond ticks) a quiet spell longer than 4.3 s looks like a short time step.
-- The splitter's path that closes a cut-through frame cut short at its `FRAME_END` is not reached by any test, because the arbiter now reads every word a bad frame has written.
+- The splitter's path that closes a cut-through frame cut short at its `FRAME_END` is not reached by any test, because the arbiter reads every word a bad frame has written.
 - A cut-through frame whose messages are all no-ops does not mark itself active in `sfh_spc`, which has no effect on records today but is not covered by a test.
-- Not yet tested: a latency histogram after a B-wait hold (DR-11), loading all 4,096 random locators under traffic (DR-16), and the snapshot cases of the design review (DR-05, DR-10, DR-18, DR-20).
-- Mutants (`make mutants`, outside CI): of the 29 rows left (m26 left the table because it does not build), 13 were killed, 10 survived and 6 did not run, on a tree taken while the RTL was still changing. The survivors and their missing tests are listed in `doc/mutants.rst`; none is waived and no equivalence is proven yet. The speculation controller's rows ran before its unit tests passed, so they must be run again.
-- Coverage is not collected yet.
-- `sfh_arb.v` (about 830 lines) and `sfh_spc.v` (about 950 lines) are over the 600-line guide.
+- Not yet tested: a latency histogram after a B-wait hold (DR-11), loading all 4,096 random locators under traffic (DR-16), the corruption campaign on all three inputs, an access on every port in the first cycle after reset, and backpressure on the record and hedge streams during replay. Tests for these exist on a branch but have not run against the RTL.
+- Coverage is not collected.
+- `s_r_tuser` keeps a literal width of 2 bits, and internal wires of `sfh_top` outside the arbiter (such as `cfg_hdr_len`) keep literal widths.
