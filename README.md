@@ -48,7 +48,7 @@ The test command is `make lint test elab`, which is what `.ci/run` runs. It need
 | `make mutants`, `make mutants-ci` | Planted one-line faults (deliberate test bugs) applied to copies of the tree: all rows, or the rows of the unit benches (outside CI, see the known issues) |
 | `make synth` | ASAP7 synthesis of the three builds, buffering and sizing by the OpenROAD resizer before placement, slow-corner setup slack per unit and the ten worst paths (outside CI) |
 
-A clean run of `.ci/run` with an empty object cache took @CITIME@ on this 8-core machine, against an aim of 10 minutes. Most of it is the C++ compile of the top-level testbench, whose largest generated file alone compiles for about 38 minutes, the three builds side by side.
+A clean run of `.ci/run` with an empty object cache took about 47 minutes on this 8-core machine (lint and the top-level runs 34 minutes, the rest 13), against an aim of 10 minutes. Most of it is the C++ compile of the top-level testbench, whose largest generated file alone compiles for about 38 minutes, the three builds side by side.
 
 ## Measured results
 
@@ -56,14 +56,14 @@ Each figure was measured on this repository by the make target named beside it. 
 
 | Figure | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
-| Latency, first beat on the winning line to the record of the frame's first message, no gap open | at most 48 cycles | @LATENCY@ | `make test` (`latency`) |
-| Replay rate under full-rate 32-byte live traffic, four symbols walked | at least 0.6 messages per cycle | @RATE4@ | `make test` (`replay_rate`) |
-| Replay rate, one symbol with a chain of over 2,000 rows, full-rate live traffic | at least 0.6 messages per cycle | @RATE1@ | `make test` (`replay_rate_one_chain`) |
-| Walk finish of a symbol present in every frame at full rate | `SYM_COMMIT` within 2n + 40 cycles of the `VERDICT` at which it caught up | @BUSY@ | `make test` (`busy_symbol_walk`) |
-| Untouched symbols resume after the last fill | within 16 cycles | @RESUME@ | `make test` (`fill_commit_latency`) |
-| Pending hedge after a fill, full-rate live traffic on other symbols | within the bound of the pending walk (4,224 cycles) | @PENDING@ | `make test` (`pending_hedge_load`) |
-| Hedge suppression per gap, 1% independent loss per line, line B lagging | at most lag + 32 cycles | @LINEB@ | `make test` (`lineb_loss`, `lineb_lag_sweep`) |
-| Gap closed or declared lost after its first request | within timeout x (retries + 1) + 64 cycles | @TIMEOUT@ | `make test` (`timeout_retry`, `split_gap_lower_silent`) |
+| Latency, first beat on the winning line to the record of the frame's first message, no gap open | at most 48 cycles | worst 46, mean 44.7 over 78 frames | `make test` (`latency`) |
+| Replay rate under full-rate 32-byte live traffic, four symbols walked | at least 0.6 messages per cycle | 0.686 (687 `REPLAY` records over 1,001 cycles) | `make test` (`replay_rate`) |
+| Replay rate, one symbol with a chain of over 2,000 rows, full-rate live traffic | at least 0.6 messages per cycle | 0.761 (2,135 `REPLAY` records over 2,804 cycles, one chain of 2,100 rows) | `make test` (`replay_rate_one_chain`) |
+| Walk finish of a symbol present in every frame at full rate | `SYM_COMMIT` within 2n + 40 cycles of the `VERDICT` at which it caught up | 24 cycles from the `VERDICT` to the `SYM_COMMIT` (limit 116), first hedge 26 cycles later | `make test` (`busy_symbol_walk`) |
+| Untouched symbols resume after the last fill | within 16 cycles | 2 cycles from the last fill record to the `COMMIT` record, 12 to the first hedge (measured at the ports, see `doc/verification.rst`) | `make test` (`fill_commit_latency`) |
+| Pending hedge after a fill, full-rate live traffic on other symbols | within the bound of the pending walk (4,224 cycles) | 17 cycles after the `COMMIT` record | `make test` (`pending_hedge_load`) |
+| Hedge suppression per gap, 1% independent loss per line, line B lagging | at most lag + 32 cycles | worst 366 at lag 338 (limit 370); 129, 279 and 419 at lags 100, 250 and 390 | `make test` (`lineb_loss`, `lineb_lag_sweep`) |
+| Gap closed or declared lost after its first request | within timeout x (retries + 1) + 64 cycles | worst margin 26 cycles under the limit of 6,064; in a split gap the silent lower part is declared lost after 8,044 cycles and the upper part closes after 2,356 (limit 8,064) | `make test` (`timeout_retry`, `split_gap_lower_silent`) |
 | Fair value against a double-precision model, 10^6 updates per symbol, 32 symbols, two time constants | within 2^-8 price units | worst 2.7e-4 price units (C model; the RTL equals the C model bit for bit in `unit-fv`) | `make accuracy` |
 | Gap protocol model | no error, under 5 minutes | 1,594,391 states, 35 s | `make model` |
 | Speculation pipeline model with the walk chase, two configurations | no error, under 5 minutes each | 212,019 states in 8 s and 4,698,282 states in 184 s (on a loaded machine) | `make model` |
