@@ -282,6 +282,18 @@ begin
   endif;
 end;
 
+-- a walk context left idle
+procedure clear_context(s : sym_t);
+begin
+  c_read[s] := false;
+  undefine c_row[s];
+  c_have[s] := false;
+  undefine c_next[s];
+  c_fin[s] := false;
+  undefine c_done[s];
+  c_late[s] := false;
+end;
+
 procedure end_closing(s : sym_t);
 begin
   closing[s] := false;
@@ -315,13 +327,7 @@ begin
   if lk_valid & lk_sym = s then
     lk_valid := false;
   endif;
-  c_read[s] := false;
-  undefine c_row[s];
-  c_have[s] := false;
-  undefine c_next[s];
-  c_fin[s] := false;
-  undefine c_done[s];
-  c_late[s] := false;
+  clear_context(s);
   end_closing(s);
 end;
 
@@ -828,13 +834,7 @@ begin
     due[s] := false;
     undefine due_age[s];
     replayed[s] := MAXSEQ + 1;
-    c_read[s] := false;
-    undefine c_row[s];
-    c_have[s] := false;
-    undefine c_next[s];
-    c_fin[s] := false;
-    undefine c_done[s];
-    c_late[s] := false;
+    clear_context(s);
     undo_valid[s] := false;
     undefine undo_tail[s];
     bank[s][0] := 0;
