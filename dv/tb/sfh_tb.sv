@@ -1712,9 +1712,55 @@ module sfh_tb;
         fail("every walk finished before the second gap was requested");
   endtask
 
+  // one process per test keeps every generated coroutine small enough to compile quickly
+  bit test_go = 1'b0;
+  int unsigned tests_claimed = 0;
+
+`define SFH_TOP_TEST(name) \
+  initial begin \
+    wait (test_go); \
+    if (test_name == `"name`") begin \
+      tests_claimed++; \
+      void'($urandom(seed)); \
+      test_``name(); \
+      finish_test(); \
+    end \
+  end
+
   `include "sfh_tb_tests_recovery.svh"
   `include "sfh_tb_tests_load.svh"
   `include "sfh_tb_tests_operation.svh"
+
+  `SFH_TOP_TEST(smoke)
+  `SFH_TOP_TEST(random_a)
+  `SFH_TOP_TEST(latency)
+  `SFH_TOP_TEST(gap_fill)
+  `SFH_TOP_TEST(replay_live)
+  `SFH_TOP_TEST(replay_rate)
+  `SFH_TOP_TEST(fill_commit_latency)
+  `SFH_TOP_TEST(half_dup)
+  `SFH_TOP_TEST(bad_fcs_cut)
+  `SFH_TOP_TEST(bad_length_cut)
+  `SFH_TOP_TEST(bad_fcs_single)
+  `SFH_TOP_TEST(dr01_postgap_bad_fcs)
+  `SFH_TOP_TEST(dr02_reverse_fill)
+  `SFH_TOP_TEST(dr06_bad_locator)
+  `SFH_TOP_TEST(dr08_walk_live)
+  `SFH_TOP_TEST(dr15_row_layout)
+  `SFH_TOP_TEST(reset_mid)
+  `SFH_TOP_TEST(agent_random)
+  `SFH_TOP_TEST(late_fill)
+  `SFH_TOP_TEST(snapshot_restore)
+  `SFH_TOP_TEST(lineb_loss)
+  `SFH_TOP_TEST(lineb_lag_sweep)
+  `SFH_TOP_TEST(multi_gap)
+  `SFH_TOP_TEST(timeout_retry)
+  `SFH_TOP_TEST(overflow_two_gaps)
+  `SFH_TOP_TEST(session_reset_in_gap)
+  `SFH_TOP_TEST(session_change_no_gap)
+  `SFH_TOP_TEST(fifth_gap_dropped)
+  `SFH_TOP_TEST(dr07_corrupt_sequence)
+  `SFH_TOP_TEST(walk_then_new_gap)
 
   initial begin
     finished = 1'b0;
@@ -1729,46 +1775,12 @@ module sfh_tb;
     void'($urandom(seed));
     write_committed(1'b1);
     sfh_dpi_set_strict_lost(1);
-    case (test_name)
-      "smoke": test_smoke();
-      "random_a": test_random_a();
-      "latency": test_latency();
-      "gap_fill": test_gap_fill();
-      "replay_live": test_replay_live();
-      "replay_rate": test_replay_rate();
-      "fill_commit_latency": test_fill_commit_latency();
-      "half_dup": test_half_dup();
-      "bad_fcs_cut": test_bad_fcs_cut();
-      "bad_length_cut": test_bad_length_cut();
-      "bad_fcs_single": test_bad_fcs_single();
-      "dr01_postgap_bad_fcs": test_dr01_postgap_bad_fcs();
-      "dr02_reverse_fill": test_dr02_reverse_fill();
-      "dr06_bad_locator": test_dr06_bad_locator();
-      "dr08_walk_live": test_dr08_walk_live();
-      "dr15_row_layout": test_dr15_row_layout();
-      "reset_mid": test_reset_mid();
-      "agent_random": test_agent_random();
-      "late_fill": test_late_fill();
-      "snapshot_restore": test_snapshot_restore();
-      "lineb_loss": test_lineb_loss();
-      "lineb_lag_sweep": test_lineb_lag_sweep();
-      "multi_gap": test_multi_gap();
-      "timeout_retry": test_timeout_retry();
-      "overflow_two_gaps": test_overflow_two_gaps();
-      "session_reset_in_gap": test_session_reset_in_gap();
-      "session_change_no_gap": test_session_change_no_gap();
-      "fifth_gap_dropped": test_fifth_gap_dropped();
-      "dr07_corrupt_sequence": test_dr07_corrupt_sequence();
-      "walk_then_new_gap": test_walk_then_new_gap();
-      default: begin
-        bit found;
-        run_recovery_test(test_name, found);
-        if (!found) run_load_test(test_name, found);
-        if (!found) run_operation_test(test_name, found);
-        if (!found) fail($sformatf("unknown test %s", test_name));
-      end
-    endcase
-    finish_test();
+    test_go = 1'b1;
+    @(posedge clk);
+    if (tests_claimed == 0) begin
+      fail($sformatf("unknown test %s", test_name));
+      finish_test();
+    end
   end
 
 endmodule

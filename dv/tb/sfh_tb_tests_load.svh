@@ -558,15 +558,9 @@
                      PENDING_PER_SYMBOL * u_sb.symbols + PENDING_SLACK);
   endtask
 
-  task automatic run_load_test(input string name, output bit found);
-    found = 1'b1;
-    case (name)
-      "random_skew": test_random_skew();
-      "replay_rate_one_chain": test_replay_rate_one_chain();
-      "busy_symbol_walk": test_busy_symbol_walk();
-      "bwait_hold_min_frames": test_bwait_hold_min_frames();
-      "split_gap_lower_silent": test_split_gap_lower_silent();
-      "pending_hedge_load": test_pending_hedge_load();
-      default: found = 1'b0;
-    endcase
-  endtask
+  `SFH_TOP_TEST(random_skew)
+  `SFH_TOP_TEST(replay_rate_one_chain)
+  `SFH_TOP_TEST(busy_symbol_walk)
+  `SFH_TOP_TEST(bwait_hold_min_frames)
+  `SFH_TOP_TEST(split_gap_lower_silent)
+  `SFH_TOP_TEST(pending_hedge_load)

@@ -343,15 +343,9 @@
     if (u_sb.n_hedges == 0) fail("no hedge fired, the gate was never exercised");
   endtask
 
-  task automatic run_recovery_test(input string name, output bit found);
-    found = 1'b1;
-    case (name)
-      "dr05_snapshot_after_live": test_dr05_snapshot_after_live();
-      "dr10_restore_in_gap": test_dr10_restore_in_gap();
-      "retrans_mid_snapshot": test_retrans_mid_snapshot();
-      "snapshot_before_loss": test_snapshot_before_loss();
-      "fill_below_snapshot": test_fill_below_snapshot();
-      "give_up_cleanly": test_give_up_cleanly();
-      default: found = 1'b0;
-    endcase
-  endtask
+  `SFH_TOP_TEST(dr05_snapshot_after_live)
+  `SFH_TOP_TEST(dr10_restore_in_gap)
+  `SFH_TOP_TEST(retrans_mid_snapshot)
+  `SFH_TOP_TEST(snapshot_before_loss)
+  `SFH_TOP_TEST(fill_below_snapshot)
+  `SFH_TOP_TEST(give_up_cleanly)
