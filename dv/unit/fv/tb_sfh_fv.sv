@@ -435,52 +435,75 @@ module tb_sfh_fv;
     flip_pct = 20;
     exp_pct = 0;
     big_dt_pct = 5;
-    case (test_name)
-      "random": ;
-      "burst": begin
-        n_symbols = 2;
-        idle_pct  = 5;
-        burst_pct = 80;
-      end
-      "flip": begin
-        n_symbols = 4;
-        idle_pct  = 10;
-        read_pct  = 25;
-        flip_pct  = 60;
-      end
-      "snap": begin
-        snap_pct = 25;
-        read_pct = 15;
-        idle_pct = 15;
-      end
-      "exp": begin
-        n_symbols = 4;
-        idle_pct = 20;
-        exp_pct = 2;
-        big_dt_pct = 0;
-      end
-      "venue": begin
-        n_symbols = 4;
-        idle_pct = 0;
-        burst_pct = 0;
-        snap_pct = 0;
-        read_pct = 0;
-        mark_pct = 0;
-        stale_seq_pct = 0;
-        flip_pct = 0;
-        venue_mode = 1'b1;
-      end
-      "wide": begin
-        n_symbols = 4096;
-        idle_pct  = 20;
-        read_pct  = 20;
-      end
-      default: begin
-        $display("FAIL unit_fv_%s: unknown test", test_name);
-        $finish;
-      end
-    endcase
   endtask
+
+  function automatic void test_random();
+  endfunction
+
+  function automatic void test_burst();
+    n_symbols = 2;
+    idle_pct  = 5;
+    burst_pct = 80;
+  endfunction
+
+  function automatic void test_flip();
+    n_symbols = 4;
+    idle_pct  = 10;
+    read_pct  = 25;
+    flip_pct  = 60;
+  endfunction
+
+  function automatic void test_snap();
+    snap_pct = 25;
+    read_pct = 15;
+    idle_pct = 15;
+  endfunction
+
+  function automatic void test_exp();
+    n_symbols = 4;
+    idle_pct = 20;
+    exp_pct = 2;
+    big_dt_pct = 0;
+  endfunction
+
+  function automatic void test_venue();
+    n_symbols = 4;
+    idle_pct = 0;
+    burst_pct = 0;
+    snap_pct = 0;
+    read_pct = 0;
+    mark_pct = 0;
+    stale_seq_pct = 0;
+    flip_pct = 0;
+    venue_mode = 1'b1;
+  endfunction
+
+  function automatic void test_wide();
+    n_symbols = 4096;
+    idle_pct  = 20;
+    read_pct  = 20;
+  endfunction
+
+  // one process per test, and the main process checks that a test claimed the name
+  bit test_go = 1'b0;
+  int unsigned tests_claimed = 0;
+
+`define SFH_FV_TEST(name) \
+  initial begin \
+    wait (test_go); \
+    if (test_name == `"name`") begin \
+      tests_claimed++; \
+      test_``name(); \
+    end \
+  end
+
+  `SFH_FV_TEST(random)
+  `SFH_FV_TEST(burst)
+  `SFH_FV_TEST(flip)
+  `SFH_FV_TEST(snap)
+  `SFH_FV_TEST(exp)
+  `SFH_FV_TEST(venue)
+  `SFH_FV_TEST(wide)
 
   initial begin
     int unsigned dense;
@@ -498,7 +521,7 @@ module tb_sfh_fv;
     void'($urandom(seed));
     trace = $test$plusargs("trace");
     config_test();
-    watchdog = 64'(SWEEP_CYCLES) + 64'(n_items) * 40 + 20000 + (venue_mode ? 300000 : 0);
+    watchdog = '1;
     failed   = 1'b0;
     idle_inputs();
     exp_wr_valid = 1'b0;
@@ -516,8 +539,16 @@ module tb_sfh_fv;
     foreach (next_seq[s]) next_seq[s] = 64'(urand(4));
     foreach (last_tick[s]) last_tick[s] = $urandom;
 
-    // reset and sweep
-    repeat (5) @(negedge clk);
+    test_go = 1'b1;
+    @(negedge clk);
+    if (tests_claimed == 0) begin
+      $display("FAIL unit_fv_%s: unknown test", test_name);
+      $finish;
+    end
+    watchdog = 64'(SWEEP_CYCLES) + 64'(n_items) * 40 + 20000 + (venue_mode ? 300000 : 0);
+
+    // reset and sweep, the first negedge was taken by the test claim
+    repeat (4) @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);
     sweep_active = 1'b1;
