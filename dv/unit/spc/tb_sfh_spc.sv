@@ -153,6 +153,7 @@ module tb_sfh_spc;
   bit need_bad_in_walk;
   bit need_gap_in_walk;
   bit check_finish;
+  bit random_knobs;
 
   longint unsigned cycle = 0;
   longint unsigned max_cycles;
@@ -965,75 +966,128 @@ module tb_sfh_spc;
     accept_low_pct = 10;
     host_req_per_mille = 2;
     measure_rate = 1'b0;
+    random_knobs = 1'b0;
     {need_bad_verdict, need_correction, need_commit, need_walk, need_lost, need_session} = '0;
     {need_live_in_walk, need_bad_in_walk, need_gap_in_walk, check_finish} = '0;
     scenario = test_name;
-    case (test_name)
-      "cut_through": begin
-        need_bad_verdict = 1'b1;
-        need_correction  = 1'b1;
-      end
-      "gap_in_order": need_commit = 1'b1;
-      "gap_reverse_partial": begin
-        need_commit = 1'b1;
-        need_walk   = 1'b1;
-      end
-      "walk_live": begin
-        need_walk = 1'b1;
-        need_live_in_walk = 1'b1;
-        idle_pct = 5;
-      end
-      "dr02_reverse_fill": begin
-        need_commit = 1'b1;
-        need_walk   = 1'b1;
-      end
-      "dr06_bad_append": begin
-        need_walk = 1'b1;
-        need_bad_in_walk = 1'b1;
-        idle_pct = 0;
-        accept_low_pct = 0;
-      end
-      "dr08_gap_in_walk": begin
-        need_walk = 1'b1;
-        need_gap_in_walk = 1'b1;
-        idle_pct = 0;
-        accept_low_pct = 0;
-      end
-      "lost_gap": need_lost = 1'b1;
-      "session_change": need_session = 1'b1;
-      "random_a", "random_b", "random_c": begin
-        scenario = "random";
-        need_commit = 1'b1;
-        idle_pct = 15 + urand(30);
-        accept_low_pct = urand(30);
-        host_req_per_mille = urand(10);
-      end
-      "replay_rate": begin
-        need_walk = 1'b1;
-        measure_rate = 1'b1;
-        idle_pct = 0;
-        accept_low_pct = 0;
-        host_req_per_mille = 0;
-      end
-      "replay_chain": begin
-        need_walk = 1'b1;
-        need_live_in_walk = 1'b1;
-        measure_rate = 1'b1;
-        idle_pct = 0;
-        accept_low_pct = 0;
-        host_req_per_mille = 0;
-      end
-      "busy_finish": begin
-        need_walk = 1'b1;
-        need_live_in_walk = 1'b1;
-        check_finish = 1'b1;
-        idle_pct = 0;
-        accept_low_pct = 0;
-        host_req_per_mille = 0;
-      end
-      default: ;
-    endcase
   endtask
+
+  function automatic void test_cut_through();
+    need_bad_verdict = 1'b1;
+    need_correction  = 1'b1;
+  endfunction
+
+  function automatic void test_gap_in_order();
+    need_commit = 1'b1;
+  endfunction
+
+  function automatic void test_gap_reverse_partial();
+    need_commit = 1'b1;
+    need_walk   = 1'b1;
+  endfunction
+
+  function automatic void test_walk_live();
+    need_walk = 1'b1;
+    need_live_in_walk = 1'b1;
+    idle_pct = 5;
+  endfunction
+
+  function automatic void test_dr02_reverse_fill();
+    need_commit = 1'b1;
+    need_walk   = 1'b1;
+  endfunction
+
+  function automatic void test_dr06_bad_append();
+    need_walk = 1'b1;
+    need_bad_in_walk = 1'b1;
+    idle_pct = 0;
+    accept_low_pct = 0;
+  endfunction
+
+  function automatic void test_dr08_gap_in_walk();
+    need_walk = 1'b1;
+    need_gap_in_walk = 1'b1;
+    idle_pct = 0;
+    accept_low_pct = 0;
+  endfunction
+
+  function automatic void test_lost_gap();
+    need_lost = 1'b1;
+  endfunction
+
+  function automatic void test_session_change();
+    need_session = 1'b1;
+  endfunction
+
+  // the random knobs are drawn by the main process, so its seeded sequence is kept
+  function automatic void test_random_a();
+    scenario = "random";
+    need_commit = 1'b1;
+    random_knobs = 1'b1;
+  endfunction
+
+  function automatic void test_random_b();
+    test_random_a();
+  endfunction
+
+  function automatic void test_random_c();
+    test_random_a();
+  endfunction
+
+  function automatic void test_replay_rate();
+    need_walk = 1'b1;
+    measure_rate = 1'b1;
+    idle_pct = 0;
+    accept_low_pct = 0;
+    host_req_per_mille = 0;
+  endfunction
+
+  function automatic void test_replay_chain();
+    need_walk = 1'b1;
+    need_live_in_walk = 1'b1;
+    measure_rate = 1'b1;
+    idle_pct = 0;
+    accept_low_pct = 0;
+    host_req_per_mille = 0;
+  endfunction
+
+  function automatic void test_busy_finish();
+    need_walk = 1'b1;
+    need_live_in_walk = 1'b1;
+    check_finish = 1'b1;
+    idle_pct = 0;
+    accept_low_pct = 0;
+    host_req_per_mille = 0;
+  endfunction
+
+  // one process per test, and the main process checks that a test claimed the name
+  bit test_go = 1'b0;
+  int unsigned tests_claimed = 0;
+
+`define SFH_SPC_TEST(name) \
+  initial begin \
+    wait (test_go); \
+    if (test_name == `"name`") begin \
+      tests_claimed++; \
+      test_``name(); \
+    end \
+  end
+
+  `SFH_SPC_TEST(cut_through)
+  `SFH_SPC_TEST(gap_in_order)
+  `SFH_SPC_TEST(gap_reverse_partial)
+  `SFH_SPC_TEST(walk_live)
+  `SFH_SPC_TEST(dr02_reverse_fill)
+  `SFH_SPC_TEST(dr06_bad_append)
+  `SFH_SPC_TEST(dr08_gap_in_walk)
+  `SFH_SPC_TEST(lost_gap)
+  `SFH_SPC_TEST(session_change)
+  `SFH_SPC_TEST(random_a)
+  `SFH_SPC_TEST(random_b)
+  `SFH_SPC_TEST(random_c)
+  `SFH_SPC_TEST(replay_rate)
+  `SFH_SPC_TEST(replay_chain)
+  `SFH_SPC_TEST(busy_finish)
 
   initial begin
     string reason;
@@ -1065,6 +1119,18 @@ module tb_sfh_spc;
     rate_state = 0;
     for (int g = 0; g < SFH_NUM_GAPS; g++) mirror_state[g] = SFH_GAP_FREE;
 
+    test_go = 1'b1;
+    @(negedge clk);
+    if (tests_claimed == 0) begin
+      $display("FAIL spc_%s: seed %0d: unknown test", test_name, seed);
+      $finish;
+    end
+    if (random_knobs) begin
+      idle_pct = 15 + urand(30);
+      accept_low_pct = urand(30);
+      host_req_per_mille = urand(10);
+    end
+
     if (spc_arb_build(scenario, seed) != 0) begin
       $display("FAIL spc_%s: seed %0d: scenario not built: %s", test_name, seed, spc_arb_error());
       $finish;
@@ -1076,8 +1142,8 @@ module tb_sfh_spc;
     max_cycles = 64'(SWEEP_CYCLES) + 40000 + 64'(n_items) * 60 + 64'(QUIET_LIMIT);
     void'($value$plusargs("max_cycles=%d", max_cycles));
 
-    // reset and sweep
-    repeat (5) @(negedge clk);
+    // reset and sweep, the first negedge was taken by the test claim
+    repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
     sweep_active = 1'b1;
