@@ -336,6 +336,7 @@ module tb_sfh_spc;
   prov_t prov_q[$];
   longint unsigned spec_q[$];
   longint unsigned replay_q[SFH_NUM_SYMBOLS][$];
+  longint unsigned applied_seq[SFH_NUM_SYMBOLS];
   int corr_q[$];
   logic [63:0] corr_limit;
   int epoch;
@@ -461,6 +462,15 @@ module tb_sfh_spc;
         if (rec_kind == SFH_RK_MSG_COMMITTED) begin
           check_final(r, "COMMITTED");
           r.final_pos = r.pos;
+          if (rec_seq > applied_seq[rec_sym]) applied_seq[rec_sym] = rec_seq;
+        end
+
+        // a message at or below its symbol's applied point produces no record
+        if (rec_kind == SFH_RK_MSG_REPLAY) begin
+          if (rec_seq <= applied_seq[rec_sym])
+            fail($sformatf("REPLAY at or below the applied point %0d of its symbol: %s",
+                           applied_seq[rec_sym], rec_text(r)));
+          else applied_seq[rec_sym] = rec_seq;
         end
         p.key = key;
         p.had_prev = last_rec.exists(key);
@@ -587,6 +597,9 @@ module tb_sfh_spc;
         longint unsigned value;
         top = '0;
         if (rec_hedge != 2'd1) fail($sformatf("SYM_COMMIT hedge class %0d, expected 1", rec_hedge));
+        if (replay_q[rec_sym].size() == 0)
+          fail($sformatf("SYM_COMMIT with no REPLAY record since the last walk of its symbol: %s",
+                         rec_text(r)));
         foreach (replay_q[rec_sym][i]) begin
           longint unsigned key = replay_q[rec_sym][i];
           if (last_rec.exists(key) && last_rec[key].kind == SFH_RK_MSG_REPLAY) begin
@@ -613,6 +626,7 @@ module tb_sfh_spc;
           fail($sformatf("SYM_COMMIT value: expected %h, seen %s", 48'(value), rec_text(r)));
         else if (rec_seq < top)
           fail($sformatf("SYM_COMMIT below its last REPLAY record %0d: %s", top, rec_text(r)));
+        if (rec_seq > applied_seq[rec_sym]) applied_seq[rec_sym] = rec_seq;
       end
 
       SFH_RK_LOST: begin
