@@ -54,10 +54,13 @@ copy_tree() {
 build_bench() {
   local tree=$1 log=$2 bench=$3
   local flags=(-C "$tree" --no-print-directory NPROC="$BUILD_JOBS" OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0)
+  # the unit benches keep one object per generated file, so that ccache rebuilds only the few
+  # files a one-line fault changes rather than two concatenated halves of the model
+  local separate="--output-groups 0"
   case $bench in
     top) timeout "$BUILD_LIMIT" make "${flags[@]}" TB_BUILD_JOBS="$BUILD_JOBS" tb-build >"$log" 2>&1 ;;
-    fv) timeout "$BUILD_LIMIT" make "${flags[@]}" unit-fv UNIT_FV_RUNS= >"$log" 2>&1 ;;
-    spc) timeout "$BUILD_LIMIT" make "${flags[@]}" unit-spc UNIT_SPC_RUNS= >"$log" 2>&1 ;;
+    fv) timeout "$BUILD_LIMIT" make "${flags[@]}" unit-fv UNIT_FV_RUNS= UNIT_FV_VFLAGS="$separate" >"$log" 2>&1 ;;
+    spc) timeout "$BUILD_LIMIT" make "${flags[@]}" unit-spc UNIT_SPC_RUNS= UNIT_SPC_VFLAGS="$separate" >"$log" 2>&1 ;;
     *) echo "unknown bench $bench" >"$log"; return 1 ;;
   esac
 }

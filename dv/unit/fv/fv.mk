@@ -1,6 +1,7 @@
 UNIT_FV_BUILD ?= build/unit_fv
 UNIT_FV_RUNS ?= random:101 random:102 burst:201 flip:301 snap:401 exp:501 wide:601 venue:1:400000
 UNIT_FV_ITEMS ?= 20000
+UNIT_FV_VFLAGS ?=
 
 UNIT_FV_C := dv/c/sfh_model.c dv/c/sfh_venue.c dv/c/sfh_dpi.c
 
@@ -18,7 +19,7 @@ unit-fv:
 			|| { echo "FAIL unit_fv: $$src does not compile"; exit 1; }; \
 	done
 	@rm -f $(UNIT_FV_BUILD)/lib/libsfh_dv.a && ar rcs $(UNIT_FV_BUILD)/lib/libsfh_dv.a $(UNIT_FV_BUILD)/lib/*.o
-	@verilator $(UNIT_FV_FLAGS) -LDFLAGS "$(CURDIR)/$(UNIT_FV_BUILD)/lib/libsfh_dv.a -lm" \
+	@verilator $(UNIT_FV_FLAGS) $(UNIT_FV_VFLAGS) -LDFLAGS "$(CURDIR)/$(UNIT_FV_BUILD)/lib/libsfh_dv.a -lm" \
 		--Mdir $(UNIT_FV_BUILD)/obj -o tb_sfh_fv \
 		dv/tb/sfh_dpi_pkg.sv -f rtl/common/common.f -f rtl/fv/fv.f dv/unit/fv/tb_sfh_fv.sv \
 		> $(UNIT_FV_BUILD)/build.log 2>&1 || { cat $(UNIT_FV_BUILD)/build.log; echo "FAIL unit_fv: build"; exit 1; }
