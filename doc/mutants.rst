@@ -87,6 +87,8 @@ Running
 
 ``dv/mutants/run.sh all`` first builds the unmutated tree once per bench named by the selected rows and runs every named test there. A row whose test does not pass on the unmutated tree is reported as not run, because its result would mean nothing. The rows then run three at a time. For each row the runner copies the tree (without ``build`` and ``.git``), looks up the line that reads as the ``old`` text (the one nearest the drawn line number, because edits above it move lines), replaces it with the ``new`` text, builds the bench with its own make rule (``tb-build``, or ``unit-fv`` and ``unit-spc`` with an empty run list, two compile jobs each unless ``MUTANT_BUILD_JOBS`` says otherwise, through ``ccache`` when it is installed) and runs the test with the seed and plusargs of its suite. ``-u`` selects rows by unit and ``-b`` by the bench of their test. ``run.sh ID...`` runs single rows against the unmutated results already in the build directory, and ``run.sh baseline`` runs only the unmutated tree.
 
+The ``unit-fv`` and ``unit-spc`` builds of the runner pass ``--output-groups 0`` to Verilator (through ``UNIT_FV_VFLAGS`` and ``UNIT_SPC_VFLAGS``), so every generated C++ file is compiled on its own. A one-line fault changes few of them (3 of the 68 files of the ``unit-spc`` bench for m10), and ``ccache`` takes the others from the unmutated build. With the default grouping into one file per compile job, every mutant build compiled the whole model again.
+
 A survivor whose note reads ``equivalent: MODULE`` is compared with ``eqy`` against the unmutated tree, with ``MODULE`` as the top of both sides and the file lists of its unit and of ``rtl/common``. The row counts as equivalent only when ``eqy`` passes, and otherwise it stays a survivor.
 
 .. list-table::
@@ -111,7 +113,9 @@ The wall-clock limit is 900 s for a top-level test and 300 s for a unit test. Th
 Make targets
 ------------
 
-``make mutants-ci`` runs every row whose test is on a unit bench (``fv/`` or ``spc/``). It is not yet part of ``make test`` and CI, because m10 survives with no test and m11, m13 and m25 have not run on the current RTL, so the target would fail. It joins ``make test`` once every row has run and m10 has its test. It fails when a row survives without a waiver, does not run, or survives after ``eqy`` failed to prove it equivalent, so a row that was killed and survives after a change of the RTL or the test fails CI. It builds the unmutated ``unit-fv`` and ``unit-spc`` benches and one bench per row, four rows at a time with two compile jobs each (``MUTANTS_CI_JOBS``, ``MUTANTS_CI_BUILD_JOBS``), under ``build/mutants_ci``.
+``make mutants-ci`` runs every row whose test is on a unit bench (``fv/`` or ``spc/``). It fails when a row survives without a waiver, does not run, or survives after ``eqy`` failed to prove it equivalent, so a row that was killed and survives after a change of the RTL or the test fails CI. It builds the unmutated ``unit-fv`` and ``unit-spc`` benches and one bench per row, four rows at a time with two compile jobs each (``MUTANTS_CI_JOBS``, ``MUTANTS_CI_BUILD_JOBS``), under ``build/mutants_ci``.
+
+``make mutants-ci`` is not part of ``make test``. On the shared build machine a ``unit-spc`` build at ``-O0`` takes 10 to 25 minutes, most of it in Verilator itself, and ``random_a:101`` at ``-O0`` ran for 892 s of wall-clock time (126 s of CPU time) on the unmutated tree, past the unit-test limit of 300 s. The target therefore reports m10, m13 and m25 as not run there and takes more than an hour, against the ten minutes that ``make test`` aims at. It joins ``make test`` once every ``spc`` row runs within the limit and the whole target fits the time of ``make test``.
 
 The rows whose test is on the top-level testbench stay out of CI. Each of them needs a full build of the top-level testbench, which takes several minutes, and a run of up to 900 s. ``make mutants`` runs the rows of the units in ``MUTANTS_UNITS``, the top-level rows included, outside CI, and fails like ``mutants-ci``. A unit is added to ``MUTANTS_UNITS`` once its own tests pass.
 
@@ -121,7 +125,7 @@ Results
 Unit-bench rows
 ---------------
 
-The rows of the unit benches were run with ``make mutants-ci`` on the RTL of commit 439b0ac, on a build machine shared with other jobs (a load average near 30 on 8 cores). The unmutated ``unit-fv`` bench passed ``fv/random:101``.
+The rows of the unit benches were run on the RTL of commit cc993a7 with the benches and runner of commit 958b915, on a build machine shared with other jobs (a load average near 30 on 8 cores, with all memory in use). ``make mutants-ci MUTANTS_CI_JOBS=2 MUTANTS_CI_BUILD_JOBS=2`` ran the unmutated benches and every row. On the unmutated tree it passed ``fv/random:101``, ``spc/gap_in_order:2`` and ``spc/walk_live:4``, and reported ``spc/random_a:101`` as not run at the wall-clock limit of 300 s, so that m10, m13 and m25 were not run by the target. These three rows were then run from the same tree with ``dv/mutants/run.sh m10 m13 m25`` and ``MUTANT_UNIT_LIMIT=900``, after the unmutated bench had passed ``random_a:101`` with the same binary in 892 s.
 
 .. list-table::
    :header-rows: 1
@@ -133,30 +137,66 @@ The rows of the unit benches were run with ``make mutants-ci`` on the RTL of com
      - Detail
    * - m09
      - spc
-     - KILLED
-     - ``gap_in_order`` at cycle 11,551, a ``SYM_COMMIT`` record with the wrong value. The drawn line is now line 761 of the post-gap branch.
+     - SURVIVED
+     - Open. The nearest line that reads ``issue = 1'b1;`` is now line 756, and ``gap_in_order:2`` passes with the same 840 records and 8 walks as the unmutated tree. The row was killed on commit 439b0ac, where the nearest copy of the line was line 761. It needs a test that reaches the branch the fault now sits in.
    * - m10
      - spc
-     - SURVIVED
-     - Open. With the chain-valid bit left set after the scan pops the last row of a chain, ``random_a`` gives 9,022 records and 83 walks instead of 9,009 and 61, and still passes, because a walk over rows at or below the applied point changes no value. The missing test is a check in the ``unit-spc`` bench that compares the ``REPLAY`` and ``SYM_COMMIT`` records of each symbol with the model, or at least that no ``REPLAY`` record carries a sequence number at or below its symbol's applied point.
-   * - m11, m13, m25
+     - KILLED
+     - ``random_a:101`` at cycle 13,977, ``SYM_COMMIT`` of symbol 233 at sequence number 1,930 with no ``REPLAY`` record since the symbol's last walk. The ``unit-spc`` bench now fails a ``SYM_COMMIT`` record with no ``REPLAY`` record of its symbol since the symbol's last ``SYM_COMMIT``, because a symbol walks only when it has a logged message above its applied point to replay. It also fails a ``REPLAY`` record at or below the symbol's applied point (the highest sequence number of its ``COMMITTED``, ``REPLAY`` and ``SYM_COMMIT`` records), because a message there produces no record. The unmutated bench passes ``random_a:101`` with these checks.
+   * - m11
      - spc
      - NOT-RUN
-     - In the first run the unmutated ``unit-spc`` build passed the build limit of 1,800 s, and every ``spc`` row was reported as not run. The limit is now 3,600 s and the benches are compiled at ``-O0``. In the second run the unmutated ``unit-spc`` bench passed ``gap_in_order:2``, ``random_a:101`` and ``walk_live:4`` after a build of about 30 minutes, and these rows were still building or waiting when this table was written, so they have no result on this commit yet.
+     - In ``make mutants-ci`` the test reached the wall-clock limit of 300 s, although the unmutated bench passed ``walk_live:4`` in the same run. A second run with ``MUTANT_UNIT_LIMIT=900`` had not finished when this table was written.
    * - m12
      - spc
      - LINE-GONE
-     - ``sfh_spc_replay.v`` no longer has the line ``wire walk_row = walk_req && row_ok[walk_ctx];``, because the walk chase replaced the read request logic. The row leaves the table under the table rules.
+     - ``sfh_spc_replay.v`` no longer has the line ``wire walk_row = walk_req && row_ok[walk_ctx];``, because the walk chase replaced the read request logic. The row left the table under the table rules.
+   * - m13
+     - spc
+     - SURVIVED
+     - Open. ``random_a:101`` passes with the same 9,009 records and 61 walks as the unmutated tree. No reason why the changed clear value of ``clast_seq_q`` could never be read has been worked out, and no ``eqy`` proof was tried.
+   * - m25
+     - spc
+     - NOT-RUN
+     - Run with ``MUTANT_UNIT_LIMIT=900``, it had not finished when this table was written.
    * - m27
      - fv
      - KILLED
-     - Record value off in the low bits at cycle 4,166.
+     - ``random:101`` at cycle 4,166, a record value off in the low bits.
    * - m28
      - fv
      - SURVIVED
      - Waived (see `Waivers`_).
 
-The first run took 32 minutes and the second had run for over 40 when this was written, because a ``unit-spc`` build alone takes about half an hour under that load. The target of a few minutes for ``mutants-ci`` on an unloaded machine with 8 cores has not been measured. With m12 gone, m09 and m27 killed, m10 open and m28 waived, ``make mutants-ci`` stands at 2 killed, 2 survived (one waived) and 3 not run, and fails.
+With m12 gone, the unit-bench rows stand at 2 killed, 3 survived (m28 waived) and 2 not run, so ``make mutants-ci`` fails.
+
+Build and run times
+-------------------
+
+The times below were measured on the same loaded machine, so they show the order of magnitude only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Step
+     - Time
+   * - ``make unit-spc NPROC=2`` before the bench change (commit cc993a7), ``ccache`` off
+     - 3,430 s to build, 3,933 s with its 15 runs, all passing
+   * - ``make unit-fv NPROC=2`` before the bench change (commit cc993a7), ``ccache`` off
+     - 114 s to build, 134 s with its 8 runs, all passing
+   * - ``make unit-fv NPROC=2`` after the bench change (commit 196a595), ``ccache`` off
+     - 142 s to build, 169 s with its 8 runs, all passing with the same record counts
+   * - Compiling the generated file that holds the test processes of ``tb_sfh_spc`` at ``-Os``, one job, before and after the bench change
+     - 149 s and 108 s (the main test process is 2,385 and 2,327 lines of C++, of 44 MB generated in all)
+   * - Unmutated ``unit-spc`` build of ``make mutants-ci`` (``-O0``, one object per generated file)
+     - 740 s, of which 460 s in Verilator
+   * - One ``unit-spc`` mutant build with the unmutated objects in ``ccache``, five builds at once
+     - about 24 minutes, nearly all in Verilator
+   * - Runs of the changed ``unit-spc`` bench (commit 958b915, ``-O0`` binary of ``make mutants-ci``)
+     - cut_through, gap_in_order, gap_reverse_partial, walk_live, dr02_reverse_fill, dr06_bad_append, dr08_gap_in_walk, lost_gap and random_a passed with the record counts of the runs before the change. The other runs had not finished when this table was written.
+   * - ``make mutants-ci MUTANTS_CI_JOBS=2 MUTANTS_CI_BUILD_JOBS=2``
+     - 3,427 s
 
 Top-level rows
 --------------
@@ -298,6 +338,18 @@ The survivors below are open. None of them has a new test or an ``eqy`` proof ye
    * - m21
      - A recovery answer that fills only the middle of a real gap held in entry 1, 2 or 3, so that the gap is split and the upper part keeps the parent's request state and order.
 
+The unit-bench survivors of commit cc993a7 are open as well.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Row
+     - Test needed
+   * - m09
+     - A ``unit-spc`` scenario in which the fault now on line 756 of ``sfh_spc.v`` changes a record. Which part of the interface that line serves has not been worked out.
+   * - m13
+     - A ``unit-spc`` scenario in which the cleared last sequence number of a chain is read before it is written again, or an ``eqy`` proof that it never is.
 m22 needs no new test, because ``late_fill`` compares the lost interval that the count sets. Its table entry names ``gap_fill`` and is left for the architect to change.
 
 Waivers
