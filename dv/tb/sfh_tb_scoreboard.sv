@@ -91,9 +91,11 @@ module sfh_tb_scoreboard (
 
   typedef struct {
     int              line;
+    longint unsigned session;
     longint unsigned first;
     longint unsigned count;
     int              verdict;
+    bit              snapshot;
     longint unsigned first_beat;
     longint unsigned last_beat;
   } frame_t;
@@ -286,9 +288,11 @@ module sfh_tb_scoreboard (
     int count, n_msgs, unknown_type, unknown_loc, snapshot;
     sfh_dpi_frame_info(line, session, first, count, n_msgs, unknown_type, unknown_loc, snapshot);
     f.line = line;
+    f.session = session;
     f.first = first;
     f.count = count;
     f.verdict = verdict;
+    f.snapshot = snapshot != 0;
     f.first_beat = first_beat;
     f.last_beat = last_beat;
     frames.push_back(f);
@@ -615,6 +619,25 @@ module sfh_tb_scoreboard (
     first_replay.delete(symbol);
   endfunction
 
+  // every sequence number of the gap came in a good frame of the session after its first request
+  function automatic bit delivered(input int unsigned g);
+    longint unsigned session, start;
+    longint unsigned next = gaps[g].first;
+    bit moved = 1'b1;
+    if (!sfh_dpi_session_started(session, start)) return 1'b0;
+    while (moved && next < gaps[g].first + gaps[g].count) begin
+      moved = 1'b0;
+      foreach (frames[i])
+      if (frames[i].verdict == 0 && !frames[i].snapshot && frames[i].session == session &&
+          frames[i].first_beat >= gaps[g].opened && frames[i].first <= next &&
+          frames[i].first + frames[i].count > next) begin
+        next = frames[i].first + frames[i].count;
+        moved = 1'b1;
+      end
+    end
+    return next >= gaps[g].first + gaps[g].count;
+  endfunction
+
   function automatic void close_gaps(input bit by_range, input longint unsigned first,
                                      input longint unsigned length, input longint unsigned bound);
     window_t w;
@@ -635,6 +658,12 @@ module sfh_tb_scoreboard (
         closed_gaps.push_back(c);
       end
     end
+
+    // A gap filled while a later gap was open closes with no record, because only the last gap to
+    // close sends a COMMIT. It is dropped here when that later gap is lost. Its life is not
+    // measured, since the record that closed it is not known.
+    if (by_range)
+      foreach (gaps[g]) if (gaps[g].valid && delivered(g)) gaps[g].valid = 1'b0;
     foreach (gaps[g]) any |= gaps[g].valid;
     if (!any && gap_window_open != NEVER) begin
       w.all_symbols = 1;
