@@ -390,6 +390,7 @@ module sfh_arb_chk (
   logic [N-1:0][31:0] age_q;
   logic [N-1:0][31:0] hold_q;
   logic [N-1:0][2:0] served_q;
+  logic [N-1:0][23:0] timeout_q;
 
   for (genvar g = 0; g < N; g++) begin : g_real
     assign is_real_now[g] = gap_state[g*2+:2] == SFH_GAP_REAL;
@@ -407,12 +408,16 @@ module sfh_arb_chk (
       age_q <= '0;
       hold_q <= '0;
       served_q <= '0;
+      timeout_q <= '0;
     end else begin
       req_valid_prev_q <= m_gap_tvalid && !m_gap_tready;
       for (int g = 0; g < N; g++) begin
         run_q[g] <= is_real_now[g] && (run_q[g] || accepted[g]);
         age_q[g] <= !run_q[g] ? 32'd1 : age_q[g] + 32'd1;
         hold_q[g] <= gap_freeze[g] && is_real_now[g] ? hold_q[g] + 32'd1 : 32'd0;
+        // A request keeps the timeout it was accepted with, and a later lap of the life loads the
+        // register again, so the bound takes the highest REQ_TIMEOUT seen since the acceptance.
+        if (!run_q[g] || cfg_req_timeout > timeout_q[g]) timeout_q[g] <= cfg_req_timeout;
         if (!(is_real_now[g] && req_pending[g])) served_q[g] <= '0;
         else if (req_load && load_id != g[1:0] && served_q[g] != 3'd7) served_q[g] <= served_q[g] + 3'd1;
       end
@@ -422,15 +427,16 @@ module sfh_arb_chk (
         age_q[split_child] <= run_q[split_parent] ? age_q[split_parent] + 32'd1 : 32'd1;
         hold_q[split_child] <= gap_freeze[split_parent] ? hold_q[split_parent] + 32'd1 : 32'd0;
         served_q[split_child] <= '0;
+        timeout_q[split_child] <= run_q[split_parent] && timeout_q[split_parent] > cfg_req_timeout ?
+            timeout_q[split_parent] : cfg_req_timeout;
       end
     end
   end
 
-  wire [31:0] life_limit = cfg_req_timeout * ({28'd0, cfg_retry_limit} + 32'd1) +
-      SFH_GAP_LIFE_SLACK + 32'd1;
-
   for (genvar g = 0; g < N; g++) begin : g_progress
     wire live = is_real_now[g] && run_q[g];
+    wire [31:0] life_limit = {8'd0, timeout_q[g]} * ({28'd0, cfg_retry_limit} + 32'd1) +
+        SFH_GAP_LIFE_SLACK + 32'd1;
 
     // the life limit of the arbiter, inside the specification's REQ_TIMEOUT x (RETRY_LIMIT + 1) + 64,
     // held off only while a fill frame of the gap is in flight
