@@ -101,8 +101,8 @@ The plan was reviewed before design work by reviewers who had only the requireme
    * - DR-18
      - Gaps at 100 and 200 are open. 100 fills, 200 is declared lost, and every symbol turns stale. A snapshot of S as of 150, taken before the loss, is accepted because it is newer than the oldest buffered row. The scan applies S's rows above 150, passes 200, and S turns clean without message 200.
      - data corruption
-     - A snapshot record whose N is below the last sequence number of the newest lost interval is discarded and counted as late.
-     - ``snapshot_before_loss`` (fails, listed as a known failure; see DR-39)
+     - A snapshot record whose N is below the highest last sequence number of any lost interval of the session is discarded and counted as late. The highest is used because gaps can be declared lost out of order.
+     - ``snapshot_before_loss`` (passes)
    * - DR-19
      - Line A loses session X's last frame and then delivers session Y's first frame. The Y frame retires X, so line B's copy is dropped. No gap was open, so nothing is declared lost and every symbol stays clean without ten messages.
      - data corruption
@@ -112,7 +112,7 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - With one gap lost and another open at 140, a snapshot restores S as of 200 and S turns poisoned. The retransmission of 140, an older bid for S, is applied in place on top of the snapshot, and the applied point falls back to 140.
      - data corruption
      - Every message, including fills and live messages, is checked against its symbol's applied point. A message at or below it only consumes its sequence number.
-     - ``fill_below_snapshot`` (fails, listed as a known failure; see DR-39)
+     - ``fill_below_snapshot`` (passes)
    * - DR-21
      - Four gaps are open and a frame with 500 to 509 would open a fifth, so both copies are dropped. After the four gaps fill, hedging resumes on books that lack 490 to 509, and no request goes out.
      - data corruption
@@ -204,10 +204,10 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - Once the scan is within 16 of ``expected``, the first message of the next frame waits at the input until the scan has ended, at most 24 decision cycles plus stalls.
      - ``make test-top-no_spec`` (bound asserted in the checker)
    * - DR-39
-     - With snapshot restores during an open gap or after a lost interval, hedges go out while a gap is open (``fill_below_snapshot``) or inside a closed gate window (``snapshot_before_loss``).
-     - hedge during a gap
-     - None yet. The cause is not found.
-     - ``fill_below_snapshot`` and ``snapshot_before_loss`` (fail, listed as known failures)
+     - A gap is filled from the recovery stream while a later gap is open, and the later gap is then declared lost. Only the last gap to close sends a ``COMMIT`` record, so the scoreboard kept the filled gap open and flagged the hedges of restored symbols after the ``LOST`` record, as hedges during a gap (``fill_below_snapshot``) or, once the entry was reused, inside a gate window opened by the filled gap (``snapshot_before_loss``). The block had no gap open then. In ``snapshot_before_loss``, ``REQ_TIMEOUT`` is lowered from 12,000 to 1,500 after a request was accepted, and ``a_progress_life`` applied the new value to a life the arbiter had correctly loaded with the old one.
+     - false failure in the testbench
+     - No RTL change. At a ``LOST`` record the scoreboard also ends every gap whose whole range came in good frames after its first request. ``a_progress_life`` takes the highest ``REQ_TIMEOUT`` since the first acceptance, and the interface states that a request is timed with the value at its acceptance.
+     - ``fill_below_snapshot`` and ``snapshot_before_loss`` (pass)
    * - DR-40
      - With a range dropped for want of a fifth gap entry, a ``COMMIT`` record goes out before ``expected`` has passed the dropped range.
      - data corruption or early hedge

@@ -286,7 +286,7 @@ Gaps
 
 A new gap first waits in B-wait for ``BWAIT`` cycles, so that the other line can deliver the missing range in order. Frames beyond the gap are held in their FIFOs during B-wait. Hedging is suppressed from the cycle the gap is detected. If the missing range arrives in order within B-wait, the gap closes without a request.
 
-When B-wait expires the gap becomes real, whether or not walks are pending. A walk that reaches a row beyond the start of the oldest real gap flips its symbol there, so every row below the gap is committed and a ``SYM_COMMIT`` record goes out, and the rest of its chain waits for that gap. A fill for a symbol that is still walking waits until the walk has flipped. A gap request (session, first missing sequence number, count) is offered on the gap-request stream, the held frames are forwarded as post-gap frames, and their messages are applied speculatively. If no fill has closed the gap ``REQ_TIMEOUT`` cycles after a request was accepted, the request is sent again with the attempt number increased, up to ``RETRY_LIMIT`` retries. Every request carries the gap's current first missing sequence number and count, so a retry after a partial answer asks only for what is still missing. The timeout counts from acceptance. How requests of several gaps share the stream, and how long they can wait, is given in `Gap requests`_.
+When B-wait expires the gap becomes real, whether or not walks are pending. A walk that reaches a row beyond the start of the oldest real gap flips its symbol there, so every row below the gap is committed and a ``SYM_COMMIT`` record goes out, and the rest of its chain waits for that gap. A fill for a symbol that is still walking waits until the walk has flipped. A gap request (session, first missing sequence number, count) is offered on the gap-request stream, the held frames are forwarded as post-gap frames, and their messages are applied speculatively. If no fill has closed the gap ``REQ_TIMEOUT`` cycles after a request was accepted, the request is sent again with the attempt number increased, up to ``RETRY_LIMIT`` retries. Every request carries the gap's current first missing sequence number and count, so a retry after a partial answer asks only for what is still missing. The timeout counts from acceptance and takes the ``REQ_TIMEOUT`` value at that cycle, so a write changes only requests accepted after it. How requests of several gaps share the stream, and how long they can wait, is given in `Gap requests`_.
 
 A gap is filled by messages in its range from any line or the recovery stream. Messages may arrive in any order and any grouping. A fill of part of a gap shrinks it, or splits it when there is a free gap entry. A gap closes when every message in its range has been delivered.
 

@@ -82,7 +82,7 @@ A ``LOST`` record voids every ``SPECULATIVE`` record that is not final yet, beca
 No hedge during a gap
 ---------------------
 
-A gap is open at the ports from the first cycle its first request is valid until the ``COMMIT`` or ``LOST`` record that ends it. A symbol is also shut from its first ``REPLAY`` record (or the last ``COMMIT`` before it) to its ``SYM_COMMIT``, from a ``STALE`` record to its ``RESTORE``, and every symbol from a ``LOST`` or ``SESSION`` record to its ``RESTORE``. Records pass the output FIFO after the hedge gate, so the end of each window is taken back to the start of the run of valid record cycles that ends at the closing record, less 24 cycles (the latency budget from the speculation controller to the record port, 2 + 18 + 3 cycles, rounded up). A hedge inside a window is a failure.
+A gap is open at the ports from the first cycle its first request is valid until the ``COMMIT`` or ``LOST`` record that ends it. A gap filled while a later gap is open sends no record, because only the last gap to close sends a ``COMMIT``. It is taken as closed at the ``LOST`` record of that later gap when good frames received after its first request hold its whole range. A symbol is also shut from its first ``REPLAY`` record (or the last ``COMMIT`` before it) to its ``SYM_COMMIT``, from a ``STALE`` record to its ``RESTORE``, and every symbol from a ``LOST`` or ``SESSION`` record to its ``RESTORE``. Records pass the output FIFO after the hedge gate, so the end of each window is taken back to the start of the run of valid record cycles that ends at the closing record, less 24 cycles (the latency budget from the speculation controller to the record port, 2 + 18 + 3 cycles, rounded up). A hedge inside a window is a failure.
 
 In tests without gaps (``exact`` below) every final message record goes through the model's hedge rule in finalization order, and the hedges seen must equal the predicted ones per symbol, value and direction. In tests with gaps the reference of a symbol is not known after suppression, so each hedge after a symbol's first must be more than the band from the previous one and point the right way, and at the end every symbol's committed value must lie within the band of its last hedge.
 
