@@ -343,19 +343,52 @@
                      PENDING_PER_SYMBOL * u_sb.symbols + PENDING_SLACK);
   endtask
 
-  // line A at line rate in frames of one message or none, line B idle, one gap held for the
-  // largest B-wait
-  task automatic test_bwait_hold_min_frames();
-    logic [31:0] value;
-    int unsigned held = 0;
-    longint signed delay = -1;
+  task automatic min_frames_venue();
     venue_directed(8, 1'b0);
     knob("idle_ppm", 0);
     knob("max_msgs", 1);
     knob("max_payload", 64);
     knob("heartbeat_ppm", 200000);
     knob("vlan_ppm", 0);
-    plan(10, PLAN_DROP, 0);
+  endtask
+
+  // Index of the first frame from `from` on that carries a message. The venue is run dry up to
+  // that frame and must be set up again before the test starts. A plan changes only the frames
+  // after its own, so the frame found is the same in the real run.
+  function automatic longint unsigned first_message_frame(input longint unsigned from);
+    longint unsigned tdata, seq;
+    byte unsigned tkeep;
+    bit tvalid, tlast, tuser;
+    sfh_dpi_venue_start();
+    sfh_dpi_venue_set_limit(from);
+    sfh_dpi_venue_line_beat(0, '1, tdata, tkeep, tvalid, tlast, tuser);
+    for (longint unsigned f = from; f < from + 64; f++) begin
+      seq = sfh_dpi_venue_next_seq();
+      sfh_dpi_venue_set_limit(f + 1);
+      sfh_dpi_venue_line_beat(0, '1, tdata, tkeep, tvalid, tlast, tuser);
+      if (sfh_dpi_venue_frames() != f + 1) return 0;
+      if (sfh_dpi_venue_next_seq() != seq) return f;
+    end
+    return 0;
+  endfunction
+
+  // line A at line rate in frames of one message or none, line B idle, one gap held for the
+  // largest B-wait
+  task automatic test_bwait_hold_min_frames();
+    logic [31:0] value;
+    int unsigned held = 0;
+    longint signed delay = -1;
+    longint unsigned drop_frame;
+
+    // a heartbeat takes no sequence number, so its loss opens no gap
+    min_frames_venue();
+    drop_frame = first_message_frame(10);
+    if (drop_frame == 0) begin
+      fail("no frame with a message from frame 10 on");
+      return;
+    end
+    min_frames_venue();
+    plan(drop_frame, PLAN_DROP, 0);
     expect_tail = 1'b1;
     extra_addr = '{SFH_REG_BWAIT};
     extra_data = '{BWAIT_LARGEST};
