@@ -1623,10 +1623,17 @@ module sfh_tb;
     foreach (u_sb.commit_seqs[i])
       if (shut_to == 0 && u_sb.commit_seqs[i] > dropped_last) shut_to = u_sb.commit_cycles[i];
     if (shut_to == 0) fail($sformatf("no COMMIT record beyond the dropped range ending at %0d", dropped_last));
+
+    // A COMMIT record at the first of the range commits only what lies below it. It goes out when
+    // the last of the four gaps closes while the range still waits in B-wait.
     foreach (u_sb.commit_seqs[i])
-      if (u_sb.commit_seqs[i] <= dropped_last)
-        fail($sformatf("COMMIT record at %0d before expected passed the dropped range ending at %0d",
-                       u_sb.commit_seqs[i], dropped_last));
+      if (u_sb.commit_seqs[i] > dropped_first && u_sb.commit_seqs[i] <= dropped_last)
+        fail($sformatf("COMMIT record at %0d inside the dropped range %0d to %0d",
+                       u_sb.commit_seqs[i], dropped_first, dropped_last));
+    for (longint unsigned q = dropped_first; q <= dropped_last; q++)
+      if (shut_to != 0 && u_sb.record_cycle.exists(q) && u_sb.record_cycle[q] > shut_to)
+        fail($sformatf("seq %0d of the dropped range recorded at cycle %0d, after the COMMIT record at %0d beyond it",
+                       q, u_sb.record_cycle[q], shut_to));
     foreach (u_sb.hedges[i])
       if (u_sb.hedges[i].cycle >= shut_from && u_sb.hedges[i].cycle < shut_to)
         fail($sformatf("hedge sym %0d at cycle %0d before expected passed the dropped range (%0d to %0d)",
