@@ -176,6 +176,8 @@ Dropped range and sessions
 
 The dropped range is the highest frame end of the frames dropped for want of an entry. It keeps ``gap_active`` high until ``expected`` reaches it, and it is opened as a held gap at ``expected`` as soon as an entry is free and no gap is in B-wait.
 
+The held gap of a dropped range is reported only when its B-wait ends, like any other held gap. If the last real gap closes before then, the speculation controller sees no gap open and sends a ``COMMIT`` record at ``expected``, which is the first sequence number of the dropped range. That record commits nothing at or beyond the range, and the hedges stay off because ``gap_active`` is still high.
+
 On a session change the old session is pushed onto the retired list, the gap entries are declared lost, the dropped range is cleared, and ``SESSION`` follows the lost reports. Its ``expected`` field is the first sequence number of the new session. The interval from 0 to one below that number is recorded as a lost interval when the ``SESSION`` marker is issued, and counted in ``LOST``. The first session after reset sends no marker.
 
 Status and counters
