@@ -52,8 +52,8 @@
   task automatic stale_setup(input int unsigned timeout, input int unsigned retries);
     gap_setup(8, 10);
     u_agent.mode = AG_NEVER;
-    extra_addr = '{SFH_REG_BWAIT, SFH_REG_REQ_TIMEOUT, SFH_REG_RETRY_LIMIT};
-    extra_data = '{150, timeout, retries};
+    extra_addr = '{SFH_REG_REQ_TIMEOUT, SFH_REG_RETRY_LIMIT};
+    extra_data = '{timeout, retries};
     check_late_counts = 1'b1;
   endtask
 
