@@ -172,7 +172,7 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - Sixteen descriptors did not hold a B-wait hold of minimum-size frames at line rate with the other line idle, so frames were dropped for FIFO overflow.
      - lost frames
      - Each line FIFO holds 256 descriptors in a RAM and 1,024 words, enough for the largest ``BWAIT`` plus two maximum frames of shortest frames at line rate.
-     - ``bwait_hold_min_frames``. It used to drop frame 10, which at its seed is a heartbeat and takes no sequence number, so no gap opened. It now drops the first frame from 10 on that carries a message, found on a dry run of the venue with the same seed and settings.
+     - ``bwait_hold_min_frames`` (passes). It used to drop frame 10, which at its seed is a heartbeat and takes no sequence number, so no gap opened. It now drops the first frame from 10 on that carries a message, found on a dry run of the venue with the same seed and settings.
    * - DR-33
      - ``dt`` was taken modulo 2^32, so a symbol quiet for more than 2^32 ticks got a small ``dt`` and almost no decay.
      - wrong fair value
@@ -212,4 +212,4 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - With a range dropped for want of a fifth gap entry, ``fifth_gap_dropped`` saw a ``COMMIT`` record at 89, the first sequence number of the dropped range (89 to 103), and took it for a commit before ``expected`` had passed the range. The range was held in B-wait when the last of the four gaps closed, so the speculation controller saw no gap open. The test passed while its ``BWAIT`` was 150 cycles, which made the range real before the last fill. It has failed since it runs with the reset ``BWAIT`` of 470 cycles, before the arbiter changes that were suspected.
      - none (test error)
      - No design change. A ``COMMIT`` record at the first sequence number of the range commits only what lies below it, and ``gap_active`` keeps hedges off. The test now fails on a ``COMMIT`` record above the first sequence number of the range and not beyond its end, and on a message of the range recorded after the first ``COMMIT`` record beyond it.
-     - ``fifth_gap_dropped``
+     - ``fifth_gap_dropped`` (passes in the default build; without speculation it fails on a hedge of symbol 2 missing at the end of the run, listed as a known failure)
