@@ -200,6 +200,6 @@ Checks
 
 The bound checker ``sfh_arb_chk`` asserts the ``frm_*`` and ``m_gap_*`` handshakes, the ingress port rules (pop and read only with a valid head, one read at a time), that the output queue never overflows, word byte counts and marker kinds. It checks that a frame starts with ``frm_first`` only after the previous frame's ``FRAME_END``, that every frame is closed by a ``frm_last`` word before its ``FRAME_END`` unless that marker is a bad cut-through verdict, and that a cut-through frame ends only after every word written has been read. It also asserts that at most one cut-through frame is in flight, that keep intervals are disjoint and ascending, that ``expected`` moves back only on a bad verdict or a session change, that every real entry lies below ``expected``, that the session changes only at a verified frame, and that a cut-through frame changes no gap entry except to report it lost. Each ordering property is also written as a clocked ``assert property`` of one expression. The stability of a head descriptor is an assumption on the ingress.
 
-Two checks cover the request scheduler. ``a_progress_life`` asserts that a real entry is closed or given up within ``REQ_TIMEOUT`` x (``RETRY_LIMIT`` + 1) + 17 cycles of its gap's first accepted request, extended by the cycles a fill frame of the entry has been in flight, with the age of a split parent carried over to its upper part. ``a_request_fair`` asserts that while an entry has a request due, at most three requests of other entries are loaded before its own.
+Two checks cover the request scheduler. ``a_progress_life`` asserts that a real entry is closed or given up within ``REQ_TIMEOUT`` x (``RETRY_LIMIT`` + 1) + 17 cycles of its gap's first accepted request, with the register values of that acceptance, extended by the cycles a fill frame of the entry has been in flight, with the age of a split parent carried over to its upper part. ``a_request_fair`` asserts that while an entry has a request due, at most three requests of other entries are loaded before its own.
 
 Three checks follow the sequence numbers of the current session at full width. The checker keeps the intervals forwarded in kept intervals (other than snapshot intervals) and the intervals reported lost, each as a merged list that a session frame restarts at its first sequence number. ``a_dup_none`` asserts that no kept interval overlaps one already forwarded, and ``a_dup_inside`` that none lies below the session's first sequence number. A bad verdict takes the intervals of its cut-through frame back out of the list. ``a_lost_none`` asserts that every sequence number from the session's first frame up to ``expected`` was forwarded, lies in a gap entry that is not free, or lies in an interval reported lost. Gap entries left over from the previous session are not counted as open, and their lost reports are not counted. These are the concurrent forms of ``f_dup_none``, ``f_dup_inside`` and ``f_lost_none`` (see the formal proofs of the arbiter), and they run in every top-level test.

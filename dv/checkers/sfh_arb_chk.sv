@@ -389,11 +389,17 @@ module sfh_arb_chk (
   logic [N-1:0] run_q;
   logic [N-1:0][31:0] age_q;
   logic [N-1:0][31:0] hold_q;
+  logic [N-1:0][31:0] limit_q;
   logic [N-1:0][2:0] served_q;
 
   for (genvar g = 0; g < N; g++) begin : g_real
     assign is_real_now[g] = gap_state[g*2+:2] == SFH_GAP_REAL;
   end
+
+  // The limit is taken with the REQ_TIMEOUT of the first accepted request, because the request
+  // timer loads it then and a later write does not shorten a gap that is already running.
+  wire [31:0] life_limit = cfg_req_timeout * ({28'd0, cfg_retry_limit} + 32'd1) +
+      SFH_GAP_LIFE_SLACK + 32'd1;
 
   // loads of the request register, to count what a waiting entry waits behind
   logic req_valid_prev_q;
@@ -407,11 +413,13 @@ module sfh_arb_chk (
       age_q <= '0;
       hold_q <= '0;
       served_q <= '0;
+      limit_q <= '0;
     end else begin
       req_valid_prev_q <= m_gap_tvalid && !m_gap_tready;
       for (int g = 0; g < N; g++) begin
         run_q[g] <= is_real_now[g] && (run_q[g] || accepted[g]);
         age_q[g] <= !run_q[g] ? 32'd1 : age_q[g] + 32'd1;
+        if (!run_q[g]) limit_q[g] <= life_limit;
         hold_q[g] <= gap_freeze[g] && is_real_now[g] ? hold_q[g] + 32'd1 : 32'd0;
         if (!(is_real_now[g] && req_pending[g])) served_q[g] <= '0;
         else if (req_load && load_id != g[1:0] && served_q[g] != 3'd7) served_q[g] <= served_q[g] + 3'd1;
@@ -421,13 +429,11 @@ module sfh_arb_chk (
         run_q[split_child] <= run_q[split_parent] || accepted[split_parent];
         age_q[split_child] <= run_q[split_parent] ? age_q[split_parent] + 32'd1 : 32'd1;
         hold_q[split_child] <= gap_freeze[split_parent] ? hold_q[split_parent] + 32'd1 : 32'd0;
+        limit_q[split_child] <= run_q[split_parent] ? limit_q[split_parent] : life_limit;
         served_q[split_child] <= '0;
       end
     end
   end
-
-  wire [31:0] life_limit = cfg_req_timeout * ({28'd0, cfg_retry_limit} + 32'd1) +
-      SFH_GAP_LIFE_SLACK + 32'd1;
 
   for (genvar g = 0; g < N; g++) begin : g_progress
     wire live = is_real_now[g] && run_q[g];
@@ -435,7 +441,7 @@ module sfh_arb_chk (
     // the life limit of the arbiter, inside the specification's REQ_TIMEOUT x (RETRY_LIMIT + 1) + 64,
     // held off only while a fill frame of the gap is in flight
     a_progress_life :
-    assert property (@(posedge clk) disable iff (!rst_n) live |-> age_q[g] <= life_limit + hold_q[g]);
+    assert property (@(posedge clk) disable iff (!rst_n) live |-> age_q[g] <= limit_q[g] + hold_q[g]);
 
     // round robin, a waiting entry sees at most one load of every other entry
     a_request_fair :
