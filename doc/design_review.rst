@@ -212,4 +212,4 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - With a range dropped for want of a fifth gap entry, ``fifth_gap_dropped`` saw a ``COMMIT`` record at 89, the first sequence number of the dropped range (89 to 103), and took it for a commit before ``expected`` had passed the range. The range was held in B-wait when the last of the four gaps closed, so the speculation controller saw no gap open. The test passed while its ``BWAIT`` was 150 cycles, which made the range real before the last fill. It has failed since it runs with the reset ``BWAIT`` of 470 cycles, before the arbiter changes that were suspected.
      - none (test error)
      - No design change. A ``COMMIT`` record at the first sequence number of the range commits only what lies below it, and ``gap_active`` keeps hedges off. The test now fails on a ``COMMIT`` record above the first sequence number of the range and not beyond its end, and on a message of the range recorded after the first ``COMMIT`` record beyond it.
-     - ``fifth_gap_dropped`` (passes in the default build; without speculation it fails on a hedge of symbol 2 missing at the end of the run, listed as a known failure)
+     - ``fifth_gap_dropped`` (passes in the default and single-line builds; without speculation it fails on a hedge of symbol 2 missing at the end of the run, listed as a known failure)
