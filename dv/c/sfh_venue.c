@@ -108,6 +108,9 @@ struct sfh_venue {
   vsession_t *sess_events;
   unsigned n_sess_events, cap_sess_events;
 
+  unsigned turn;
+  int leading;
+
   vqueue_t line_q[3];
   voffer_t *offers;
   size_t off_head, off_tail, off_cap;
@@ -191,6 +194,8 @@ int sfh_venue_cfg_knob(sfh_venue_cfg_t *c, const char *name, uint64_t value) {
   else if (!strcmp(name, "hot_symbols")) c->hot_symbols = u > 4096 ? 4096 : u;
   else if (!strcmp(name, "hot_share_ppm")) c->hot_share_ppm = u > 1000000 ? 1000000 : u;
   else if (!strcmp(name, "mute_symbol")) c->mute_symbol = u;
+  else if (!strcmp(name, "lead_symbol")) c->lead_symbol = u;
+  else if (!strcmp(name, "round_robin")) c->round_robin = u;
   else if (!strcmp(name, "side_only")) c->side_only = u;
   else if (!strcmp(name, "tau_ns")) c->tau_ns = u ? u : 1;
   else if (!strcmp(name, "band")) c->band = u;
@@ -576,6 +581,8 @@ static void advance_time(sfh_venue_t *v) {
 static unsigned pick_symbol(sfh_venue_t *v) {
   const sfh_venue_cfg_t *c = &v->cfg;
   unsigned hot = c->hot_symbols < c->symbols ? c->hot_symbols : c->symbols;
+  if (v->leading && c->lead_symbol && c->lead_symbol <= c->symbols) return c->lead_symbol - 1;
+  if (c->round_robin) return v->turn++ % c->symbols;
   if (!c->hot_symbols)
     return rnd_below(v, 100) < 30 ? rnd_below(v, c->symbols < HOT_SYMBOLS ? c->symbols : HOT_SYMBOLS) : rnd_below(v, c->symbols);
   if (hot == c->symbols) return rnd_below(v, hot);
@@ -806,7 +813,10 @@ static void build_frame(sfh_venue_t *v) {
   want = chance(v, c->heartbeat_ppm) ? 0 : low + rnd_below(v, c->max_msgs - low + 1);
   while (count < want) {
     uint8_t body[64];
-    uint16_t len = make_message(v, body, v->next_seq);
+    uint16_t len;
+    v->leading = count == 0;
+    len = make_message(v, body, v->next_seq);
+    v->leading = 0;
     if (plen + 2 + len > c->max_payload) break;
     put_be(payload + plen, len, 2);
     memcpy(payload + plen + 2, body, len);

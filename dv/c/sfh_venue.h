@@ -63,6 +63,8 @@ typedef struct {
   unsigned hot_symbols;       /* symbols 0 to n-1 form the hot set; 0 keeps the built-in four at 30% */
   unsigned hot_share_ppm;     /* share of messages that go to the hot set */
   unsigned mute_symbol;       /* symbol index plus one that gets no message, 0 for none */
+  unsigned lead_symbol;       /* symbol index plus one that takes the first message of every frame, 0 for none */
+  unsigned round_robin;       /* messages go to the symbols in turn */
   unsigned side_only;         /* every message a 32-byte side-coded bid or ask */
   unsigned tau_ns;            /* decay constant of the exp tables */
   unsigned band;              /* hedge band, fv units */
