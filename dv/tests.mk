@@ -69,7 +69,16 @@ TOP_TESTS_LOAD := \
 # operation tests: corruption campaign, table loading, statistics, resets and backpressure
 TOP_TESTS_OPERATION :=
 
-TOP_TESTS_default := $(TOP_TESTS) $(TOP_TESTS_RECOVERY) $(TOP_TESTS_LOAD) $(TOP_TESTS_OPERATION)
+# speculation tests: drains with table writes, walk closes, far snapshots, walk-finish bound
+TOP_TESTS_SPC := \
+  spc_table_write_drain:50 \
+  spc_hold_during_close:51 \
+  spc_snapshot_far_ahead:52 \
+  walk_close_latency:53 \
+  walk_finish_after_stall:54
+
+TOP_TESTS_default := $(TOP_TESTS) $(TOP_TESTS_RECOVERY) $(TOP_TESTS_LOAD) $(TOP_TESTS_OPERATION) \
+  $(TOP_TESTS_SPC)
 
 # without speculation: every test that needs no SPECULATIVE, REPLAY or SYM_COMMIT record, same seeds
 TOP_TESTS_no_spec := \
@@ -126,7 +135,8 @@ TOP_TESTS_no_lineb := \
   dr10_restore_in_gap:41 \
   retrans_mid_snapshot:42 \
   snapshot_before_loss:43 \
-  fill_below_snapshot:44
+  fill_below_snapshot:44 \
+  $(TOP_TESTS_SPC)
 
 # builds with a top-level run, each with its own testbench binary
 TOP_BUILDS := default no_spec no_lineb

@@ -1730,6 +1730,7 @@ module sfh_tb;
   `include "sfh_tb_tests_recovery.svh"
   `include "sfh_tb_tests_load.svh"
   `include "sfh_tb_tests_operation.svh"
+  `include "sfh_tb_tests_spc.svh"
 
   `SFH_TOP_TEST(smoke)
   `SFH_TOP_TEST(random_a)
