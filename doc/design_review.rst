@@ -2,7 +2,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported only faults they could show with a failing case. A second reading of the plan added DR-18 to DR-23. DR-24 to DR-40 come from later reviews of the landed RTL, of the walk redesign and of the planned read-ahead stage, from the protocol models and from failing tests. Each row gives the case, its severity, the fix now in the design, and the test or run that covers it. A row whose cover is "planned" or "open", or whose test fails, has no passing test yet and is listed in the known issues of the README.
+The plan was reviewed before design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported only faults they could show with a failing case. A second reading of the plan added DR-18 to DR-23. DR-24 to DR-40 and DR-41 to DR-43 come from later reviews of the landed RTL, of the walk redesign and of the planned read-ahead stage, from the protocol models and from failing tests. Each row gives the case, its severity, the fix now in the design, and the test or run that covers it. A row whose cover is "planned" or "open", or whose test fails, has no passing test yet and is listed in the known issues of the README.
 
 .. list-table::
    :header-rows: 1
@@ -142,12 +142,12 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - While a caught-up walk closes, the held message of its symbol blocks every item behind it. A frame behind it can miss the 48-cycle latency, and a B-wait fill behind it can stretch suppression past the lag plus 32 cycles.
      - missed target
      - None yet. The hold is limited to items of the closing symbol and to the few cycles of the close.
-     - open: no test measures latency or suppression behind a held item
+     - ``walk_close_latency`` measures the latency of the frame that starts with the held message and of the frame behind it (passes). Suppression behind a held B-wait fill: open
    * - DR-27
      - The walk-finish bound allows 40 cycles after a stall of the record stream, which no test checks, because ``busy_symbol_walk`` never stalls ``m_rec_tready``.
      - unverified bound
      - None needed if the bound holds.
-     - open: a variant of ``busy_symbol_walk`` with record stalls
+     - ``walk_finish_after_stall`` (passes)
    * - DR-28
      - The specification says that a walking symbol hit by the window limit becomes stale, while the arbiter drops the frame past the lower of ``C`` and the lowest walk position plus 8,192, counts it, and recovers its range as a gap.
      - specification error
@@ -213,3 +213,18 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - data corruption or early hedge
      - None yet. The cause is not found. The test passed on the block before snapshot restores, walk chases and round-robin requests were added.
      - ``fifth_gap_dropped`` (fails, listed as a known failure)
+   * - DR-41
+     - With a decision stage that reads symbol state and chain pointers a cycle ahead, two speculative symbols with chains take held post-gap messages in turn at one per cycle while a locator table write takes a slot from the drain. Each message must still reach its own symbol's state and chain. The fill then poisons both symbols, the scan runs and both walk.
+     - data corruption
+     - None needed in this RTL, which has no read-ahead stage. The read-ahead stage (DR-31) must pass the test.
+     - ``spc_table_write_drain`` (passes)
+   * - DR-42
+     - With the read-ahead stage, a lagging symbol's walk has applied every row below a real gap when a post-gap frame appends a row of it, and the walk starts to close at that frame's end. The next frame starts with a message of the symbol, which is held while the walk closes, and a new gap opens behind it.
+     - data corruption or missed bound
+     - None needed in this RTL. The read-ahead stage must pass the test.
+     - ``spc_hold_during_close`` (passes)
+   * - DR-43
+     - With no gap open and ``C`` equal to ``expected`` near 1,000,000, a stale symbol receives a snapshot as of ``expected`` + 2^63 + 5. No late rule of the interface specification rejects it, so it must restore, its later messages lie at or below ``N`` and only consume their numbers, and traffic must keep committing. The narrow compares against registered offsets planned for DR-31 must not wrap on such an ``N``. The largest ``N``, 2^64 - 1, is left out, because ``N + 1`` then wraps in 64 bits, and the specification does not say whether the third late rule rejects it. The reference model treats it as late.
+     - hang or data corruption
+     - None needed in this RTL. The read-ahead stage must pass the test.
+     - ``spc_snapshot_far_ahead`` (passes)

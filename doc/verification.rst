@@ -247,6 +247,21 @@ The seeds are those of the test list in ``dv/tests.mk``. ``make test-top`` build
    * - ``walk_then_new_gap``
      - 39
      - DR-23. Four symbols, lines A and B, line B lagging 200 cycles, up to 24 messages per frame, no heartbeats, default ``BWAIT`` (470). Frame 10 is dropped on both lines and answered after 12,000 cycles, so the fill leaves long chains. At the first ``REPLAY`` record the next frame built is dropped on both lines. Its gap request must follow the first beat of the line A frame that reveals it within ``BWAIT`` + 64 cycles, at least 1,000 ``REPLAY`` records are required, a walk must still run when the request goes out, and no line FIFO may overflow.
+   * - ``spc_table_write_drain``
+     - 50
+     - Two symbols whose messages alternate, line A only, 8 to 24 messages per frame at full rate. Frame 10 is dropped and answered 800 cycles after its request. For 400 cycles from the request, locator entries of the venue set-up are written again unchanged, so table writes take slots from the drain of the held post-gap frames. At least 16 messages must be held, they must alternate between the symbols, a table write must complete inside the drain (seen at the record port, less 24 cycles), both symbols must walk, and a ``COMMIT`` record is required.
+   * - ``spc_hold_during_close``
+     - 51
+     - Eight symbols, line A only, 8 to 16 messages per frame at full rate, ``BWAIT`` 100. Symbol 0 takes the first message of every frame and 70% of the rest. Frame 10 is dropped and answered after 5,000 cycles, so symbol 0 walks a long chain. At its first ``REPLAY`` record the frame after the next one built is dropped, and so is the third frame after that. Later gaps are answered after 1,500 cycles. The walk must still run when the second gap's request goes out (the end of its B-wait, when the post-gap frames start to drain), so the ``REPLAY`` record of symbol 0's last row below that gap and its next ``SYM_COMMIT`` must come after the request, and that ``SYM_COMMIT`` must sit at the row. The first post-gap frame and the frame after it must start with symbol 0, and the third gap must open behind them.
+   * - ``spc_snapshot_far_ahead``
+     - 52
+     - Line A only, session starting at 1,000,000, ``BWAIT`` 150, ``REQ_TIMEOUT`` 2,000, ``RETRY_LIMIT`` 1, the first loss never answered. After the ``LOST`` record the lines pause, and symbols 0 to 6 are restored as of the last delivered number. With no gap open and ``C`` equal to ``expected``, symbol 7 is restored as of ``expected`` + 2^63 + 5, and a second snapshot of it must be ignored and counted. Traffic then resumes up to 400 frames. Eight ``RESTORE`` records are required, symbol 7's as of the far ``N``. Symbol 7 must receive messages after it and have no record for them, and the other symbols must keep committing.
+   * - ``walk_close_latency``
+     - 53
+     - DR-26. Eight symbols, line A only, 20 to 40 messages per frame at full rate, symbol 0 with the first message of every frame and half of the rest. Frames 10, 160 and 310 are dropped and answered after 1,500 cycles. Behind every good ``VERDICT`` at which symbol 0 has caught up (see the walk-finish target), the next frame starts with the held message. That frame and the one behind it are measured against the latency target when their first record is ``PROVISIONAL``. At least one must be measured.
+   * - ``walk_finish_after_stall``
+     - 54
+     - DR-27. As ``walk_close_latency`` without the leading symbol, and ``m_rec_tready`` is held low for 4 to 120 cycles, starting 0 to 40 cycles after every good ``VERDICT`` record while symbol 0 walks. At least one caught-up walk of symbol 0 must have a stall before its ``SYM_COMMIT``.
 
 Targets
 =======
@@ -275,6 +290,9 @@ Each target is measured by its test and a miss fails the test. The limits are th
    * - Gap lifetime
      - ``REQ_TIMEOUT`` x (``RETRY_LIMIT`` + 1) + 64 cycles
      - ``timeout_retry``: from the first request valid at the port to the ``COMMIT`` or ``LOST`` record that ends the gap, taken at the record port, less the cycles its requests waited on ``m_gap_tready``. The smallest margin counts. In ``make test-top`` it was 26 cycles under the limit of 6,064.
+   * - Walk finish
+     - 2n + 40 cycles
+     - The five tests from ``spc_table_write_drain`` to ``walk_finish_after_stall``: a symbol has caught up at a good ``VERDICT`` when the ``REPLAY`` record of its last message below the frame went out before the ``VERDICT`` record with no ``SYM_COMMIT`` of the symbol between them. Its next ``SYM_COMMIT`` must follow within twice the kept count plus 40 cycles. Cycles with ``m_rec_tready`` low, the 40 cycles after each run of them and one cycle per table write completed meanwhile are not counted, and a window with a bad ``VERDICT``, ``LOST`` or ``SESSION`` record is left out.
    * - B-wait expiry
      - ``BWAIT`` + 64 cycles
      - ``walk_then_new_gap``: from the first beat of the line A frame that reveals a loss on both lines to the first request for it. The 64 cycles cover the header and the path to the request port. In ``make test-top`` the request came 505 cycles after that beat (limit 534).

@@ -86,8 +86,10 @@ Each line names what does not work or was not done, and why. Tests listed in `dv
 - A symbol quiet for more than 2^32 ticks gets a small `dt` and almost no decay, because `dt` is taken modulo 2^32 (DR-33). A fix with 64-bit ticks has not passed the top-level tests and is not in this block.
 - `pready` is high while the block is in reset, so an APB write in reset completes on the bus and is lost (DR-36). The fix has not passed the top-level tests and is not in this block.
 - The pending walk of `sfh_out` picks, decodes and clears over 4,096 bits in one cycle (DR-37), which is expected to fail the clock once buffered.
-- While a caught-up walk closes, the held message of its symbol blocks every item behind it, so a frame behind it can miss the 48-cycle latency and a B-wait fill behind it can stretch suppression past the lag plus 32 cycles (DR-26). No test measures this.
-- The walk-finish bound's allowance of 40 cycles after a record-stream stall is not checked by any test (DR-27).
+- While a caught-up walk closes, the held message of its symbol blocks every item behind it, so a B-wait fill behind it can stretch suppression past the lag plus 32 cycles (DR-26). No test measures suppression behind a held item. The latency of the frame that starts with the held message and of the frame behind it is measured by `walk_close_latency`, which passes, at 20 to 40 messages per frame only.
+- `spc_hold_during_close` (DR-42) makes the walk of the leading symbol reach the end of its rows below a real gap while post-gap frames append rows of it, and checks the flip at the gap. Whether the walk starts to close at a post-gap frame's end cannot be seen at the ports, so that part of the case is not shown to occur.
+- A snapshot as of 2^64 - 1 is not tested (DR-43). Its `N + 1` wraps in 64 bits, the specification does not say whether the third late rule then rejects it, and the reference model treats it as late.
+- The tests for the read-ahead review cases (DR-41 to DR-43) and for the walk-finish bound after record stalls (DR-27) have run in the default build only, not in the `SFH_NO_LINEB` build whose list holds them.
 - A snapshot that moves the scan pointer back while a walk is closing restarts the walk and drops its hold, so the walk-finish bound can be missed (DR-29, found by the speculation model).
 - A frame dispatched just after a restore as of `N` near `C - 8,191` can overwrite replay rows that the rescan still needs, because the arbiter checks the window before the restore reaches `sfh_spc` (DR-30, found by a design review; no test).
 - The specification says that a walking symbol hit by the window limit becomes stale, while the arbiter drops the frame and recovers its range as a gap (DR-28).
