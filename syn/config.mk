@@ -1,24 +1,28 @@
 SFH_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 SFH_BUILD ?= default
 
+# SFH_UNIT selects one unit as its own design, and SFH_SOURCE may point to another copy of rtl/
+SFH_UNIT ?=
+SFH_SOURCE ?= $(SFH_ROOT)
+
 SFH_DEFINES_default :=
 SFH_DEFINES_no_lineb := -DSFH_NO_LINEB
 SFH_DEFINES_no_spec := -DSFH_NO_SPEC
 
-SFH_UNITS := ing arb msx sym spc fv out
-SFH_RTL_LISTS := $(SFH_ROOT)/rtl/common/common.f $(foreach u,$(SFH_UNITS),$(SFH_ROOT)/rtl/$(u)/$(u).f)
+SFH_UNITS := $(if $(SFH_UNIT),$(SFH_UNIT),ing arb msx sym spc fv out)
+SFH_RTL_LISTS := $(SFH_SOURCE)/rtl/common/common.f $(foreach u,$(SFH_UNITS),$(SFH_SOURCE)/rtl/$(u)/$(u).f)
 SFH_RAM_MODELS := rtl/common/sfh_ram_sp.v rtl/common/sfh_ram_1r1w.v
 
-export DESIGN_NAME = sfh_top
-export DESIGN_NICKNAME = sfh_$(SFH_BUILD)
+export DESIGN_NAME = $(if $(SFH_UNIT),sfh_$(SFH_UNIT),sfh_top)
+export DESIGN_NICKNAME = $(if $(SFH_UNIT),sfh_$(SFH_UNIT)_$(SFH_BUILD),sfh_$(SFH_BUILD))
 export PLATFORM = asap7
 
 # the generic RAM wrappers are replaced by their macro mappings
-export VERILOG_FILES = $(addprefix $(SFH_ROOT)/,$(filter-out $(SFH_RAM_MODELS),$(sort $(shell cat $(SFH_RTL_LISTS))))) \
-  $(SFH_ROOT)/rtl/top/sfh_top.v \
+export VERILOG_FILES = $(addprefix $(SFH_SOURCE)/,$(filter-out $(SFH_RAM_MODELS),$(sort $(shell cat $(SFH_RTL_LISTS))))) \
+  $(if $(SFH_UNIT),,$(SFH_SOURCE)/rtl/top/sfh_top.v) \
   $(SFH_ROOT)/syn/asap7/sfh_ram_sp.v \
   $(SFH_ROOT)/syn/asap7/sfh_ram_1r1w.v
-export VERILOG_INCLUDE_DIRS = $(SFH_ROOT)/rtl/include
+export VERILOG_INCLUDE_DIRS = $(SFH_SOURCE)/rtl/include
 export VERILOG_DEFINES = $(SFH_DEFINES_$(SFH_BUILD))
 export SDC_FILE = $(SFH_ROOT)/syn/constraint.sdc
 

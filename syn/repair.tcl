@@ -180,16 +180,28 @@ proc report_timing_stage {out stage} {
   }
 
   # fair-value update loop, from the previous value to the new one
-  set loop_nets [get_nets -quiet {u_fv/fv_prev_s17* u_fv/u_loop/fv_prev_s17*}]
+  global loop_patterns
+  if {$loop_patterns eq ""} {
+    flush $out
+    return
+  }
+  set loop_nets [get_nets -quiet $loop_patterns]
   if {[llength $loop_nets] == 0} {
-    error "fv_prev_s17 of u_fv not found in the netlist"
+    error "no net of $loop_patterns in the netlist"
   }
   set loop_ends [find_timing_paths -path_delay max -through $loop_nets -group_path_count 1]
   if {[llength $loop_ends] == 0} {
-    error "no timed path through fv_prev_s17 of u_fv"
+    error "no timed path through $loop_patterns"
   }
   puts $out "loop $stage [join [describe [lindex $loop_ends 0]] { }]"
   flush $out
+}
+
+# a unit without the fair-value loop sets SFH_LOOP_NETS empty
+if {[info exists ::env(SFH_LOOP_NETS)]} {
+  set loop_patterns $::env(SFH_LOOP_NETS)
+} else {
+  set loop_patterns {u_fv/fv_prev_s17* u_fv/u_loop/fv_prev_s17*}
 }
 
 # synthesized netlist

@@ -41,13 +41,13 @@ def design_totals(path):
     return design
 
 
-def load_stat(path):
+def load_stat(path, top="sfh_top"):
     if not path.is_file():
         raise SummaryError(f"missing statistics {path}")
     data = read_stat(path)
     modules = {module_key(k): v for k, v in data.get("modules", {}).items()}
-    if "sfh_top" not in modules:
-        raise SummaryError(f"{path} has no sfh_top module")
+    if top not in modules:
+        raise SummaryError(f"{path} has no {top} module")
     return modules
 
 
@@ -139,7 +139,7 @@ def unit_of(name, units):
 STAGES = ("repair_design", "repair_timing")
 
 
-def load_timing(path):
+def load_timing(path, loop=True):
     if not path.is_file():
         raise SummaryError(f"missing timing report {path}")
     report = {"cells": {}, "slack": {s: {} for s in STAGES}, "paths": {s: [] for s in STAGES},
@@ -164,7 +164,7 @@ def load_timing(path):
                 if int(fields[2]) != len(report["paths"][fields[1]]) + 1:
                     raise ValueError
                 report["paths"][fields[1]].append((float(fields[3]), int(fields[4]), fields[5], fields[6]))
-            elif key == "loop" and len(fields) == 6 and fields[1] in STAGES:
+            elif key == "loop" and loop and len(fields) == 6 and fields[1] in STAGES:
                 report["loop"][fields[1]] = (float(fields[2]), int(fields[3]), fields[4], fields[5])
             else:
                 raise ValueError
@@ -180,7 +180,7 @@ def load_timing(path):
             raise SummaryError(f"{path}: section slack of {stage} missing")
         if len(report["paths"][stage]) != 10:
             raise SummaryError(f"{path}: {len(report['paths'][stage])} paths after {stage}, not 10")
-        if stage not in report["loop"]:
+        if loop and stage not in report["loop"]:
             raise SummaryError(f"{path}: section loop of {stage} missing")
     return report
 
@@ -358,17 +358,89 @@ def summarize(build, folder):
     return out
 
 
+def summarize_unit(name, folder):
+    """Figures of one unit synthesized as its own design, and its row of the unit table."""
+    variant, unit = name.split(":", 1)
+    top = f"sfh_{unit}"
+    modules = load_stat(folder / "stat.json", top)
+    timing = load_timing(folder / "timing.txt", loop=unit == "fv")
+    areas = cell_areas(folder / "libs.txt")
+    cells, area, macros = totals(modules, areas, top, {})
+    if cells == 0 or area <= 0.0:
+        raise SummaryError(f"{name}: empty netlist")
+    design = design_totals(folder / "stat.json")
+    if design["num_cells"] != cells or abs(design["area"] - area) > 1e-3 * area:
+        raise SummaryError(f"{name}: {cells} cells, {area:.1f} um2 disagree with Yosys "
+                           f"({design['num_cells']} cells, {design['area']:.1f} um2)")
+    or_cells, or_area, or_wns = timing["synthesized"]
+    if or_cells != cells or abs(or_area - area) > 1e-3 * area:
+        raise SummaryError(f"{name}: OpenROAD reads {or_cells} cells, {or_area:.1f} um2, "
+                           f"Yosys counts {cells} cells, {area:.1f} um2")
+    repaired_cells, repaired_area = timing["repaired"]
+    if sum(v[0] for v in timing["cells"].values()) != repaired_cells:
+        raise SummaryError(f"{name}: module cells do not add up to {repaired_cells}")
+    if sum(v[2] for v in timing["cells"].values()) != sum(macros.values()):
+        raise SummaryError(f"{name}: module macros do not add up to {sum(macros.values())}")
+    final = STAGES[-1]
+    failing = sum(v[1] for v in timing["slack"][final].values())
+    worst = min(v[0] for v in timing["slack"][final].values())
+    if abs(worst - timing[final][0]) > 0.1:
+        raise SummaryError(f"{name}: worst endpoint {worst:.1f} ps, design {timing[final][0]:.1f} ps")
+
+    synth_time, synth_memory = load_flow_logs(folder / "logs" / "asap7" / f"{top}_{variant.split('-')[-1]}" / "base")
+    repair_time, repair_memory = load_time(folder / "repair.time")
+    out = [f"unit {unit} ({variant})", ""]
+    out.append(f"flow synthesis {synth_time / 60:.1f} min, peak memory {synth_memory:.1f} GB")
+    out.append(f"buffering and timing {repair_time / 60:.1f} min, peak memory {repair_memory:.1f} GB")
+    out.append(f"synthesized {cells} cells, {area:.1f} um2, macros {sum(macros.values())}")
+    out.append(f"repaired {repaired_cells} cells, {repaired_area:.1f} um2")
+    out.append(f"worst setup slack {or_wns:.1f} ps unbuffered")
+    for stage in STAGES:
+        out.append(f"worst setup slack {timing[stage][0]:.1f} ps after {stage} "
+                   f"(total negative slack {timing[stage][1]:.1f} ps)")
+    for stage in timing["loop"]:
+        loop = timing["loop"][stage]
+        out.append(f"fv update loop after {stage}: slack {loop[0]:.1f} ps, depth {loop[1]}, "
+                   f"{loop[2]} -> {loop[3]}")
+    out.append(f"failing endpoints {failing}")
+    out.append("")
+    for stage in STAGES:
+        out.append(f"ten worst paths after {stage}")
+        rows = [[i + 1, f"{p[0]:.1f}", p[1], p[2], p[3]] for i, p in enumerate(timing["paths"][stage])]
+        out += table(rows, ["rank", "slack ps", "depth", "startpoint", "endpoint"])
+        out.append("")
+    row = [unit, variant, cells, repaired_cells, f"{repaired_area:.1f}", sum(macros.values()),
+           f"{timing[STAGES[0]][0]:.1f}", f"{timing[final][0]:.1f}", f"{timing[final][1]:.1f}", failing,
+           timing["paths"][final][0][1]]
+    return out, row
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--units", action="store_true", help="folders hold units, named build:unit")
     parser.add_argument("output", type=pathlib.Path)
     parser.add_argument("builds", nargs="+", help="name=folder")
     args = parser.parse_args()
 
     lines = []
     try:
-        for spec in args.builds:
-            build, folder = spec.split("=", 1)
-            lines += summarize(build, pathlib.Path(folder))
+        if args.units:
+            rows = []
+            details = []
+            for spec in args.builds:
+                name, folder = spec.split("=", 1)
+                if ":" not in name:
+                    raise SummaryError(f"unit folder {spec} is not named build:unit")
+                unit_lines, row = summarize_unit(name, pathlib.Path(folder))
+                details += unit_lines
+                rows.append(row)
+            lines = table(rows, ["unit", "build", "synth cells", "cells", "area um2", "macros",
+                                 "wns design ps", "wns timing ps", "tns ps", "failing", "depth"])
+            lines += [""] + details
+        else:
+            for spec in args.builds:
+                build, folder = spec.split("=", 1)
+                lines += summarize(build, pathlib.Path(folder))
     except SummaryError as error:
         print(f"summary: {error}", file=sys.stderr)
         return 1

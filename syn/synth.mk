@@ -35,3 +35,74 @@ $(addprefix syn-,$(SYN_BUILDS)): syn-%: syn-check-tools
 	@! grep -E "^\[?ERROR|^Error" $(SYN_DIR)/$*/repair.log || { echo "synth: openroad errors in $*"; exit 1; }
 	@test -s $(SYN_DIR)/$*/paths.txt || { echo "synth: no path report for $*"; exit 1; }
 	python3 syn/summarize.py $(SYN_DIR)/$*/summary.txt $*=$(SYN_DIR)/$*
+
+# out-of-context units
+SYN_UNIT_DIR := build/syn/units
+SYN_UNIT_CORES ?= 1
+SYN_UNIT_ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+  NUM_CORES=$(SYN_UNIT_CORES)
+SYN_UNITS_default := ing arb sym msx fv out spc
+SYN_UNITS_no_lineb := ing arb
+SYN_UNITS_no_spec := spc
+SYN_UNIT_SETUP := $(wildcard syn/config.mk syn/constraint.sdc syn/canonicalize.tcl syn/asap7/*.v)
+
+# another copy of the RTL, given as the folder that holds its rtl/, is timed under its own tag
+SYN_UNIT_SOURCE ?=
+SYN_UNIT_TAG ?=
+
+.PHONY: syn-units $(addprefix syn-units-,$(SYN_BUILDS)) syn-units-tagged
+
+syn-units:
+	@for build in $(SYN_BUILDS); do $(MAKE) --no-print-directory -j2 syn-units-$$build || exit 1; done
+	python3 syn/summarize.py --units $(SYN_UNIT_DIR)/summary.txt \
+	  $(foreach b,$(SYN_BUILDS),$(foreach u,$(SYN_UNITS_$(b)),$(b):$(u)=$(SYN_UNIT_DIR)/$(b)/$(u)))
+
+# arguments: folder, build, unit, unit synthesized before it, RTL folder
+# Yosys runs under a lock, so unit runs never hold more than one Yosys between them
+define syn-unit-rules
+$(SYN_UNIT_DIR)/$(1)/$(3)/synth.done: $(wildcard $(5)/rtl/common/*.v $(5)/rtl/include/*.vh $(5)/rtl/$(3)/*) \
+  $(SYN_UNIT_SETUP) | syn-check-tools $(if $(4),$(SYN_UNIT_DIR)/$(1)/$(4)/synth.done)
+	@mkdir -p $$(@D)
+	rm -f $$@
+	cd $$(@D) && flock $(CURDIR)/$(SYN_UNIT_DIR)/yosys.lock $$(SYN_UNIT_ORFS) \
+	  SFH_BUILD=$(2) SFH_UNIT=$(3) SFH_SOURCE=$(5) synth > flow.log 2>&1 || { tail -30 flow.log; exit 1; }
+	cp $$(@D)/results/asap7/sfh_$(3)_$(2)/base/1_2_yosys.v $$(@D)/netlist.v
+	cd $$(@D) && $$(SYN_UNIT_ORFS) SFH_BUILD=$(2) SFH_UNIT=$(3) SFH_SOURCE=$(5) print-LIB_FILES | sed -n 's/^LIB_FILES: *//p' > libs.txt
+	@test -s $$(@D)/libs.txt || { echo "synth: no liberty files for $(3) in $(1)"; exit 1; }
+	cd $$(@D) && yosys -q -l stat.log -p "read_liberty -lib $$$$(cat libs.txt); \
+	  read_verilog netlist.v; hierarchy -top sfh_$(3); \
+	  tee -q -o stat.json stat -json $$$$(for lib in $$$$(cat libs.txt); do printf -- '-liberty %s ' $$$$lib; done)"
+	touch $$@
+
+$(SYN_UNIT_DIR)/$(1)/$(3)/timing.done: $(SYN_UNIT_DIR)/$(1)/$(3)/synth.done syn/repair.tcl syn/summarize.py
+	rm -f $$@ $$(@D)/timing.txt $$(@D)/paths.txt $$(@D)/summary.txt
+	cd $$(@D) && SFH_REPORT=timing.txt SFH_PATHS=paths.txt \
+	  SFH_LOOP_NETS="$(if $(filter fv,$(3)),fv_prev_s17* u_loop/fv_prev_s17*)" \
+	  /usr/bin/time -v -o repair.time $$(SYN_UNIT_ORFS) SFH_BUILD=$(2) SFH_UNIT=$(3) SFH_SOURCE=$(5) \
+	  run RUN_SCRIPT=$(abspath syn/repair.tcl) > repair.log 2>&1 || { tail -30 $$(@D)/repair.log; exit 1; }
+	@! grep -E "^\[?ERROR|^Error" $$(@D)/repair.log || { echo "synth: openroad errors in $(3) of $(1)"; exit 1; }
+	@test -s $$(@D)/paths.txt || { echo "synth: no path report for $(3) of $(1)"; exit 1; }
+	python3 syn/summarize.py --units $$(@D)/summary.txt $(1):$(3)=$$(@D)
+	touch $$@
+endef
+
+syn-unit-chain = $(if $(3),$(eval $(call syn-unit-rules,$(1),$(2),$(firstword $(3)),$(4),$(5)))$(call \
+  syn-unit-chain,$(1),$(2),$(wordlist 2,99,$(3)),$(firstword $(3)),$(5)))
+
+$(foreach b,$(SYN_BUILDS),$(call syn-unit-chain,$(b),$(b),$(SYN_UNITS_$(b)),,$(CURDIR)))
+
+$(addprefix syn-units-,$(SYN_BUILDS)): syn-units-%:
+	@$(MAKE) --no-print-directory -j2 $(foreach u,$(SYN_UNITS_$*),$(SYN_UNIT_DIR)/$*/$(u)/timing.done)
+	python3 syn/summarize.py --units $(SYN_UNIT_DIR)/$*/summary.txt \
+	  $(foreach u,$(SYN_UNITS_$*),$*:$(u)=$(SYN_UNIT_DIR)/$*/$(u))
+
+# the speculation controller of another RTL copy, both builds that change it
+ifneq ($(SYN_UNIT_TAG),)
+$(foreach b,default no_spec,$(call syn-unit-chain,$(SYN_UNIT_TAG)-$(b),$(b),spc,,$(abspath $(SYN_UNIT_SOURCE))))
+endif
+
+syn-units-tagged:
+	@test -n "$(SYN_UNIT_TAG)" && test -d "$(SYN_UNIT_SOURCE)/rtl/spc" || { echo "synth: SYN_UNIT_TAG and SYN_UNIT_SOURCE with rtl/spc are needed"; exit 1; }
+	@$(MAKE) --no-print-directory -j2 $(foreach b,default no_spec,$(SYN_UNIT_DIR)/$(SYN_UNIT_TAG)-$(b)/spc/timing.done)
+	python3 syn/summarize.py --units $(SYN_UNIT_DIR)/$(SYN_UNIT_TAG)-summary.txt \
+	  $(foreach b,default no_spec,$(SYN_UNIT_TAG)-$(b):spc=$(SYN_UNIT_DIR)/$(SYN_UNIT_TAG)-$(b)/spc)
