@@ -1,7 +1,8 @@
 SYN_BUILDS := default no_lineb no_spec
 SYN_DIR := build/syn
 SYN_CORES ?= 2
-SYN_ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+# the flow names its netlist and SDC as two targets of one recipe, so under -j it runs Yosys twice
+SYN_ORFS = $(MAKE) --no-print-directory -j1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
   NUM_CORES=$(SYN_CORES)
 
 .PHONY: synth syn-ram-check syn-check-tools $(addprefix syn-,$(SYN_BUILDS))
@@ -39,7 +40,7 @@ $(addprefix syn-,$(SYN_BUILDS)): syn-%: syn-check-tools
 # out-of-context units
 SYN_UNIT_DIR := build/syn/units
 SYN_UNIT_CORES ?= 1
-SYN_UNIT_ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+SYN_UNIT_ORFS = $(MAKE) --no-print-directory -j1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
   NUM_CORES=$(SYN_UNIT_CORES)
 SYN_UNITS_default := ing arb sym msx fv out spc
 SYN_UNITS_no_lineb := ing arb
