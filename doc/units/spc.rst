@@ -39,13 +39,21 @@ Storage
    * - first sequence number of the cut-through frame
      - 64
      - flops
+   * - read-ahead copies of the state bits (input item, replay candidate)
+     - 2 x (3 + 1 + 1 + 1)
+     - flops
+   * - registered offsets, compare bits, steps and the moved bits
+     - 5 x 3 + 4 + 6
+     - flops
 
-A message of sequence ``n`` occupies slot ``n mod 8192``, in the even bank when ``n`` is even. The fill bit of a row is set for every message of class ``FILL``. One copy of the chain pointers is read for the input item and the other for the replay candidate, so both are exact in the cycle they are decided. Each read is made in the cycle before the decision with the address of the item that will be decided, and the write of that cycle is forwarded. The first copy of the link store is read the same way for the replay candidate, and the second copy is read by the walk contexts as they chase their chains. Whether a slot holds a delivered message is decided from the sequence mirror: a slot is valid when ``C <= n < expected`` and ``n`` lies in no open gap. Every message, including a no-op, writes its row, so a valid slot never holds an older message.
+A message of sequence ``n`` occupies slot ``n mod 8192``, in the even bank when ``n`` is even. The fill bit of a row is set for every message of class ``FILL``. One copy of the chain pointers is read for the input item and the other for the replay candidate, so both are exact in the cycle they are decided. Both reads are made in the read-ahead stage (see `Read-ahead stage`_). The first copy of the link store is read the same way for the replay candidate, and the second copy is read by the walk contexts as they chase their chains. Whether a slot holds a delivered message is decided from the sequence mirror: a slot is valid when ``C <= n < expected`` and ``n`` lies in no open gap. Every message, including a no-op, writes its row, so a valid slot never holds an older message.
 
-State-bit stage
----------------
+Decision stage
+--------------
 
-Every item is decided in one stage that reads the state flops of its symbol. The stage decides at most one candidate a cycle, in this order: a correction or undo entry while a bad verdict is unwound, the input item, the replay candidate, and the end of the scan. An input item is registered on arrival and decided in the next cycle, so its fair-value item leaves two cycles after ``in_valid``. Bulk operations (verdict flips, the last-gap flip, lost intervals and session changes) act on every symbol's flops in the cycle their marker reaches this stage, so items before the marker see the old states and items after it the new ones. Items already issued carry their physical banks, and the fair-value pipeline forwards on symbol and physical bank, so a flip never redirects an item in flight.
+The decision stage decides at most one candidate a cycle, in this order: a correction or undo entry while a bad verdict is unwound, the input item, the replay candidate, and the end of the scan. An input item is registered on arrival and decided in the next cycle, so its fair-value item leaves two cycles after ``in_valid``. Bulk operations (verdict flips, the last-gap flip, lost intervals and session changes) act on every symbol's flops in the cycle their marker reaches this stage, so items before the marker see the old states and items after it the new ones. Items already issued carry their physical banks, and the fair-value pipeline forwards on symbol and physical bank, so a flip never redirects an item in flight.
+
+The stage is not split further. A second decision stage would need the state write, the chain append and the mirror step of the decision ahead of it, and the bulk changes must divide the items at a marker exactly. Reading a stage ahead with the write of the same cycle forwarded (see `Read-ahead stage`_) keeps one decision per cycle, so the input is still taken at one item per cycle, and keeps that ordering.
 
 .. list-table::
    :header-rows: 1
@@ -96,6 +104,74 @@ Every item is decided in one stage that reads the state flops of its symbol. The
      - any other
      - Counted in ``LATE_SNAPS``. A record of unknown type or locator, or of another action, is dropped without a count.
 
+Read-ahead stage
+----------------
+
+Every candidate is decided in the decision stage from registers that were loaded in the cycle before, the read-ahead stage. In that cycle the state bits of the candidate's symbol are read from the flops, its chain pointers are read from the pointer RAM, and its sequence numbers are compared with the commit mirror. The decision stage therefore contains neither the 4,096-way state multiplexer nor the pointer forwarding compare, and it compares no full sequence number. Three narrower compares remain in it: the chain tail from the pointer RAM against the slot of a finish step or scan row (13 bits), the head of an undo entry against the rejected frame (13 bits), and the symbol of a held live item against the closing walk contexts (12 bits, from registers).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Copy
+     - Read address
+     - Reloaded
+   * - input item
+     - the symbol of the item on the input, the symbol in the input register in the cycle after an undo burst, and the burst's next symbol while a burst runs
+     - when an item is loaded, in every burst cycle and in the cycle after a burst
+   * - replay candidate
+     - the symbol of the queue head, or of the read-stage entry when the queue is empty
+     - when the candidate register takes a new entry
+
+Neither address of a state copy depends on the decision of the same cycle. Only the final choice between a reloaded and a kept copy does.
+
+A copy is loaded with the value that the flops of its symbol take at the end of the cycle, not with their present value. The next-state logic of a symbol is one function, used for every symbol's flops and for both read ports. The state write of the decision made in the same cycle reaches the copy when its symbol equals the read address, and every bulk change of that cycle (verdict flip, provisional clear, last-gap flip, stale, scan end) reaches it as it reaches the flops. A copy that is kept passes through the same function every cycle with its own symbol. The copy thus equals the flops of its symbol in the cycle its candidate is decided, which the bound checker asserts for every decidable input item, undo entry and replay candidate. A candidate read a stage ahead therefore sees a flip, a bad verdict, a lost interval or a scan end decided in the cycle of its read, and a write of its own symbol decided in that cycle.
+
+The chain pointer RAM is read again in every cycle for the item that the input register holds in the next cycle: the item on the input when it is loaded, otherwise the item already in the input register, and the burst's next symbol while a burst runs. A held item, such as one waiting for an empty table-write slot, for ``out_accept`` or behind a closing walk, therefore reads its own pointers in the cycle before every decision attempt. The candidate's pointer read likewise uses the symbol that the candidate register holds next. Both addresses depend on the decision of the same cycle, because each RAM has one read port. The pointer write of the read cycle is compared with the read address in that cycle and the result is registered, so the decision stage selects between the RAM output and the forwarded write with a registered select.
+
+Sequence compares
+-----------------
+
+A sequence number ``x`` that the decision compares with a mirror register ``R`` is subtracted from it in the read-ahead stage, from registers and in 65 bits so that the sign is exact for any two sequence numbers, and the difference ``x - R`` is registered saturated to -4..3. This is the registered offset. The commit point and the scan pointer advance by at most one per decision, and each decision registers that step (0 or 1). The decision compares the offset with the step, which gives the compare of ``x`` with the present value of ``R`` in 3 bits. Because the step is 0 or 1, the saturated values decide every compare exactly, so a snapshot record whose ``N`` lies far from ``C`` compares correctly.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Compare in the decision
+     - Registered in the read-ahead stage
+     - Narrow compare
+   * - message or marker at ``C`` (``at_commit``)
+     - ``c_off``: sequence of the message or marker less ``C``
+     - ``c_off`` equal to the step of ``C``
+   * - lost interval starting at or below ``C``
+     - ``c_off``
+     - ``c_off`` not above the step of ``C``
+   * - ``N + 1`` below the scan pointer (restore moves the scan back)
+     - ``s_off``: ``N`` less the scan pointer
+     - ``s_off`` less the scan step at most -2
+   * - ``N + 1`` below the restore bound
+     - ``N + 1`` below the bound, below the written row's ``n - 8191``, and below the first row's ``n``, one bit each
+     - one bit chosen by the registered kind of row write
+   * - scan candidate at the scan pointer
+     - ``r_off``: candidate sequence less the scan pointer
+     - ``r_off`` equal to the scan step
+   * - scan pointer behind ``C``
+     - ``lag``: ``C`` less the scan pointer, saturated at 3
+     - ``lag`` plus the step of ``C`` less the scan step not zero
+   * - walk row at or beyond the oldest real gap
+     - candidate sequence not below the oldest open gap start, which the registered oldest start holds in the next cycle
+     - the registered bit and the present gap bits
+   * - scan pointer below ``T`` (scan left to do)
+     - ``t_off``: scan pointer less ``T``
+     - ``t_off`` plus the scan step negative
+
+The candidate sequence is taken for the entry the candidate register holds next, both for a new entry and for a kept one, and the decision chooses. The offset of the input item is taken likewise for the item on the input and for the item in the input register.
+
+Every other change of ``C``, the scan pointer or the restore bound is a jump: a ``SESSION`` marker, a lost interval, the end of the scan, a restore that moves the scan pointer back, and ``C`` or the scan pointer moving to a new ``expected`` while no gap is open and no scan runs. A jump sets the moved bit for one cycle. In that cycle the offsets still refer to the old value, so a ``FILL`` message, a ``GAP_SET`` marker of a lost interval, a snapshot record and a scan candidate wait one cycle. Other candidates are decided as usual. The restore bound is also raised by every row write, to the written row's ``n - 8191`` (or to ``n`` for the first row after reset). A snapshot record writes no row, so while it waits in the input register the bound does not change, and when it is loaded the bound changes only by the decision of the item before it. The read-ahead stage therefore compares ``N + 1`` with the present bound and with both values that a row write of that item can set, and the registered kind of row write chooses.
+
+``T`` is raised only by a stored fill row and by a restore, and is set by ``SESSION``. The end of the scan is not decided in the cycle after ``T`` was raised or after a jump, because ``t_off`` and ``lag`` still refer to the old values.
+
+The mirror registers themselves are still updated in full width (``C + 1``, the scan pointer plus one, the raises of ``T`` and of the restore bound). Each of these is computed from registers in parallel with the decision, and the decision only selects the result.
+
 Markers
 -------
 
@@ -126,7 +202,7 @@ No chain links a restoring symbol's rows below ``C``, because rows logged while 
 Walks
 -----
 
-Lagging symbols are picked for a free walk context by a pipelined priority pick over their state bits. There are four walk contexts. A new context first sends a start step through the candidate queue. At the state-bit stage the start step checks that the symbol is still lagging with a chain and loads the head and tail slots into the context. The sequence number of the head is counted back from ``expected`` by its slot difference over the next two cycles.
+Lagging symbols are picked for a free walk context by a pipelined priority pick over their state bits. There are four walk contexts. A new context first sends a start step through the candidate queue. At the decision stage the start step checks that the symbol is still lagging with a chain and loads the head and tail slots into the context. The sequence number of the head is counted back from ``expected`` by its slot difference over the next two cycles.
 
 Each context then chases its chain through the second copy of the link store at one row per cycle. Reading the row of slot ``s`` reads the replay buffer bank and the link of ``s`` in the same cycle. In the next cycle the link store output is the next slot ``n``, and it addresses the replay buffer bank and the link store directly, so the row of ``n`` and its link are read one cycle after those of ``s``.
 
@@ -144,7 +220,7 @@ Each context then chases its chain through the second copy of the link store at 
      - row of ``s`` in the read stage, moved to the candidate register or queue, entry for ``n`` enters the read stage
    * - 2
      - link of ``n`` returns and addresses the next row
-     - row of ``s`` decided at the state-bit stage when no live item takes the slot
+     - row of ``s`` decided at the decision stage when no live item takes the slot
 
 The link store output is used as an address in the cycle it returns only when all of the following hold. Otherwise it is kept in the context's next-slot register and read from there in a later cycle.
 
@@ -154,15 +230,15 @@ The link store output is used as an address in the cycle it returns only when al
 
 The path from the link store to the next read address is thus the fakeregfile clock-to-output time (218 ps in the ASAP7 library), the wrapper's row and lane multiplexers, a 2:1 multiplexer with the next-slot register, the read-stage request multiplexer and the banks' write-or-read address multiplexers, and the address pins of the link store and of both replay banks (48 macros, 50 ps setup). Both banks are reached because bit 0 of the same output chooses the bank. The two range compares and the bank-conflict bit join the read enables beside it. Every other select on the path comes from flops, and no adder or 64-bit compare is on it. The sequence number of ``n`` (that of ``s`` with the low 13 bits replaced by ``n`` and the upper bits incremented when ``n`` is not above ``s``) is formed from the same output in the read stage, with the increment taken from flops, and feeds only registers.
 
-Rows reach the state-bit stage in chain order. The first row reads the committed bank and writes the other bank, later rows read and write the other bank (kind ``REPLAY``, hedge class 3).
+Rows reach the decision stage in chain order. The first row reads the committed bank and writes the other bank, later rows read and write the other bank (kind ``REPLAY``, hedge class 3).
 
 Each context keeps its own copy of the tail, written from every chain-pointer write of its symbol (appends and undo entries). The copy is current one cycle after the write, which is also the first cycle in which the link store returns the link written with it. When a row has been appended after the tail row was read, the context reads the link of its last row again (a relink), and the chase continues from the returned slot. A relink takes the link port ahead of every row read, so it is made in the cycle after the append unless another relink or the undo log is being served.
 
-In the cycle after a context has read its tail row, it sends a finish step that carries the slot of that row. At the state-bit stage the finish step flips only if the chain tail still equals the slot it carries. An unchanged tail means that nothing was appended after the tail row was read, so no row can have been read after it either. The flip changes ``ver``, the symbol becomes clean, and a ``READ`` of the new committed bank goes out with kind ``SYM_COMMIT`` and hedge class 1. A finish step that finds another tail does nothing, because the append has already started a relink, and the context sends a new finish step when it reaches the new tail.
+In the cycle after a context has read its tail row, it sends a finish step that carries the slot of that row. At the decision stage the finish step flips only if the chain tail still equals the slot it carries. An unchanged tail means that nothing was appended after the tail row was read, so no row can have been read after it either. The flip changes ``ver``, the symbol becomes clean, and a ``READ`` of the new committed bank goes out with kind ``SYM_COMMIT`` and hedge class 1. A finish step that finds another tail does nothing, because the append has already started a relink, and the context sends a new finish step when it reaches the new tail.
 
-A symbol with a message in most frames would rarely let a finish step find its tail unchanged, so a walk that has caught up is closed by a hold. A running context whose head is known is caught up unless it holds a next slot below the mirror of ``expected``, a link returns in that cycle with a slot below the mirror (the range compare above), or it has a relink pending from before the previous ``FRAME_END``. When a ``FRAME_END`` other than a bad verdict is decided, every caught-up context becomes closing. From the next cycle, a live message of a closing symbol is held at the state-bit stage until that walk has ended, so no row can be appended to a closing chain, and every row left on it lies below the new mirror. Other live items keep their priority, except that while any context is closing, a live item waits one cycle after another live item whenever a replay candidate is ready, so replay candidates get at least every other slot. Closing contexts read ahead of the scan and the other contexts, in the order in which they became closing, and no other read is made in a cycle in which a closing context has a row or finish step to read. The closing context reads its remaining rows, its finish step finds the tail unchanged, and it flips. A context stops closing when its walk ends for any reason.
+A symbol with a message in most frames would rarely let a finish step find its tail unchanged, so a walk that has caught up is closed by a hold. A running context whose head is known is caught up unless it holds a next slot below the mirror of ``expected``, a link returns in that cycle with a slot below the mirror (the range compare above), or it has a relink pending from before the previous ``FRAME_END``. When a ``FRAME_END`` other than a bad verdict is decided, every caught-up context becomes closing. From the next cycle, a live message of a closing symbol is held at the decision stage until that walk has ended, so no row can be appended to a closing chain, and every row left on it lies below the new mirror. Other live items keep their priority, except that while any context is closing, a live item waits one cycle after another live item whenever a replay candidate is ready, so replay candidates get at least every other slot. Closing contexts read ahead of the scan and the other contexts, in the order in which they became closing, and no other read is made in a cycle in which a closing context has a row or finish step to read. The closing context reads its remaining rows, its finish step finds the tail unchanged, and it flips. A context stops closing when its walk ends for any reason.
 
-The finish takes a bounded number of cycles. Let the ``FRAME_END`` of frame ``F`` with ``n`` kept messages be decided in cycle 0, and count only cycles in which the state-bit stage may issue (``out_accept`` high and no slot left empty for a table write). At most four entries are ahead in the read stage, the queue and the candidate register, because a read is made only while at most two wait. The closing contexts then have at most ``n`` rows (those of ``F``) and one finish step each to read. Another context or the scan can read only in a cycle in which no closing context has a request, which happens at most once after each relink. Replay candidates are decided in at least every other cycle, two cycles after their read, and a read blocked by a live row write is made up in the cycle after it. The last finish step of a context closed at ``F`` is therefore decided by cycle ``2n + 32``. The interface states ``2n + 40`` cycles from the ``VERDICT`` record to the ``SYM_COMMIT`` record. A walk that is not yet caught up at a ``FRAME_END`` does not close there.
+The finish takes a bounded number of cycles. Let the ``FRAME_END`` of frame ``F`` with ``n`` kept messages be decided in cycle 0, and count only cycles in which the decision stage may issue (``out_accept`` high and no slot left empty for a table write). At most four entries are ahead in the read stage, the queue and the candidate register, because a read is made only while at most two wait. The closing contexts then have at most ``n`` rows (those of ``F``) and one finish step each to read. Another context or the scan can read only in a cycle in which no closing context has a request, which happens at most once after each relink. Replay candidates are decided in at least every other cycle, two cycles after their read, and a read blocked by a live row write is made up in the cycle after it. The last finish step of a context closed at ``F`` is therefore decided by cycle ``2n + 32``. The interface states ``2n + 40`` cycles from the ``VERDICT`` record to the ``SYM_COMMIT`` record. A walk that is not yet caught up at a ``FRAME_END`` does not close there.
 
 A walk ends at its flip, at the gap rule below, or when its symbol is no longer lagging. Its context then drains: entries of that context still in the queue leave the candidate register without a decision, and the context is free when none is left. On a bad verdict every running context drops a next slot that came from a link read, and no context reads rows or links until the undo log has been unwound. The chase then resumes from the last row read, which lies below ``expected`` and therefore outside the rejected frame.
 
@@ -199,8 +275,6 @@ With ``SFH_NO_SPEC`` defined the controller keeps the replay buffer, the scan, t
      - removed, the read stage serves only the scan, and its walk and link outputs are zero
    * - source, context and slot fields of a candidate
      - removed, every candidate is a scan row and its slot is the low part of its sequence number
-   * - ``burst_tail_q`` (the wait for the pointer read after a correction burst)
-     - removed
    * - scan end ``T``
      - not used, the scan limit after the last gap is ``expected``
 
@@ -209,6 +283,31 @@ The state table changes as follows. ``POST`` for a clean symbol writes the row a
 The scan may end only between frames, because rows that a poisoned symbol logged in a frame still in progress lie above the mirror of ``expected`` and would otherwise never be applied. ``frame_open_q`` is set by the first message item of a frame and cleared by its ``FRAME_END``. To bound the end under steady traffic, the next frame's first message is held in the input register while the scan is running with no gap open, no frame is open and the scan pointer is within ``SFH_SCAN_HOLD`` (16) of ``expected``. The distance is registered, so it is one cycle old. In the cycle after ``expected`` or the scan pointer jumps (``FRAME_END``, ``SESSION``, a lost gap, a restore or the end of a scan) it is not trusted and the item is held for that cycle. While the item is held every slot goes to the scan, which reads one row per cycle, so the scan reaches ``expected`` and ends within 24 decision cycles. The bound checker asserts this bound, counting only cycles in which the decision stage may issue.
 
 ``spc_walks_pending`` is ``scanning_q`` in this build, and ``spc_walk_low`` is the scan pointer.
+
+Modules
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``sfh_spc``
+     - ports, instances, host-slot count, fair-value item register
+   * - ``sfh_spc_ahead``
+     - input register, chain pointer RAMs and their forwarding, registered offsets and compare bits
+   * - ``sfh_spc_decide``
+     - decision stage
+   * - ``sfh_spc_mirror``
+     - sequence mirror, ``C``, scan pointer, ``T``, restore bound, steps and the moved bit
+   * - ``sfh_spc_state``
+     - state flops, their next-state function and the two read-ahead copies
+   * - ``sfh_spc_pick``
+     - priority pick of lagging symbols
+   * - ``sfh_spc_replay``
+     - replay buffer, link store, walk contexts, read stage and candidate queue
+   * - ``sfh_spc_frame``
+     - touched list and undo log
 
 Limitations
 -----------
@@ -220,3 +319,5 @@ While a walk closes, a live message of its symbol and every item behind it wait 
 A walk that trails the live stream of its symbol replays that symbol's rows at the rate its live items leave free, and the replay rate measured from the first to the last ``REPLAY`` record includes this catch-up time.
 
 A finish step that finds an appended row and a start step for a symbol that is no longer lagging each take a candidate slot without issuing an item.
+
+A ``FILL`` message, a ``GAP_SET`` marker of a lost interval, a snapshot record or a scan candidate that reaches the decision stage in the cycle after a jump of the commit mirror waits one cycle. The end of a scan waits one cycle after a jump or a raise of ``T``.
