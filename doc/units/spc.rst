@@ -284,6 +284,8 @@ The scan may end only between frames, because rows that a poisoned symbol logged
 
 ``spc_walks_pending`` is ``scanning_q`` in this build, and ``spc_walk_low`` is the scan pointer.
 
+The read-ahead stage is the same in this build, including the wait of one cycle after a correction burst, which the input copy of the state bits needs. Because ``T`` is ``expected``, the end of the scan waits one cycle after ``FRAME_END`` and ``SESSION`` instead of after a raise of ``T``.
+
 Modules
 -------
 
