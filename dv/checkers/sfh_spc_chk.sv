@@ -47,7 +47,26 @@ module sfh_spc_chk (
 `else
     scan_hold,
 `endif
-    issue_open
+    issue_open,
+    ahead_l_valid,
+    ahead_l_sym,
+    ahead_l_bits,
+    ahead_r_valid,
+    ahead_r_sym,
+    ahead_r_bits,
+    flop_st,
+    flop_ver,
+    flop_prov,
+    flop_cv,
+    offsets_fresh,
+    bound_fresh,
+    input_valid,
+    narrow_input,
+    wide_input,
+    narrow_replay,
+    wide_replay,
+    narrow_scan,
+    wide_scan
 );
 
   `include "sfh_params.vh"
@@ -101,6 +120,25 @@ module sfh_spc_chk (
   input logic scan_hold;
 `endif
   input logic issue_open;
+  input logic ahead_l_valid;
+  input logic [SFH_SYM_W-1:0] ahead_l_sym;
+  input logic [SFH_SST_W+2:0] ahead_l_bits;
+  input logic ahead_r_valid;
+  input logic [SFH_SYM_W-1:0] ahead_r_sym;
+  input logic [SFH_SST_W+1:0] ahead_r_bits;
+  input logic [SFH_SST_W*SFH_NUM_SYMBOLS-1:0] flop_st;
+  input logic [SFH_NUM_SYMBOLS-1:0] flop_ver;
+  input logic [SFH_NUM_SYMBOLS-1:0] flop_prov;
+  input logic [SFH_NUM_SYMBOLS-1:0] flop_cv;
+  input logic offsets_fresh;
+  input logic bound_fresh;
+  input logic input_valid;
+  input logic [3:0] narrow_input;
+  input logic [3:0] wide_input;
+  input logic [1:0] narrow_replay;
+  input logic [1:0] wide_replay;
+  input logic [1:0] narrow_scan;
+  input logic [1:0] wide_scan;
 
   localparam int HOST_SLOT_LIMIT = 8;
 
@@ -327,5 +365,38 @@ module sfh_spc_chk (
     end
   end
 `endif
+
+  // state read a stage ahead equals the flops when its candidate is decided
+  wire [SFH_SST_W+2:0] flop_l_bits = {
+    flop_st[ahead_l_sym*SFH_SST_W+:SFH_SST_W],
+    flop_ver[ahead_l_sym],
+    flop_prov[ahead_l_sym],
+    flop_cv[ahead_l_sym]
+  };
+  wire [SFH_SST_W+1:0] flop_r_bits = {
+    flop_st[ahead_r_sym*SFH_SST_W+:SFH_SST_W], flop_ver[ahead_r_sym], flop_cv[ahead_r_sym]
+  };
+
+  assert property (@(posedge clk) disable iff (!rst_n) ahead_l_valid |-> ahead_l_bits == flop_l_bits)
+  else $error("sfh_spc: state of symbol %0d read ahead for the input differs from its flops", ahead_l_sym);
+
+  assert property (@(posedge clk) disable iff (!rst_n) ahead_r_valid |-> ahead_r_bits == flop_r_bits)
+  else $error("sfh_spc: state of symbol %0d read ahead for the candidate differs from its flops", ahead_r_sym);
+
+  // narrow compares on registered offsets equal the full-width compares
+  assert property (@(posedge clk) disable iff (!rst_n)
+    input_valid && offsets_fresh |-> narrow_input == wide_input)
+  else $error("sfh_spc: input compares %b, full width %b", narrow_input, wide_input);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ahead_r_valid && offsets_fresh |-> narrow_replay == wide_replay)
+  else $error("sfh_spc: candidate compares %b, full width %b", narrow_replay, wide_replay);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    offsets_fresh |-> narrow_scan[1] == wide_scan[1])
+  else $error("sfh_spc: scan pointer behind C %b, full width %b", narrow_scan[1], wide_scan[1]);
+
+  assert property (@(posedge clk) disable iff (!rst_n) bound_fresh |-> narrow_scan == wide_scan)
+  else $error("sfh_spc: scan compares %b, full width %b", narrow_scan, wide_scan);
 
 endmodule

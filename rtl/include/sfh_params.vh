@@ -210,6 +210,18 @@ localparam [2:0] SFH_FVOP_READ = 3'd1;
 localparam [2:0] SFH_FVOP_SNAP = 3'd2;
 localparam [2:0] SFH_FVOP_MARK = 3'd3;
 
+// speculation controller: replay candidate sources and walk-context operations
+localparam integer SFH_SPC_SRC_W = 2;
+localparam [1:0] SFH_SPC_SRC_SCAN = 2'd0;
+localparam [1:0] SFH_SPC_SRC_ROW = 2'd1;
+localparam [1:0] SFH_SPC_SRC_START = 2'd2;
+localparam [1:0] SFH_SPC_SRC_FIN = 2'd3;
+localparam integer SFH_SPC_CTX_OP_W = 2;
+localparam [1:0] SFH_SPC_CTX_KEEP = 2'd0;
+localparam [1:0] SFH_SPC_CTX_FREE = 2'd1;
+localparam [1:0] SFH_SPC_CTX_ROW = 2'd2;
+localparam [1:0] SFH_SPC_CTX_HEAD = 2'd3;
+
 // hedge classes carried with each record item
 localparam [1:0] SFH_HEDGE_NONE = 2'd0;
 localparam [1:0] SFH_HEDGE_NOW = 2'd1;

@@ -36,6 +36,9 @@ module sfh_spc_replay (
     rp_last_seq,
     rp_link,
     next_sym,
+    cand_seq,
+    cand_sym,
+    cand_load,
     ctx_busy,
     scan_busy,
     ctx_low,
@@ -48,7 +51,7 @@ module sfh_spc_replay (
 
   `include "sfh_params.vh"
 
-  // walk contexts and candidate sources, shared with sfh_spc
+  // walk contexts and candidate sources
   localparam integer SRC_W = 2;
   localparam [1:0] SRC_SCAN = 2'd0;
   localparam integer CTX_OP_W = 2;
@@ -112,6 +115,9 @@ module sfh_spc_replay (
   output wire [SFH_SEQ_W-1:0] rp_last_seq;
   output wire [SFH_SLOT_W-1:0] rp_link;
   output wire [SFH_SYM_W-1:0] next_sym;
+  output wire [SFH_SEQ_W-1:0] cand_seq;
+  output wire [SFH_SYM_W-1:0] cand_sym;
+  output wire cand_load;
   output wire ctx_busy;
   output wire scan_busy;
 `ifndef SFH_NO_SPEC
@@ -380,6 +386,11 @@ module sfh_spc_replay (
 
   // the entry that rp holds next cycle addresses the link and pointer reads
   wire [ENTRY_W-1:0] next_entry = rp_from_queue ? q_head : p1_entry;
+
+  // the entry rp would take, known before the decision
+  assign cand_seq  = q_empty ? p1_seq_q : q_head[SFH_SYM_W+SFH_ROW_W+:SFH_SEQ_W];
+  assign cand_sym  = q_empty ? p1_sym : q_head[SFH_ROW_W+:SFH_SYM_W];
+  assign cand_load = rp_from_queue || rp_from_p1;
 `ifndef SFH_NO_SPEC
   wire [SFH_SLOT_W-1:0] next_slot = (rp_from_queue || rp_from_p1) ?
       next_entry[SFH_SEQ_W+SFH_SYM_W+SFH_ROW_W+:SFH_SLOT_W] : rp_slot;

@@ -6,3 +6,4 @@ lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'SFH_*"
 // summaries of the state bits are read only by the bound checker
 lint_off -rule UNUSEDSIGNAL -file "*sfh_spc.v" -match "*'spec_any'*"
 lint_off -rule UNUSEDSIGNAL -file "*sfh_spc.v" -match "*'prov_any'*"
+lint_off -rule UNUSEDSIGNAL -file "*sfh_spc.v" -match "*'l_sym'*"
