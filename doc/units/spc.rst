@@ -271,7 +271,7 @@ With ``SFH_NO_SPEC`` defined the controller keeps the replay buffer, the scan, t
      - removed, the unwind ends after the corrections
    * - appends, chain pops, start, row and finish steps, flips at a new gap
      - removed from the decision stage
-   * - walk contexts, the link store (both copies) and the closing hold inside ``sfh_spc_replay``
+   * - ``sfh_spc_walk`` (walk contexts, chase and closing hold) and the link store copy in ``sfh_spc_replay``
      - removed, the read stage serves only the scan, and its walk and link outputs are zero
    * - source, context and slot fields of a candidate
      - removed, every candidate is a scan row and its slot is the low part of its sequence number
@@ -307,7 +307,9 @@ Modules
    * - ``sfh_spc_pick``
      - priority pick of lagging symbols
    * - ``sfh_spc_replay``
-     - replay buffer, link store, walk contexts, read stage and candidate queue
+     - replay buffer, link store copy of the candidate, scan read pointer, read stage and candidate queue
+   * - ``sfh_spc_walk``
+     - walk contexts, their requests and closing order, the chase with its link store copy, and the walk hold
    * - ``sfh_spc_frame``
      - touched list and undo log
 

@@ -39,9 +39,9 @@ bind sfh_spc sfh_spc_chk u_chk (
     .input_state      (l_st),
     .replay_state     (r_st),
 `ifndef SFH_NO_SPEC
-    .walk_row         (u_replay.walk_row),
-    .walk_row_seq     (u_replay.row_seq_next),
-    .walk_closing     (u_replay.closing),
+    .walk_row         (u_replay.u_walk.walk_row),
+    .walk_row_seq     (u_replay.u_walk.row_seq_next),
+    .walk_closing     (u_replay.u_walk.closing),
     .frame_end_take   (walk_frame_end),
     .frame_count      (u_decide.mk_count),
     .flop_cv          (u_state.cv_q),

@@ -51,25 +51,10 @@ module sfh_spc_replay (
 
   `include "sfh_params.vh"
 
-  // walk contexts and candidate sources
-  localparam integer SRC_W = 2;
-  localparam [1:0] SRC_SCAN = 2'd0;
-  localparam integer CTX_OP_W = 2;
+  localparam integer SRC_W = SFH_SPC_SRC_W;
+  localparam integer CTX_OP_W = SFH_SPC_CTX_OP_W;
 `ifndef SFH_NO_SPEC
-  localparam integer NUM_CTX = 4;
   localparam integer CTX_W = 2;
-  localparam integer CST_W = 2;
-  localparam [1:0] CST_FREE = 2'd0;
-  localparam [1:0] CST_START = 2'd1;
-  localparam [1:0] CST_RUN = 2'd2;
-  localparam [1:0] CST_DRAIN = 2'd3;
-  localparam [1:0] SRC_ROW = 2'd1;
-  localparam [1:0] SRC_START = 2'd2;
-  localparam [1:0] SRC_FIN = 2'd3;
-  localparam [1:0] CTX_KEEP = 2'd0;
-  localparam [1:0] CTX_FREE = 2'd1;
-  localparam [1:0] CTX_ROW = 2'd2;
-  localparam [1:0] CTX_HEAD = 2'd3;
 `endif
 
   input wire clk;
@@ -120,11 +105,7 @@ module sfh_spc_replay (
   output wire cand_load;
   output wire ctx_busy;
   output wire scan_busy;
-`ifndef SFH_NO_SPEC
-  output reg [SFH_SEQ_W-1:0] ctx_low;
-`else
   output wire [SFH_SEQ_W-1:0] ctx_low;
-`endif
   input wire frame_end;
   input wire live_take;
   input wire live_marker;
@@ -138,46 +119,6 @@ module sfh_spc_replay (
   localparam [SFH_SEQ_W-1:0] ONE = 1;
 `ifndef SFH_NO_SPEC
   localparam integer ENTRY_W = SRC_W + CTX_W + SFH_SLOT_W + SFH_SEQ_W + SFH_SYM_W + SFH_ROW_W;
-  localparam integer CNT_W = 3;
-  localparam integer HIGH_W = SFH_SEQ_W - SFH_SLOT_W;
-  localparam [HIGH_W-1:0] HIGH_ONE = 1;
-
-  integer c;
-
-  // walk contexts
-  reg [CST_W-1:0] cst_q[0:NUM_CTX-1];
-  reg [SFH_SYM_W-1:0] csym_q[0:NUM_CTX-1];
-  reg [SFH_SLOT_W-1:0] ctail_q[0:NUM_CTX-1];
-  reg [NUM_CTX-1:0] cstart_q;
-  reg [NUM_CTX-1:0] cfin_q;
-  reg [CNT_W-1:0] ccnt_q[0:NUM_CTX-1];
-  reg [NUM_CTX-1:0] cbuilt_q;
-  reg [SFH_SEQ_W-1:0] clast_seq_q[0:NUM_CTX-1];
-
-  // chase position: a next row kept for later, and the last row read
-  reg [NUM_CTX-1:0] chave_q;
-  reg [SFH_SLOT_W-1:0] cnext_q[0:NUM_CTX-1];
-  reg [SFH_SEQ_W-1:0] cnext_seq_q[0:NUM_CTX-1];
-  reg [NUM_CTX-1:0] cread_q;
-  reg [SFH_SLOT_W-1:0] crow_q[0:NUM_CTX-1];
-  reg [SFH_SEQ_W-1:0] crow_seq_q[0:NUM_CTX-1];
-
-  // sequence number of the head, a slot difference and then one subtract
-  reg [1:0] cpend_q[0:NUM_CTX-1];
-  reg [SFH_SEQ_W-1:0] cbase_q[0:NUM_CTX-1];
-  reg [SFH_SLOT_W:0] cdelta_q[0:NUM_CTX-1];
-
-  // closing walks, the order in which they closed, and relinks left over a frame end
-  wire [NUM_CTX-1:0] closing;
-  reg [NUM_CTX-1:0] colder[0:NUM_CTX-1];
-  reg [NUM_CTX-1:0] clate;
-
-  // link read in flight: the row whose link returns and its upper sequence bits
-  reg lk_valid_q;
-  reg lk_ok_q;
-  reg [CTX_W-1:0] lk_ctx_q;
-  reg [SFH_SLOT_W-1:0] lk_row_q;
-  reg [HIGH_W-1:0] lk_high_q;
 `else
   localparam integer ENTRY_W = SFH_SEQ_W + SFH_SYM_W + SFH_ROW_W;
 `endif
@@ -208,118 +149,76 @@ module sfh_spc_replay (
   wire room = (q_cnt_q + {{QUEUE_ADDR_W{1'b0}}, p1_valid_q}) <= 3'd2;
   wire scan_bank_free = !(row_we && row_bank == scan_rd_q[0]);
 
+  wire scan_want = scan_on && !resync_q && room && !clear && (scan_rd_q < scan_limit) &&
+      scan_bank_free;
+
 `ifndef SFH_NO_SPEC
-  wire [SFH_SLOT_W-1:0] chase_rdata;
+  wire scan_req, walk_req, walk_row, rp_dead;
+  wire [SRC_W-1:0] walk_src;
+  wire [CTX_W-1:0] pick_ctx;
+  wire [SFH_SLOT_W-1:0] walk_slot;
+  wire [SFH_SEQ_W-1:0] walk_seq;
+  wire [SFH_SYM_W-1:0] p1_ctx_sym;
 
-  // link returning this cycle, used as the next read address when it lies below expected
-  wire [SFH_SLOT_W-1:0] exp_slot = expected[SFH_SLOT_W-1:0];
-  wire arr_above = chase_rdata > lk_row_q;
-  wire arr_below = chase_rdata < exp_slot;
-  wire lk_row_low = lk_row_q < exp_slot;
-  wire arr_in_range = (lk_row_q == exp_slot) || (lk_row_low ? (arr_above && arr_below) :
-      (arr_above || arr_below));
-  wire [HIGH_W-1:0] arr_high = arr_above ? lk_high_q : lk_high_q + HIGH_ONE;
-  wire [SFH_SEQ_W-1:0] arr_seq = {arr_high, chase_rdata};
+  sfh_spc_walk u_walk (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .expected   (expected),
+      .hold       (hold),
+      .clear      (clear),
+      .rollback   (rollback),
+      .room       (room),
+      .scan_want  (scan_want),
+      .row_we     (row_we),
+      .row_bank   (row_bank),
+      .link_we    (link_we),
+      .link_slot  (link_slot),
+      .link_next  (link_next),
+      .tail_we    (tail_we),
+      .tail_sym   (tail_sym),
+      .tail_slot  (tail_slot),
+      .pick_valid (pick_valid),
+      .pick_sym   (pick_sym),
+      .wk_set     (wk_set),
+      .wk_set_sym (wk_set_sym),
+      .d_pop      (d_pop),
+      .d_op       (d_op),
+      .d_head     (d_head),
+      .d_tail     (d_tail),
+      .rp_valid_q (rp_valid_q),
+      .rp_src     (rp_src),
+      .rp_ctx     (rp_ctx),
+      .rp_seq     (rp_seq),
+      .rp_dead    (rp_dead),
+      .rp_built   (rp_built),
+      .rp_last_seq(rp_last_seq),
+      .p1_ctx     (p1_ctx_q),
+      .p1_ctx_sym (p1_ctx_sym),
+      .scan_req   (scan_req),
+      .walk_req   (walk_req),
+      .walk_row   (walk_row),
+      .walk_src   (walk_src),
+      .walk_slot  (walk_slot),
+      .walk_seq   (walk_seq),
+      .pick_ctx   (pick_ctx),
+      .ctx_busy   (ctx_busy),
+      .ctx_low    (ctx_low),
+      .frame_end  (frame_end),
+      .live_take  (live_take),
+      .live_marker(live_marker),
+      .live_sym   (live_sym),
+      .walk_hold  (walk_hold)
+  );
 
-  // requests of each context, from flops only
-  reg [NUM_CTX-1:0] arrive;
-  reg [NUM_CTX-1:0] row_tent;
-  reg [NUM_CTX-1:0] start_ok;
-  reg [NUM_CTX-1:0] fin_ok;
-  reg [NUM_CTX-1:0] relink_ok;
-  reg [NUM_CTX-1:0] caught;
-
-  always @(*) begin
-    for (c = 0; c < NUM_CTX; c = c + 1) begin
-      arrive[c] = lk_valid_q && lk_ok_q && lk_ctx_q == c[CTX_W-1:0] && cst_q[c] == CST_RUN;
-      row_tent[c] = cst_q[c] == CST_RUN && !hold &&
-          (chave_q[c] ? cnext_seq_q[c] < expected : arrive[c]);
-      start_ok[c] = cst_q[c] == CST_START && !cstart_q[c];
-      fin_ok[c] = cst_q[c] == CST_RUN && cread_q[c] && !chave_q[c] && !arrive[c] && !hold &&
-          !cfin_q[c] && crow_q[c] == ctail_q[c];
-      relink_ok[c] = cst_q[c] == CST_RUN && cread_q[c] && !chave_q[c] && !arrive[c] && !hold &&
-          crow_q[c] != ctail_q[c];
-      caught[c] = cst_q[c] == CST_RUN && cpend_q[c] == 2'd0 && (cread_q[c] || chave_q[c]) &&
-          !(chave_q[c] && cnext_seq_q[c] < expected) && !(arrive[c] && arr_in_range) && !clate[c];
-    end
-  end
-
-  // a relink takes the link port ahead of every row read, closing contexts first
-  reg relink;
-  reg [CTX_W-1:0] relink_ctx;
-
-  always @(*) begin
-    relink = 1'b0;
-    relink_ctx = {CTX_W{1'b0}};
-    for (c = NUM_CTX - 1; c >= 0; c = c - 1) begin
-      if (relink_ok[c] && !closing[c] && !(|(relink_ok & closing))) begin
-        relink = 1'b1;
-        relink_ctx = c[CTX_W-1:0];
-      end
-    end
-    for (c = NUM_CTX - 1; c >= 0; c = c - 1) begin
-      if (relink_ok[c] && closing[c]) begin
-        relink = 1'b1;
-        relink_ctx = c[CTX_W-1:0];
-      end
-    end
-  end
-
-  // closing contexts first, oldest first, then the scan, then the other contexts
-  reg [NUM_CTX-1:0] close_req;
-  reg [NUM_CTX-1:0] close_best;
-  reg [NUM_CTX-1:0] other_req;
-  reg close_want;
-  reg pick;
-  reg [CTX_W-1:0] pick_ctx;
-  reg scan_req;
-
-  always @(*) begin
-    close_want = |(closing & (row_tent | fin_ok));
-    close_req  = closing & ((row_tent & {NUM_CTX{!relink}}) | fin_ok);
-    other_req  = ~closing & ((row_tent & {NUM_CTX{!relink}}) | start_ok | fin_ok);
-    for (c = 0; c < NUM_CTX; c = c + 1) begin
-      close_best[c] = close_req[c] && !(|(colder[c] & close_req));
-    end
-    scan_req = scan_on && !resync_q && room && !clear && !close_want && (scan_rd_q < scan_limit) &&
-        scan_bank_free;
-    pick = 1'b0;
-    pick_ctx = {CTX_W{1'b0}};
-    for (c = NUM_CTX - 1; c >= 0; c = c - 1) begin
-      if (close_best[c] || (other_req[c] && !close_want && !scan_req)) begin
-        pick = 1'b1;
-        pick_ctx = c[CTX_W-1:0];
-      end
-    end
-    for (c = NUM_CTX - 1; c >= 0; c = c - 1) begin
-      if (close_best[c]) begin
-        pick_ctx = c[CTX_W-1:0];
-      end
-    end
-  end
-
-  // the link store output reaches the addresses through one 2:1 multiplexer
-  wire pick_row = row_tent[pick_ctx] && !relink;
-  wire pick_kept = chave_q[pick_ctx];
-  wire [SFH_SLOT_W-1:0] row_slot_next = pick_kept ? cnext_q[pick_ctx] : chase_rdata;
-  wire [SFH_SEQ_W-1:0] row_seq_next = pick_kept ? cnext_seq_q[pick_ctx] : arr_seq;
-  wire walk_go = pick && room && !clear && !rollback;
-  wire row_late_ok = (pick_kept || arr_in_range) && !(row_we && row_bank == row_slot_next[0]);
-  wire walk_row = walk_go && pick_row && row_late_ok;
-  wire walk_req = walk_go && (!pick_row || row_late_ok);
-  wire [SRC_W-1:0] walk_src = pick_row ? SRC_ROW : start_ok[pick_ctx] ? SRC_START : SRC_FIN;
-  wire [SFH_SLOT_W-1:0] walk_slot = pick_row ? row_slot_next : crow_q[pick_ctx];
-  wire [SFH_SEQ_W-1:0] walk_seq = pick_row ? row_seq_next : crow_seq_q[pick_ctx];
   wire issue = scan_req || walk_req;
   wire issue_row = scan_req || walk_row;
   wire [SFH_SLOT_W-1:0] issue_slot = scan_req ? scan_rd_q[SFH_SLOT_W-1:0] : walk_slot;
-  wire relink_go = relink && !clear && !rollback;
 `else
   // the scan is the only reader
-  wire scan_req = scan_on && !resync_q && room && !clear && (scan_rd_q < scan_limit) &&
-      scan_bank_free;
+  wire scan_req = scan_want;
   wire issue_row = scan_req;
   wire [SFH_SLOT_W-1:0] issue_slot = scan_rd_q[SFH_SLOT_W-1:0];
+  wire rp_dead = 1'b0;
 `endif
 
   // replay buffer banks, even and odd slots
@@ -359,8 +258,8 @@ module sfh_spc_replay (
   // entry arriving from the banks
 `ifndef SFH_NO_SPEC
   wire [SFH_ROW_W-1:0] p1_row = p1_slot_q[0] ? rd_odd : rd_even;
-  wire [SFH_SYM_W-1:0] p1_sym = (p1_src_q == SRC_SCAN) ? p1_row[SFH_ROW_SYM_LSB+:SFH_SYM_W] :
-      csym_q[p1_ctx_q];
+  wire [SFH_SYM_W-1:0] p1_sym = (p1_src_q == SFH_SPC_SRC_SCAN) ? p1_row[SFH_ROW_SYM_LSB+:SFH_SYM_W] :
+      p1_ctx_sym;
   wire [ENTRY_W-1:0] p1_entry = {p1_src_q, p1_ctx_q, p1_slot_q, p1_seq_q, p1_sym, p1_row};
 `else
   wire [SFH_ROW_W-1:0] p1_row = p1_seq_q[0] ? rd_odd : rd_even;
@@ -369,12 +268,6 @@ module sfh_spc_replay (
 `endif
   wire p1_take = p1_valid_q && !clear;
 
-`ifndef SFH_NO_SPEC
-  // entries of a context that has ended leave rp without a decision
-  wire rp_dead = rp_valid_q && rp_src != SRC_SCAN && cst_q[rp_ctx] == CST_DRAIN;
-`else
-  wire rp_dead = 1'b0;
-`endif
   assign rp_valid = rp_valid_q && !rp_dead;
 
   wire [ENTRY_W-1:0] q_head = queue_q[q_rd_q];
@@ -436,12 +329,8 @@ module sfh_spc_replay (
   end
 
 `ifndef SFH_NO_SPEC
-  assign rp_built = cbuilt_q[rp_ctx];
-  assign rp_last_seq = clast_seq_q[rp_ctx];
-
-  // link store, one copy for the candidate in rp and one for the walk chase
+  // link store copy read for the candidate in rp
   wire [SFH_SLOT_W-1:0] link_rdata;
-  wire [SFH_SLOT_W-1:0] chase_addr = relink_go ? crow_q[relink_ctx] : row_slot_next;
   reg link_fwd_q;
   reg [SFH_SLOT_W-1:0] link_fwd_slot_q;
   reg [SFH_SLOT_W-1:0] link_fwd_next_q;
@@ -455,20 +344,6 @@ module sfh_spc_replay (
       .re   (1'b1),
       .raddr(next_slot),
       .rdata(link_rdata),
-      .we   (link_we),
-      .waddr(link_slot),
-      .wdata(link_next)
-  );
-
-  sfh_ram_1r1w #(
-      .DEPTH (SFH_REPLAY_DEPTH),
-      .WIDTH (SFH_SLOT_W),
-      .ADDR_W(SFH_SLOT_W)
-  ) u_chase (
-      .clk  (clk),
-      .re   (walk_row || relink_go),
-      .raddr(chase_addr),
-      .rdata(chase_rdata),
       .we   (link_we),
       .waddr(link_slot),
       .wdata(link_next)
@@ -489,15 +364,15 @@ module sfh_spc_replay (
   assign rp_link = (link_fwd_q && link_fwd_slot_q == rp_slot) ? link_fwd_next_q : link_rdata;
 
   // read request stage and scan pointer
-  wire scan_done_one = d_pop && rp_src == SRC_SCAN;
+  wire scan_done_one = d_pop && rp_src == SFH_SPC_SRC_SCAN;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      p1_src_q  <= SRC_SCAN;
+      p1_src_q  <= SFH_SPC_SRC_SCAN;
       p1_ctx_q  <= {CTX_W{1'b0}};
       p1_slot_q <= {SFH_SLOT_W{1'b0}};
     end else begin
-      p1_src_q  <= scan_req ? SRC_SCAN : walk_src;
+      p1_src_q  <= scan_req ? SFH_SPC_SRC_SCAN : walk_src;
       p1_ctx_q  <= pick_ctx;
       p1_slot_q <= issue_slot;
     end
@@ -506,7 +381,7 @@ module sfh_spc_replay (
   wire [SFH_SEQ_W-1:0] p1_seq_next = scan_req ? scan_rd_q : walk_seq;
 `else
   // every candidate is a scan row, and the slot is the low part of its sequence number
-  assign rp_src  = SRC_SCAN;
+  assign rp_src  = SFH_SPC_SRC_SCAN;
   assign rp_slot = rp_seq[SFH_SLOT_W-1:0];
 
   wire scan_done_one = d_pop;
@@ -541,245 +416,7 @@ module sfh_spc_replay (
 
   assign scan_busy = scan_fly_q != 3'd0;
 
-`ifndef SFH_NO_SPEC
-  // context assignment
-  reg pick_dup;
-  reg free_any;
-  reg [CTX_W-1:0] free_ctx;
-
-  always @(*) begin
-    pick_dup = 1'b0;
-    free_any = 1'b0;
-    free_ctx = {CTX_W{1'b0}};
-    for (c = NUM_CTX - 1; c >= 0; c = c - 1) begin
-      if (cst_q[c] != CST_FREE && csym_q[c] == pick_sym) begin
-        pick_dup = 1'b1;
-      end
-      if (cst_q[c] == CST_FREE) begin
-        free_any = 1'b1;
-        free_ctx = c[CTX_W-1:0];
-      end
-    end
-  end
-
-  wire assign_ctx = pick_valid && free_any && !pick_dup && !clear;
-  assign wk_set = assign_ctx;
-  assign wk_set_sym = pick_sym;
-
-  // chase read in flight; a row read at its tail leaves no usable link
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lk_valid_q <= 1'b0;
-      lk_ok_q <= 1'b0;
-      lk_ctx_q <= {CTX_W{1'b0}};
-      lk_row_q <= {SFH_SLOT_W{1'b0}};
-      lk_high_q <= {HIGH_W{1'b0}};
-    end else begin
-      lk_valid_q <= walk_row || relink_go;
-      lk_ok_q <= relink_go || (row_slot_next != ctail_q[pick_ctx]);
-      lk_ctx_q <= relink_go ? relink_ctx : pick_ctx;
-      lk_row_q <= relink_go ? crow_q[relink_ctx] : row_slot_next;
-      lk_high_q <= relink_go ? crow_seq_q[relink_ctx][SFH_SEQ_W-1:SFH_SLOT_W] :
-          row_seq_next[SFH_SEQ_W-1:SFH_SLOT_W];
-    end
-  end
-
-  // context updates
-  wire d_walk = d_pop && rp_src != SRC_SCAN;
-  wire rp_leave = rp_valid_q && rp_src != SRC_SCAN && (d_pop || rp_dead);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (c = 0; c < NUM_CTX; c = c + 1) begin
-        cst_q[c] <= CST_FREE;
-        csym_q[c] <= {SFH_SYM_W{1'b0}};
-        ctail_q[c] <= {SFH_SLOT_W{1'b0}};
-        ccnt_q[c] <= {CNT_W{1'b0}};
-        clast_seq_q[c] <= {SFH_SEQ_W{1'b0}};
-        cnext_q[c] <= {SFH_SLOT_W{1'b0}};
-        cnext_seq_q[c] <= {SFH_SEQ_W{1'b0}};
-        crow_q[c] <= {SFH_SLOT_W{1'b0}};
-        crow_seq_q[c] <= {SFH_SEQ_W{1'b0}};
-        cpend_q[c] <= 2'd0;
-        cbase_q[c] <= {SFH_SEQ_W{1'b0}};
-        cdelta_q[c] <= {(SFH_SLOT_W + 1) {1'b0}};
-      end
-      cstart_q <= {NUM_CTX{1'b0}};
-      cfin_q   <= {NUM_CTX{1'b0}};
-      cbuilt_q <= {NUM_CTX{1'b0}};
-      chave_q  <= {NUM_CTX{1'b0}};
-      cread_q  <= {NUM_CTX{1'b0}};
-    end else begin
-      for (c = 0; c < NUM_CTX; c = c + 1) begin
-        // entries in flight
-        ccnt_q[c] <= ccnt_q[c] + {{(CNT_W - 1) {1'b0}}, walk_req && pick_ctx == c[CTX_W-1:0]} -
-            {{(CNT_W - 1) {1'b0}}, rp_leave && rp_ctx == c[CTX_W-1:0]};
-        if (cst_q[c] == CST_DRAIN && ccnt_q[c] == {CNT_W{1'b0}}) begin
-          cst_q[c] <= CST_FREE;
-        end
-
-        // head sequence number, counted back from expected
-        if (cpend_q[c] == 2'd1) begin
-          cpend_q[c] <= 2'd2;
-          cdelta_q[c] <= {
-            (cbase_q[c][SFH_SLOT_W-1:0] == cnext_q[c]), cbase_q[c][SFH_SLOT_W-1:0] - cnext_q[c]
-          };
-        end else if (cpend_q[c] == 2'd2) begin
-          cpend_q[c] <= 2'd0;
-          cnext_seq_q[c] <= cbase_q[c] - {{(HIGH_W - 1) {1'b0}}, cdelta_q[c]};
-          chave_q[c] <= 1'b1;
-        end
-
-        // a returning link not read at once is kept
-        if (arrive[c] && !rollback) begin
-          chave_q[c] <= 1'b1;
-          cnext_q[c] <= chase_rdata;
-          cnext_seq_q[c] <= arr_seq;
-        end
-
-        // a read request of this context
-        if (walk_req && pick_ctx == c[CTX_W-1:0]) begin
-          if (walk_src == SRC_ROW) begin
-            chave_q[c] <= 1'b0;
-            cread_q[c] <= 1'b1;
-            crow_q[c] <= row_slot_next;
-            crow_seq_q[c] <= row_seq_next;
-          end else if (walk_src == SRC_START) begin
-            cstart_q[c] <= 1'b1;
-          end else begin
-            cfin_q[c] <= 1'b1;
-          end
-        end
-
-        // a row past the last one read may belong to the rejected frame, so it is read again
-        if (rollback && cread_q[c]) begin
-          chave_q[c] <= 1'b0;
-        end
-
-        // appends and undo entries move the tail
-        if (tail_we && tail_sym == csym_q[c]) begin
-          ctail_q[c] <= tail_slot;
-        end
-
-        // decisions
-        if (d_walk && rp_ctx == c[CTX_W-1:0]) begin
-          if (rp_src == SRC_FIN) begin
-            cfin_q[c] <= 1'b0;
-          end
-          case (d_op)
-            CTX_FREE: cst_q[c] <= CST_DRAIN;
-            CTX_ROW: begin
-              cbuilt_q[c] <= 1'b1;
-              clast_seq_q[c] <= rp_seq;
-            end
-            CTX_HEAD: begin
-              cst_q[c] <= CST_RUN;
-              cnext_q[c] <= d_head;
-              ctail_q[c] <= d_tail;
-              cpend_q[c] <= 2'd1;
-              cbase_q[c] <= expected;
-              cbuilt_q[c] <= 1'b0;
-              chave_q[c] <= 1'b0;
-              cread_q[c] <= 1'b0;
-            end
-            CTX_KEEP: ;
-            default:  ;
-          endcase
-        end
-
-        if (assign_ctx && free_ctx == c[CTX_W-1:0]) begin
-          cst_q[c] <= CST_START;
-          csym_q[c] <= pick_sym;
-          cstart_q[c] <= 1'b0;
-          cfin_q[c] <= 1'b0;
-          chave_q[c] <= 1'b0;
-          cread_q[c] <= 1'b0;
-        end
-        if (clear) begin
-          cst_q[c]   <= CST_FREE;
-          ccnt_q[c]  <= {CNT_W{1'b0}};
-          cpend_q[c] <= 2'd0;
-        end
-      end
-    end
-  end
-
-  assign ctx_busy = (cst_q[0] != CST_FREE) || (cst_q[1] != CST_FREE) || (cst_q[2] != CST_FREE) ||
-      (cst_q[3] != CST_FREE);
-
-  // closing walks: set at a frame end that finds them caught up, cleared when the walk ends
-  reg [NUM_CTX-1:0] close_q;
-  reg live_take_q;
-  wire close_now = frame_end && !rollback && !clear;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      close_q <= {NUM_CTX{1'b0}};
-      clate <= {NUM_CTX{1'b0}};
-      live_take_q <= 1'b0;
-      for (c = 0; c < NUM_CTX; c = c + 1) begin
-        colder[c] <= {NUM_CTX{1'b0}};
-      end
-    end else begin
-      live_take_q <= live_take;
-      for (c = 0; c < NUM_CTX; c = c + 1) begin
-        if (close_now && caught[c] && !close_q[c]) begin
-          close_q[c] <= 1'b1;
-          colder[c]  <= close_q;
-        end
-
-        // a relink still pending at a frame end may now point below expected
-        if (relink_go && relink_ctx == c[CTX_W-1:0]) begin
-          clate[c] <= 1'b0;
-        end else if (close_now && relink_ok[c]) begin
-          clate[c] <= 1'b1;
-        end
-
-        if (clear || (d_walk && rp_ctx == c[CTX_W-1:0] && d_op == CTX_FREE) ||
-            cst_q[c] != CST_RUN) begin
-          close_q[c] <= 1'b0;
-          clate[c]   <= 1'b0;
-        end
-      end
-    end
-  end
-
-  assign closing = close_q;
-
-  // a live message of a closing symbol waits, and live items leave every other slot to replay
-  reg hold_sym;
-
-  always @(*) begin
-    hold_sym = 1'b0;
-    for (c = 0; c < NUM_CTX; c = c + 1) begin
-      if (close_q[c] && cst_q[c] == CST_RUN && csym_q[c] == live_sym) begin
-        hold_sym = 1'b1;
-      end
-    end
-  end
-
-  assign walk_hold = (!live_marker && hold_sym) || (|close_q && live_take_q && rp_valid);
-
-  // lowest row a running walk may still read, registered
-  reg [SFH_SEQ_W-1:0] low_c;
-
-  always @(*) begin
-    low_c = expected;
-    for (c = 0; c < NUM_CTX; c = c + 1) begin
-      if (cst_q[c] == CST_RUN && cbuilt_q[c] && clast_seq_q[c] < low_c) begin
-        low_c = clast_seq_q[c];
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ctx_low <= {SFH_SEQ_W{1'b0}};
-    end else begin
-      ctx_low <= low_c;
-    end
-  end
-`else
+`ifdef SFH_NO_SPEC
   // no walks: the walk and link ports are idle
   assign wk_set = 1'b0;
   assign wk_set_sym = {SFH_SYM_W{1'b0}};
