@@ -44,6 +44,14 @@ module sfh_spc_chk (
     walk_closing,
     frame_end_take,
     frame_count,
+    ptr_write,
+    ptr_write_sym,
+    ptr_write_data,
+    ptr_sweep,
+    ptr_sweep_sym,
+    ahead_l_msg,
+    ahead_l_ptr,
+    ahead_r_ptr,
 `else
     scan_hold,
 `endif
@@ -116,6 +124,14 @@ module sfh_spc_chk (
   input logic [3:0] walk_closing;
   input logic frame_end_take;
   input logic [SFH_COUNT_W-1:0] frame_count;
+  input logic ptr_write;
+  input logic [SFH_SYM_W-1:0] ptr_write_sym;
+  input logic [2*SFH_SLOT_W-1:0] ptr_write_data;
+  input logic ptr_sweep;
+  input logic [SFH_SYM_W-1:0] ptr_sweep_sym;
+  input logic ahead_l_msg;
+  input logic [2*SFH_SLOT_W-1:0] ahead_l_ptr;
+  input logic [2*SFH_SLOT_W-1:0] ahead_r_ptr;
 `else
   input logic scan_hold;
 `endif
@@ -336,6 +352,33 @@ module sfh_spc_chk (
       end
     end
   end
+  // chain pointers seen by a decision equal the pointer RAM, kept here as a plain array
+  logic [2*SFH_SLOT_W-1:0] ptr_shadow[SFH_NUM_SYMBOLS];
+
+  always_ff @(posedge clk) begin
+    if (ptr_sweep) ptr_shadow[ptr_sweep_sym] <= '0;
+    else if (ptr_write) ptr_shadow[ptr_write_sym] <= ptr_write_data;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ahead_l_msg && flop_cv[ahead_l_sym] |-> ahead_l_ptr == ptr_shadow[ahead_l_sym])
+  else
+    $error(
+        "sfh_spc: chain pointers %h of symbol %0d for the input differ from the RAM %h",
+        ahead_l_ptr,
+        ahead_l_sym,
+        ptr_shadow[ahead_l_sym]
+    );
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ahead_r_valid && flop_cv[ahead_r_sym] |-> ahead_r_ptr == ptr_shadow[ahead_r_sym])
+  else
+    $error(
+        "sfh_spc: chain pointers %h of symbol %0d for the candidate differ from the RAM %h",
+        ahead_r_ptr,
+        ahead_r_sym,
+        ptr_shadow[ahead_r_sym]
+    );
 `else
   // without speculation nothing is speculated, linked or walked
   assert property (@(posedge clk) disable iff (!rst_n)
