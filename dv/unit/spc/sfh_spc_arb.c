@@ -899,6 +899,44 @@ static void sc_busy_finish(void) {
   live(400, 0, 0);
 }
 
+/* two symbols with chains drained at the line rate, so an input item held for an empty slot or
+   for out_accept has the other symbol's item waiting behind it */
+static void sc_held_input(void) {
+  uint64_t gf, gc;
+  start(700);
+  pace = 0;
+  live(20, 0, 0);
+  gap(4);
+  gf = last_gap_first;
+  gc = last_gap_count;
+  live(300, 0, 0);
+  fill_chunks(gf, gc, 2, 1, 0);
+  pace = 3;
+  live(200, 0, 0);
+}
+
+/* a second gap opens while two busy symbols walk, so a closing walk can end at the new gap and
+   leave its symbol poisoned while a message of it waits at the input */
+static void sc_closing_gap(void) {
+  uint64_t gf, gc;
+  start(1000);
+  pace = 0;
+  live(20, 0, 0);
+  gap(4);
+  gf = last_gap_first;
+  gc = last_gap_count;
+  live(300, 0, 0);
+  fill_chunks(gf, gc, 2, 1, 0);
+  hold_gap = 1;
+  gap(2);
+  gf = last_gap_first;
+  gc = last_gap_count;
+  live(200, 0, 0);
+  fill_chunks(gf, gc, 3, 1, 0);
+  pace = 3;
+  live(100, 0, 0);
+}
+
 /* DPI */
 
 int spc_arb_build(const char *test, unsigned seed) {
@@ -928,6 +966,8 @@ int spc_arb_build(const char *test, unsigned seed) {
   } else if (!strcmp(test, "replay_rate")) setup(seed, 32, 8), sc_replay_rate();
   else if (!strcmp(test, "replay_chain")) setup(seed, 1, 8), sc_replay_chain();
   else if (!strcmp(test, "busy_finish")) setup(seed, 2, 8), sc_busy_finish();
+  else if (!strcmp(test, "dr41_held_input")) setup(seed, 2, 8), sc_held_input();
+  else if (!strcmp(test, "dr41_closing_gap")) setup(seed, 2, 8), sc_closing_gap();
   else fail("unknown test %s", test);
   if (!failed) finish_epoch();
   if (!failed) {

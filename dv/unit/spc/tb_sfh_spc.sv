@@ -153,6 +153,8 @@ module tb_sfh_spc;
   bit need_bad_in_walk;
   bit need_gap_in_walk;
   bit check_finish;
+  bit need_held_linked;
+  bit need_closing_linked;
 
   longint unsigned cycle = 0;
   longint unsigned max_cycles;
@@ -712,6 +714,30 @@ module tb_sfh_spc;
     end
   end
 
+  // messages linked after waiting in the input register, with the reason they waited
+  int unsigned held_linked;
+  int unsigned closing_linked;
+  bit s1_waited;
+  bit s1_other;
+  bit s1_closing;
+
+  always @(negedge clk) begin
+    if (running && rst_n) begin
+      if (u_spc.s1_valid && !u_spc.s1_marker && u_spc.l_take && u_spc.u_decide.do_append &&
+          u_spc.l_cv && s1_waited) begin
+        if (s1_other) held_linked++;
+        if (s1_closing) closing_linked++;
+      end
+      if (u_spc.load) begin
+        {s1_waited, s1_other, s1_closing} = '0;
+      end else if (u_spc.s1_valid && !u_spc.l_take) begin
+        s1_waited = 1'b1;
+        if (in_valid && in_data[SFH_ITEM_SYM_LSB+:SFH_SYM_W] != u_spc.s1_sym) s1_other = 1'b1;
+        if (u_spc.u_replay.u_walk.hold_sym) s1_closing = 1'b1;
+      end
+    end
+  end
+
   // out_accept in spells, and host band-write requests
   bit accept_low;
   always @(negedge clk) begin
@@ -955,6 +981,10 @@ module tb_sfh_spc;
       fail("no bad cut-through frame while walks were pending");
     if (go() && need_gap_in_walk && gap_in_walk == 0)
       fail("no gap opened while walks were pending");
+    if (go() && need_held_linked && held_linked == 0)
+      fail("no held message linked while another symbol waited at the input");
+    if (go() && need_closing_linked && closing_linked == 0)
+      fail("no message linked after waiting behind a walk that ended at a new gap");
     if (go() && check_finish && finish_met == 0)
       fail("no walk caught up with a cut-through frame before it finished");
   endtask
@@ -967,6 +997,7 @@ module tb_sfh_spc;
     measure_rate = 1'b0;
     {need_bad_verdict, need_correction, need_commit, need_walk, need_lost, need_session} = '0;
     {need_live_in_walk, need_bad_in_walk, need_gap_in_walk, check_finish} = '0;
+    {need_held_linked, need_closing_linked} = '0;
     scenario = test_name;
     case (test_name)
       "cut_through": begin
@@ -1027,6 +1058,21 @@ module tb_sfh_spc;
         need_walk = 1'b1;
         need_live_in_walk = 1'b1;
         check_finish = 1'b1;
+        idle_pct = 0;
+        accept_low_pct = 0;
+        host_req_per_mille = 0;
+      end
+      "dr41_held_input": begin
+        need_walk = 1'b1;
+        need_held_linked = 1'b1;
+        idle_pct = 0;
+        accept_low_pct = 20;
+        host_req_per_mille = 60;
+      end
+      "dr41_closing_gap": begin
+        need_walk = 1'b1;
+        need_gap_in_walk = 1'b1;
+        need_closing_linked = 1'b1;
         idle_pct = 0;
         accept_low_pct = 0;
         host_req_per_mille = 0;
