@@ -2,7 +2,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported only faults they could show with a failing case. A second reading of the plan added DR-18 to DR-23. DR-24 to DR-40 come from later reviews of the landed RTL, of the walk redesign and of the planned read-ahead stage, from the protocol models and from failing tests. Each row gives the case, its severity, the fix now in the design, and the test or run that covers it. A row whose cover is "planned" or "open", or whose test fails, has no passing test yet and is listed in the known issues of the README.
+The plan was reviewed before design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported only faults they could show with a failing case. A second reading of the plan added DR-18 to DR-23. DR-24 to DR-43 come from later reviews of the landed RTL, of the walk redesign and of the planned read-ahead stage, from the protocol models and from failing tests. Each row gives the case, its severity, the fix now in the design, and the test or run that covers it. A row whose cover is "planned" or "open", or whose test fails, has no passing test yet and is listed in the known issues of the README.
 
 .. list-table::
    :header-rows: 1
@@ -166,8 +166,8 @@ The plan was reviewed before design work by reviewers who had only the requireme
    * - DR-31
      - The decision stage of ``sfh_spc`` reads the 4,096-way state multiplexer and the pointer RAM, makes several 64-bit sequence compares and writes back in one cycle, which will not meet 2,560 ps once buffered.
      - missed clock
-     - Planned: the state is read a stage ahead with the write in flight forwarded, and the 64-bit compares become narrow compares against registered offsets. It is not in this RTL.
-     - open: buffered timing has not been run
+     - The state bits and the chain pointers are read a stage ahead with the write in flight forwarded, and the 64-bit compares are narrow compares against registered offsets (see DR-41 to DR-43).
+     - open: buffered timing has not been run, and ``make unit-spc`` and the top-level lists have not yet been run on this RTL
    * - DR-32
      - Sixteen descriptors did not hold a B-wait hold of minimum-size frames at line rate with the other line idle, so frames were dropped for FIFO overflow.
      - lost frames
@@ -213,3 +213,18 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - data corruption or early hedge
      - None yet. The cause is not found. The test passed on the block before snapshot restores, walk chases and round-robin requests were added.
      - ``fifth_gap_dropped`` (fails, listed as a known failure)
+   * - DR-41
+     - An input item held in the input register, for an empty slot for a host table write, for ``out_accept`` or behind the closing walk of its own symbol, was decided with chain pointers read for the item then on the input, or read before the hold. With two speculative symbols drained at one message a cycle, a held message of symbol a was linked with b's head, so a's walk later applied b's rows. A message held while its symbol's walk ended at a new gap restored the old head, and the walk later applied an old row again.
+     - data corruption
+     - The input pointer RAM is read in every cycle for the item that the input register holds in the next cycle, so a held item reads its own pointers before every decision attempt. The write of the read cycle is forwarded with a registered select. The bound checker compares the pointers used by every input message, undo entry and replay candidate of a symbol with a chain against a copy of the pointer RAM.
+     - ``dr41_held_input`` and ``dr41_closing_gap`` of the speculation unit testbench (not yet run)
+   * - DR-42
+     - The registered offsets were 64-bit differences, so a snapshot record whose ``N`` lies 2^63 or more above the scan pointer read as far below it. The restore moved the scan pointer forward past ``C``, the scan never ended, and the arbiter dropped every frame once ``expected`` passed ``C + 8,192``.
+     - hang
+     - Offsets are 65-bit differences saturated to -4..3. The bound checker compares every narrow compare of the decision stage with the full-width compare it replaces.
+     - open: no test drives a snapshot record this far from the scan pointer, and the speculation unit testbench drives no snapshot record
+   * - DR-43
+     - The chapter stated that the decision stage compares nothing wider than 3 bits. The finish step (chain tail against the slot it carries) and the undo entry (head against the rejected frame) compare 13 bits on the pointer RAM output in the decision cycle. The closing hold would hang if its symbol compare were moved into the read-ahead stage with the present closing flags, because a held message can wait for the ``FRAME_END`` queued behind it.
+     - missed clock
+     - The chapter lists the three compares that stay in the decision stage. The closing hold compares the symbol in the input register with the symbols of the closing contexts, both registers, in the decision cycle. The path from the pointer RAM through the forward select and the 13-bit compare into the state flops remains in one cycle.
+     - open: buffered timing has not been run

@@ -126,7 +126,7 @@ Neither address of a state copy depends on the decision of the same cycle. Only 
 
 A copy is loaded with the value that the flops of its symbol take at the end of the cycle, not with their present value. The next-state logic of a symbol is one function, used for every symbol's flops and for both read ports. The state write of the decision made in the same cycle reaches the copy when its symbol equals the read address, and every bulk change of that cycle (verdict flip, provisional clear, last-gap flip, stale, scan end) reaches it as it reaches the flops. A copy that is kept passes through the same function every cycle with its own symbol. The copy thus equals the flops of its symbol in the cycle its candidate is decided, which the bound checker asserts for every decidable input item, undo entry and replay candidate. A candidate read a stage ahead therefore sees a flip, a bad verdict, a lost interval or a scan end decided in the cycle of its read, and a write of its own symbol decided in that cycle.
 
-The chain pointer RAM is read again in every cycle for the item that the input register holds in the next cycle: the item on the input when it is loaded, otherwise the item already in the input register, and the burst's next symbol while a burst runs. A held item, such as one waiting for an empty table-write slot, for ``out_accept`` or behind a closing walk, therefore reads its own pointers in the cycle before every decision attempt. The candidate's pointer read likewise uses the symbol that the candidate register holds next. Both addresses depend on the decision of the same cycle, because each RAM has one read port. The pointer write of the read cycle is compared with the read address in that cycle and the result is registered, so the decision stage selects between the RAM output and the forwarded write with a registered select.
+The chain pointer RAM is read again in every cycle for the item that the input register holds in the next cycle: the item on the input when it is loaded, otherwise the item already in the input register, and the burst's next symbol while a burst runs. A held item, such as one waiting for an empty table-write slot, for ``out_accept`` or behind a closing walk, therefore reads its own pointers in the cycle before every decision attempt. The candidate's pointer read likewise uses the symbol that the candidate register holds next. Both addresses depend on the decision of the same cycle, because each RAM has one read port. The pointer write of the read cycle is compared with the read address in that cycle and the result is registered, so the decision stage selects between the RAM output and the forwarded write with a registered select. The bound checker compares the pointers used by every input message, undo entry and replay candidate of a symbol with a chain against its own copy of the pointer RAM.
 
 Sequence compares
 -----------------
