@@ -167,7 +167,7 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - The decision stage of ``sfh_spc`` reads the 4,096-way state multiplexer and the pointer RAM, makes several 64-bit sequence compares and writes back in one cycle, which will not meet 2,560 ps once buffered.
      - missed clock
      - The state bits and the chain pointers are read a stage ahead with the write in flight forwarded, and the 64-bit compares are narrow compares against registered offsets (see DR-41 to DR-43).
-     - ``replay_rate``, ``replay_rate_one_chain``, ``busy_symbol_walk``, ``dr08_walk_live``, ``walk_then_new_gap``, ``random_skew``, ``pending_hedge_load`` and ``smoke`` of the default build (pass). Open: buffered timing, ``make unit-spc``, the rest of the default list and the build without speculation have not been run on this RTL
+     - 36 tests of the default top-level list pass, among them ``replay_rate``, ``replay_rate_one_chain``, ``busy_symbol_walk``, ``dr08_walk_live``, ``walk_then_new_gap``, ``random_skew`` and ``pending_hedge_load``. Open: buffered timing, ``make unit-spc``, ``lineb_loss``, ``lineb_lag_sweep``, the four listed known failures and the build without speculation have not been run on this RTL
    * - DR-32
      - Sixteen descriptors did not hold a B-wait hold of minimum-size frames at line rate with the other line idle, so frames were dropped for FIFO overflow.
      - lost frames
