@@ -154,6 +154,8 @@ module tb_sfh_spc;
   bit need_gap_in_walk;
   bit check_finish;
   bit random_knobs;
+  bit need_held_linked;
+  bit need_closing_linked;
 
   longint unsigned cycle = 0;
   longint unsigned max_cycles;
@@ -727,6 +729,30 @@ module tb_sfh_spc;
     end
   end
 
+  // messages linked after waiting in the input register, with the reason they waited
+  int unsigned held_linked;
+  int unsigned closing_linked;
+  bit s1_waited;
+  bit s1_other;
+  bit s1_closing;
+
+  always @(negedge clk) begin
+    if (running && rst_n) begin
+      if (u_spc.s1_valid && !u_spc.s1_marker && u_spc.l_take && u_spc.u_decide.do_append &&
+          u_spc.l_cv && s1_waited) begin
+        if (s1_other) held_linked++;
+        if (s1_closing) closing_linked++;
+      end
+      if (u_spc.load) begin
+        {s1_waited, s1_other, s1_closing} = '0;
+      end else if (u_spc.s1_valid && !u_spc.l_take) begin
+        s1_waited = 1'b1;
+        if (in_valid && in_data[SFH_ITEM_SYM_LSB+:SFH_SYM_W] != u_spc.s1_sym) s1_other = 1'b1;
+        if (u_spc.u_replay.u_walk.hold_sym) s1_closing = 1'b1;
+      end
+    end
+  end
+
   // out_accept in spells, and host band-write requests
   bit accept_low;
   always @(negedge clk) begin
@@ -970,6 +996,10 @@ module tb_sfh_spc;
       fail("no bad cut-through frame while walks were pending");
     if (go() && need_gap_in_walk && gap_in_walk == 0)
       fail("no gap opened while walks were pending");
+    if (go() && need_held_linked && held_linked == 0)
+      fail("no held message linked while another symbol waited at the input");
+    if (go() && need_closing_linked && closing_linked == 0)
+      fail("no message linked after waiting behind a walk that ended at a new gap");
     if (go() && check_finish && finish_met == 0)
       fail("no walk caught up with a cut-through frame before it finished");
   endtask
@@ -983,6 +1013,7 @@ module tb_sfh_spc;
     random_knobs = 1'b0;
     {need_bad_verdict, need_correction, need_commit, need_walk, need_lost, need_session} = '0;
     {need_live_in_walk, need_bad_in_walk, need_gap_in_walk, check_finish} = '0;
+    {need_held_linked, need_closing_linked} = '0;
     scenario = test_name;
   endtask
 
@@ -1074,6 +1105,23 @@ module tb_sfh_spc;
     host_req_per_mille = 0;
   endfunction
 
+  function automatic void test_dr41_held_input();
+    need_walk = 1'b1;
+    need_held_linked = 1'b1;
+    idle_pct = 0;
+    accept_low_pct = 20;
+    host_req_per_mille = 60;
+  endfunction
+
+  function automatic void test_dr41_closing_gap();
+    need_walk = 1'b1;
+    need_gap_in_walk = 1'b1;
+    need_closing_linked = 1'b1;
+    idle_pct = 0;
+    accept_low_pct = 0;
+    host_req_per_mille = 0;
+  endfunction
+
   // one process per test, and the main process checks that a test claimed the name
   bit test_go = 1'b0;
   int unsigned tests_claimed = 0;
@@ -1102,6 +1150,8 @@ module tb_sfh_spc;
   `SFH_SPC_TEST(replay_rate)
   `SFH_SPC_TEST(replay_chain)
   `SFH_SPC_TEST(busy_finish)
+  `SFH_SPC_TEST(dr41_held_input)
+  `SFH_SPC_TEST(dr41_closing_gap)
 
   initial begin
     string reason;
