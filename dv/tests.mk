@@ -175,9 +175,12 @@ $(foreach b,$(BUILDS),$(eval $(call TB_RULES,$(b))))
 
 tb-build: tb-build-default
 
-# the testbenches build side by side, then each build's tests run in parallel
+# The testbenches build side by side, then each build's tests run in parallel. Under a calling
+# make's -j the builds take their compile jobs from its job slots, so no -j is forced here.
+TB_BUILD_SLOTS = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(TB_BUILD_JOBS))
+
 test-top:
-	@$(MAKE) --no-print-directory -k -j $(words $(TOP_BUILDS)) $(addprefix tb-build-,$(TOP_BUILDS)) \
+	@$(MAKE) --no-print-directory -k $(TB_BUILD_SLOTS) $(addprefix tb-build-,$(TOP_BUILDS)) \
 	  TB_BUILD_JOBS=$(TB_BUILD_JOBS) >/dev/null 2>&1 || true
 	@status=0; for b in $(TOP_BUILDS); do \
 	  $(MAKE) --no-print-directory test-top-$$b || status=1; done; \
