@@ -9,6 +9,8 @@ localparam integer SFH_HEDGE_W = 64;
 localparam integer SFH_GAPREQ_W = 160;
 localparam integer SFH_APB_ADDR_W = 16;
 localparam integer SFH_APB_DATA_W = 32;
+localparam integer SFH_APB_PROT_W = 3;
+localparam integer SFH_R_TUSER_W = 2;
 
 // lines
 localparam integer SFH_LINE_W = 2;
@@ -22,6 +24,8 @@ localparam integer SFH_SEQ_W = 64;
 localparam integer SFH_SESSION_W = 64;
 localparam integer SFH_COUNT_W = 16;
 localparam integer SFH_HDR_MAX = 32;
+localparam integer SFH_HDR_LEN_W = 6;
+localparam integer SFH_HDR_OFF_W = 5;
 
 // frames and the message path
 localparam integer SFH_WORD_W = 128;
@@ -76,6 +80,10 @@ localparam integer SFH_KIV_GAP_LSB = 35;
 // type table
 localparam integer SFH_NUM_TYPES = 16;
 localparam integer SFH_NUM_FIELDS = 8;
+localparam integer SFH_TYPE_CTRL_W = 32;
+localparam integer SFH_TYPE_COND_W = 8;
+localparam integer SFH_TYPE_OFF_W = 4;
+localparam integer SFH_TS_SHIFT_W = 6;
 localparam integer SFH_FIELD_LOC = 0;
 localparam integer SFH_FIELD_PRICE = 1;
 localparam integer SFH_FIELD_SIZE = 2;
@@ -127,6 +135,7 @@ localparam integer SFH_ALPHA_FRAC = 24;
 localparam integer SFH_EXP_ENTRIES = 1024;
 localparam integer SFH_EXP_ADDR_W = 10;
 localparam integer SFH_EXP_TABLES = 3;
+localparam integer SFH_EXP_TABLE_W = 2;
 localparam integer SFH_DT_W = 30;
 localparam integer SFH_RECIP_ENTRIES = 1024;
 localparam integer SFH_RECIP_W = 16;
@@ -223,6 +232,7 @@ localparam [1:0] SFH_SPC_CTX_ROW = 2'd2;
 localparam [1:0] SFH_SPC_CTX_HEAD = 2'd3;
 
 // hedge classes carried with each record item
+localparam integer SFH_HEDGE_CODE_W = 2;
 localparam [1:0] SFH_HEDGE_NONE = 2'd0;
 localparam [1:0] SFH_HEDGE_NOW = 2'd1;
 localparam [1:0] SFH_HEDGE_HOLD = 2'd2;
@@ -254,6 +264,8 @@ localparam [31:0] SFH_LOC_HASH1_XOR = 32'h5BD1_E995;
 
 // group filter
 localparam integer SFH_NUM_GROUPS = 8;
+localparam integer SFH_GROUP_IP_W = 32;
+localparam integer SFH_GROUP_PORT_W = 16;
 
 // counters
 localparam integer SFH_CNT_W = 32;

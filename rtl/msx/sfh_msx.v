@@ -43,11 +43,11 @@ module sfh_msx (
   input wire [SFH_SEQ_W-1:0] frm_first_seq;
   input wire [SFH_COUNT_W-1:0] frm_count;
   input wire [SFH_KEEP_W-1:0] frm_keep;
-  input wire [SFH_NUM_TYPES*32-1:0] cfg_type_ctrl;
-  input wire [SFH_NUM_TYPES*8-1:0] cfg_type_cond;
+  input wire [SFH_NUM_TYPES*SFH_TYPE_CTRL_W-1:0] cfg_type_ctrl;
+  input wire [SFH_NUM_TYPES*SFH_TYPE_COND_W-1:0] cfg_type_cond;
   input wire [SFH_NUM_TYPES*SFH_NUM_FIELDS*SFH_FIELD_DESC_W-1:0] cfg_type_field;
-  input wire [3:0] cfg_type_off;
-  input wire [5:0] cfg_ts_shift;
+  input wire [SFH_TYPE_OFF_W-1:0] cfg_type_off;
+  input wire [SFH_TS_SHIFT_W-1:0] cfg_ts_shift;
   output wire out_valid;
   input wire out_ready;
   output wire [SFH_ITEM_W-1:0] out_data;

@@ -63,11 +63,11 @@ module sfh_msx_ext (
   input wire [RAW_W-1:0] tok_raw_s1;
   input wire [LANE_W-1:0] tok_offset_s1;
   input wire [LEN_SAT_W-1:0] tok_length_s1;
-  input wire [SFH_NUM_TYPES*32-1:0] cfg_type_ctrl;
-  input wire [SFH_NUM_TYPES*8-1:0] cfg_type_cond;
+  input wire [SFH_NUM_TYPES*SFH_TYPE_CTRL_W-1:0] cfg_type_ctrl;
+  input wire [SFH_NUM_TYPES*SFH_TYPE_COND_W-1:0] cfg_type_cond;
   input wire [SFH_NUM_TYPES*ENTRY_FIELDS_W-1:0] cfg_type_field;
-  input wire [3:0] cfg_type_off;
-  input wire [5:0] cfg_ts_shift;
+  input wire [SFH_TYPE_OFF_W-1:0] cfg_type_off;
+  input wire [SFH_TS_SHIFT_W-1:0] cfg_ts_shift;
   output reg out_valid;
   output reg [SFH_ITEM_W-1:0] out_data;
   output reg [EVT_W-1:0] line_evt;

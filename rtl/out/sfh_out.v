@@ -99,7 +99,7 @@ module sfh_out (
   input wire [SFH_SYM_W-1:0] rec_sym;
   input wire [SFH_SEQ_W-1:0] rec_seq;
   input wire [SFH_FV_W-1:0] rec_value;
-  input wire [1:0] rec_hedge;
+  input wire [SFH_HEDGE_CODE_W-1:0] rec_hedge;
   output reg out_accept;
 
   output wire [SFH_REC_W-1:0] m_rec_tdata;
@@ -114,8 +114,8 @@ module sfh_out (
   input wire pwrite;
   input wire [SFH_APB_ADDR_W-1:0] paddr;
   input wire [SFH_APB_DATA_W-1:0] pwdata;
-  input wire [3:0] pstrb;
-  input wire [2:0] pprot;
+  input wire [SFH_APB_DATA_W/8-1:0] pstrb;
+  input wire [SFH_APB_PROT_W-1:0] pprot;
   output wire [SFH_APB_DATA_W-1:0] prdata;
   output wire pready;
   output wire pslverr;
@@ -124,7 +124,7 @@ module sfh_out (
   input wire [SFH_SEQ_W-1:0] arb_expected;
   input wire [SFH_SESSION_W-1:0] arb_session;
   input wire arb_session_valid;
-  input wire [2:0] arb_open_gaps;
+  input wire [SFH_OPEN_GAPS_W-1:0] arb_open_gaps;
   input wire [SFH_NUM_LOST_KEPT*SFH_SEQ_W-1:0] arb_lost_first;
   input wire [SFH_NUM_LOST_KEPT*SFH_SEQ_W-1:0] arb_lost_last;
   input wire [SFH_SEQ_W-1:0] spc_commit;
@@ -144,29 +144,29 @@ module sfh_out (
   output wire cfg_enable;
   wire cfg_hedge_en;
   output wire cfg_init_stale;
-  output wire [5:0] cfg_hdr_len;
-  output wire [4:0] cfg_session_off;
-  output wire [4:0] cfg_seq_off;
-  output wire [4:0] cfg_count_off;
-  output wire [5:0] cfg_ts_shift;
-  output wire [3:0] cfg_type_off;
-  output wire [15:0] cfg_bwait;
-  output wire [23:0] cfg_req_timeout;
-  output wire [3:0] cfg_retry_limit;
-  output wire [SFH_NUM_GROUPS*32-1:0] cfg_group_ip;
-  output wire [SFH_NUM_GROUPS*16-1:0] cfg_group_port;
+  output wire [SFH_HDR_LEN_W-1:0] cfg_hdr_len;
+  output wire [SFH_HDR_OFF_W-1:0] cfg_session_off;
+  output wire [SFH_HDR_OFF_W-1:0] cfg_seq_off;
+  output wire [SFH_HDR_OFF_W-1:0] cfg_count_off;
+  output wire [SFH_TS_SHIFT_W-1:0] cfg_ts_shift;
+  output wire [SFH_TYPE_OFF_W-1:0] cfg_type_off;
+  output wire [SFH_BWAIT_W-1:0] cfg_bwait;
+  output wire [SFH_TIMEOUT_W-1:0] cfg_req_timeout;
+  output wire [SFH_RETRY_W-1:0] cfg_retry_limit;
+  output wire [SFH_NUM_GROUPS*SFH_GROUP_IP_W-1:0] cfg_group_ip;
+  output wire [SFH_NUM_GROUPS*SFH_GROUP_PORT_W-1:0] cfg_group_port;
   output wire [SFH_NUM_GROUPS-1:0] cfg_group_valid;
-  output wire [SFH_NUM_TYPES*32-1:0] cfg_type_ctrl;
-  output wire [SFH_NUM_TYPES*8-1:0] cfg_type_cond;
+  output wire [SFH_NUM_TYPES*SFH_TYPE_CTRL_W-1:0] cfg_type_ctrl;
+  output wire [SFH_NUM_TYPES*SFH_TYPE_COND_W-1:0] cfg_type_cond;
   output wire [FIELD_REGS*SFH_FIELD_DESC_W-1:0] cfg_type_field;
 
   output wire loc_wr_valid;
-  output wire [31:0] loc_wr_key;
-  output wire [31:0] loc_wr_data;
-  output wire [31:0] loc_wr_index;
+  output wire [SFH_LOC_W-1:0] loc_wr_key;
+  output wire [SFH_APB_DATA_W-1:0] loc_wr_data;
+  output wire [SFH_APB_DATA_W-1:0] loc_wr_index;
   input wire loc_wr_done;
   output wire exp_wr_valid;
-  output wire [1:0] exp_wr_table;
+  output wire [SFH_EXP_TABLE_W-1:0] exp_wr_table;
   output wire [SFH_EXP_ADDR_W-1:0] exp_wr_addr;
   output wire [SFH_ALPHA_W-1:0] exp_wr_data;
   input wire exp_wr_done;
@@ -202,7 +202,7 @@ module sfh_out (
   reg [SFH_SYM_W-1:0] rec_sym_s1;
   reg [SFH_SEQ_W-1:0] rec_seq_s1;
   reg [SFH_FV_W-1:0] rec_value_s1;
-  reg [1:0] rec_hedge_s1;
+  reg [SFH_HEDGE_CODE_W-1:0] rec_hedge_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -33,14 +33,14 @@ module sfh_out_gate (
   input wire [SFH_RK_W-1:0] rec_kind_s1;
   input wire [SFH_SYM_W-1:0] rec_sym_s1;
   input wire [SFH_FV_W-1:0] rec_value_s1;
-  input wire [1:0] rec_hedge_s1;
+  input wire [SFH_HEDGE_CODE_W-1:0] rec_hedge_s1;
   input wire gap_active;
   input wire cfg_hedge_en;
   input wire sweep_active;
   input wire [SFH_SYM_W-1:0] sweep_addr;
   input wire band_wr_valid;
   input wire [SFH_SYM_W-1:0] band_wr_sym;
-  input wire [31:0] band_wr_data;
+  input wire [SFH_BAND_W-1:0] band_wr_data;
   output wire band_wr_done;
   output reg host_slot_req;
   output wire [SFH_SYM_W-1:0] clean_query_sym;

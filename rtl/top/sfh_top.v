@@ -62,7 +62,7 @@ module sfh_top (
   input wire s_r_tvalid;
   output wire s_r_tready;
   input wire s_r_tlast;
-  input wire [1:0] s_r_tuser;
+  input wire [SFH_R_TUSER_W-1:0] s_r_tuser;
 
   output wire [SFH_GAPREQ_W-1:0] m_gap_tdata;
   output wire m_gap_tvalid;
@@ -83,7 +83,7 @@ module sfh_top (
   input wire [SFH_APB_ADDR_W-1:0] paddr;
   input wire [SFH_APB_DATA_W-1:0] pwdata;
   input wire [SFH_APB_DATA_W/8-1:0] pstrb;
-  input wire [2:0] pprot;
+  input wire [SFH_APB_PROT_W-1:0] pprot;
   output wire [SFH_APB_DATA_W-1:0] prdata;
   output wire pready;
   output wire pslverr;
@@ -93,20 +93,20 @@ module sfh_top (
   // configuration
   wire                                                     cfg_enable;
   wire                                                     cfg_init_stale;
-  wire [                                              5:0] cfg_hdr_len;
-  wire [                                              4:0] cfg_session_off;
-  wire [                                              4:0] cfg_seq_off;
-  wire [                                              4:0] cfg_count_off;
-  wire [                                              5:0] cfg_ts_shift;
-  wire [                                              3:0] cfg_type_off;
+  wire [                                SFH_HDR_LEN_W-1:0] cfg_hdr_len;
+  wire [                                SFH_HDR_OFF_W-1:0] cfg_session_off;
+  wire [                                SFH_HDR_OFF_W-1:0] cfg_seq_off;
+  wire [                                SFH_HDR_OFF_W-1:0] cfg_count_off;
+  wire [                               SFH_TS_SHIFT_W-1:0] cfg_ts_shift;
+  wire [                               SFH_TYPE_OFF_W-1:0] cfg_type_off;
   wire [                                  SFH_BWAIT_W-1:0] cfg_bwait;
   wire [                                SFH_TIMEOUT_W-1:0] cfg_req_timeout;
   wire [                                  SFH_RETRY_W-1:0] cfg_retry_limit;
-  wire [                            SFH_NUM_GROUPS*32-1:0] cfg_group_ip;
-  wire [                            SFH_NUM_GROUPS*16-1:0] cfg_group_port;
+  wire [                SFH_NUM_GROUPS*SFH_GROUP_IP_W-1:0] cfg_group_ip;
+  wire [              SFH_NUM_GROUPS*SFH_GROUP_PORT_W-1:0] cfg_group_port;
   wire [                               SFH_NUM_GROUPS-1:0] cfg_group_valid;
-  wire [                             SFH_NUM_TYPES*32-1:0] cfg_type_ctrl;
-  wire [                              SFH_NUM_TYPES*8-1:0] cfg_type_cond;
+  wire [                SFH_NUM_TYPES*SFH_TYPE_CTRL_W-1:0] cfg_type_ctrl;
+  wire [                SFH_NUM_TYPES*SFH_TYPE_COND_W-1:0] cfg_type_cond;
   wire [SFH_NUM_TYPES*SFH_NUM_FIELDS*SFH_FIELD_DESC_W-1:0] cfg_type_field;
 
   // reset sweep
@@ -116,12 +116,12 @@ module sfh_top (
 
   // table writes
   wire                                                     loc_wr_valid;
-  wire [                                             31:0] loc_wr_key;
-  wire [                                             31:0] loc_wr_data;
-  wire [                                             31:0] loc_wr_index;
+  wire [                                    SFH_LOC_W-1:0] loc_wr_key;
+  wire [                               SFH_APB_DATA_W-1:0] loc_wr_data;
+  wire [                               SFH_APB_DATA_W-1:0] loc_wr_index;
   wire                                                     loc_wr_done;
   wire                                                     exp_wr_valid;
-  wire [                                              1:0] exp_wr_table;
+  wire [                              SFH_EXP_TABLE_W-1:0] exp_wr_table;
   wire [                               SFH_EXP_ADDR_W-1:0] exp_wr_addr;
   wire [                                  SFH_ALPHA_W-1:0] exp_wr_data;
   wire                                                     exp_wr_done;
@@ -212,7 +212,7 @@ module sfh_top (
   wire [                                  SFH_PRICE_W-1:0] fvi_ask_price;
   wire [                                    SFH_QTY_W-1:0] fvi_ask_size;
   wire [                                     SFH_RK_W-1:0] fvi_kind;
-  wire [                                              1:0] fvi_hedge;
+  wire [                             SFH_HEDGE_CODE_W-1:0] fvi_hedge;
   wire                                                     out_accept;
 
   // fair value to output
@@ -221,7 +221,7 @@ module sfh_top (
   wire [                                    SFH_SYM_W-1:0] rec_sym;
   wire [                                    SFH_SEQ_W-1:0] rec_seq;
   wire [                                     SFH_FV_W-1:0] rec_value;
-  wire [                                              1:0] rec_hedge;
+  wire [                             SFH_HEDGE_CODE_W-1:0] rec_hedge;
 
   // status and direct signals
   wire                                                     gap_active;
