@@ -209,10 +209,10 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - No RTL change. At a ``LOST`` record the scoreboard also ends every gap whose whole range came in good frames after its first request. ``a_progress_life`` takes the highest ``REQ_TIMEOUT`` since the first acceptance, and the interface states that a request is timed with the value at its acceptance.
      - ``fill_below_snapshot`` and ``snapshot_before_loss`` (pass in the default and ``SFH_NO_SPEC`` builds, not yet run in the ``SFH_NO_LINEB`` build)
    * - DR-40
-     - With a range dropped for want of a fifth gap entry, ``fifth_gap_dropped`` saw a ``COMMIT`` record at 89, the first sequence number of the dropped range (89 to 103), and took it for a commit before ``expected`` had passed the range. The range was held in B-wait when the last of the four gaps closed, so the speculation controller saw no gap open. The test passed while its ``BWAIT`` was 150 cycles, which made the range real before the last fill. It has failed since it runs with the reset ``BWAIT`` of 470 cycles, before the arbiter changes that were suspected.
+     - With a range dropped for want of a fifth gap entry, ``fifth_gap_dropped`` saw a ``COMMIT`` record at 89, the first sequence number of the dropped range (89 to 103), and took it for a commit before ``expected`` had passed the range. The range was held in B-wait when the last of the four gaps closed, so the speculation controller saw no gap open. The test passed while its ``BWAIT`` was 150 cycles, which made the range real before the last fill. It has failed since it runs with the reset ``BWAIT`` of 470 cycles, before the arbiter changes that were suspected. Without speculation a second fault remained. With seed 37 the last gap closed at cycle 20,302 (``COMMIT`` record at 512) and the pending walk started 32 cycles later, while the scan still applied the logged messages of symbol 2, which was poisoned. The walk found the symbol not clean and dropped it. The scan ended later and made symbol 2 clean without a record, and no later record or gap started another walk, so its pending decision was never evaluated and the run ended with symbol 2 further from its last hedge than its band.
      - none (test error)
-     - No design change. A ``COMMIT`` record at the first sequence number of the range commits only what lies below it, and ``gap_active`` keeps hedges off. The test now fails on a ``COMMIT`` record above the first sequence number of the range and not beyond its end, and on a message of the range recorded after the first ``COMMIT`` record beyond it.
-     - ``fifth_gap_dropped`` (passes in the default and single-line builds; without speculation it fails on a hedge of symbol 2 missing at the end of the run, listed as a known failure)
+     - No design change. A ``COMMIT`` record at the first sequence number of the range commits only what lies below it, and ``gap_active`` keeps hedges off. The test now fails on a ``COMMIT`` record above the first sequence number of the range and not beyond its end, and on a message of the range recorded after the first ``COMMIT`` record beyond it. The hedge gate of ``sfh_out`` walks the pending bits again when the walks-pending status falls at the end of a scan, and in the cycle after a decision is suppressed while no scan runs and no gap is active, because a suppressed decision of the scan can reach the gate after the scan has ended.
+     - ``fifth_gap_dropped`` (passes in the default and single-line builds before the gate change; the top-level tests have not been run on the gate change in any build, so the test stays listed as a known failure without speculation)
    * - DR-41
      - An input item held in the input register, for an empty slot for a host table write, for ``out_accept`` or behind the closing walk of its own symbol, was decided with chain pointers read for the item then on the input, or read before the hold. With two speculative symbols drained at one message a cycle, a held message of symbol a was linked with b's head, so a's walk later applied b's rows. A message held while its symbol's walk ended at a new gap restored the old head, and the walk later applied an old row again.
      - data corruption

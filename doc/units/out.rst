@@ -162,7 +162,7 @@ A suppress operation sets the pending bit and counts ``SUPPRESSED`` while ``CTRL
 Pending walk
 ------------
 
-A walk sets the walk bit of every pending symbol. It is started by a ``COMMIT``, ``SYM_COMMIT`` or ``RESTORE`` entry at G2, and when ``gap_active`` has stayed low for 32 cycles. The delay lets the records issued before the gap closed reach the table, so a flipped symbol is evaluated against its final speculative value. Walk bits are picked while ``CTRL.HEDGE_EN`` is set, the gap has been closed for 32 cycles and the sweep is over.
+A walk sets the walk bit of every pending symbol. It is started by a ``COMMIT``, ``SYM_COMMIT`` or ``RESTORE`` entry at G2, when ``gap_active`` has stayed low for 32 cycles, when ``spc_walks_pending`` falls, and one cycle after a decision is suppressed while ``spc_walks_pending`` and ``gap_active`` are low. The last two start a walk for symbols that become clean at the end of a scan without a record, and for suppressed decisions of the scan that reach G2 after it has ended. The delay lets the records issued before the gap closed reach the table, so a flipped symbol is evaluated against its final speculative value. Walk bits are picked while ``CTRL.HEDGE_EN`` is set, the gap has been closed for 32 cycles and the sweep is over.
 
 The 4,096 walk bits form 64 groups of 64. The pick is spread over three registered steps so that no cycle works on all 4,096 bits at once.
 

@@ -260,6 +260,7 @@ module sfh_out (
       .rec_value_s1     (rec_value_s1),
       .rec_hedge_s1     (rec_hedge_s1),
       .gap_active       (gap_active),
+      .walks_pending    (spc_walks_pending),
       .cfg_hedge_en     (cfg_hedge_en),
       .sweep_active     (sweep_active),
       .sweep_addr       (sweep_addr),

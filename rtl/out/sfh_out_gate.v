@@ -7,6 +7,7 @@ module sfh_out_gate (
     rec_value_s1,
     rec_hedge_s1,
     gap_active,
+    walks_pending,
     cfg_hedge_en,
     sweep_active,
     sweep_addr,
@@ -35,6 +36,7 @@ module sfh_out_gate (
   input wire [SFH_FV_W-1:0] rec_value_s1;
   input wire [SFH_HEDGE_CODE_W-1:0] rec_hedge_s1;
   input wire gap_active;
+  input wire walks_pending;
   input wire cfg_hedge_en;
   input wire sweep_active;
   input wire [SFH_SYM_W-1:0] sweep_addr;
@@ -239,6 +241,7 @@ module sfh_out_gate (
 
   wire walk_valid_s1;
   wire [SFH_SYM_W-1:0] walk_sym_s1;
+  wire scan_refresh;
   reg walk_valid_s2;
   reg [SFH_SYM_W-1:0] walk_sym_s2;
   wire g2_pending;
@@ -252,7 +255,7 @@ module sfh_out_gate (
       .set_sym          (g2_sym),
       .clear_valid      (pending_clear),
       .clear_sym        (g2_sym),
-      .refresh          ((g2_valid && g2_trigger) || settle_refresh),
+      .refresh          ((g2_valid && g2_trigger) || settle_refresh || scan_refresh),
       .walk_enable      (walk_open && cfg_hedge_en && !sweep_active),
       .gate_idle        (!head_ready),
       .pick_valid_s1    (walk_valid_s1),
@@ -272,6 +275,24 @@ module sfh_out_gate (
       walk_sym_s2   <= walk_sym_s1;
     end
   end
+
+  // A symbol that turns clean at the end of a scan makes no record, so the pending bits are walked
+  // again when the scan ends. A suppressed decision of the scan can reach the gate after that end,
+  // so a decision suppressed with no scan running and no gap active walks them again as well.
+  reg scan_busy_q;
+  reg late_suppress_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_busy_q <= 1'b0;
+      late_suppress_q <= 1'b0;
+    end else begin
+      scan_busy_q <= walks_pending;
+      late_suppress_q <= pending_set && !walks_pending && !gap_active;
+    end
+  end
+
+  assign scan_refresh = (scan_busy_q && !walks_pending) || late_suppress_q;
 
   // g0 issue, the walk first because its pick came from an idle cycle
   wire walk_issue = walk_valid_s2 && clean_query_clean && cfg_hedge_en && walk_open;
