@@ -115,6 +115,30 @@ chase resumes from the last row read. A restore that moves the scan pointer
 back restarts every walk at its chain head. A clock in which the record
 stream stalls makes its reads but decides nothing.
 
+The state-bit stage of the RTL decides from copies that the read-ahead stage
+loaded in the clock before. A copy is the state bits and chain pointers that
+its symbol held at the start of that clock, passed through the next-state
+function of ``sfh_spc_state``: the decision's own write when it is for the
+same symbol, otherwise the bulk changes of the clock (stale, verdict flip,
+provisional clear, last-gap flip, scan end). The model does not hold the
+copies. Instead every clock checks, for each symbol that its decision does
+not write, that the state bits and chain pointers after the clock equal the
+function applied to those before it. A copy formed this way therefore equals
+the state its candidate is decided with, whatever symbol it was read for, so
+this covers a held live item that is read again in every clock, a bad
+verdict or a lost interval decided in the clock of a read, and a candidate
+read while another decision runs. Which symbol a copy is read for is checked
+by the bound checker in simulation, not here.
+
+The read-ahead stage also adds waits, and the model takes them. In the clock
+after a jump of the scan pointer (a lost interval, the end of the scan, a
+restore that moves the pointer back, or a good verdict that moves an idle
+scan pointer to ``expected``), a fill message, a lost marker, a snapshot
+record and a scan step wait. The end of the scan also waits in the clock
+after a jump, after a raise of the scan target by a stored fill or a restore,
+and after a gap opens or closes. The live item waits in the clock after the
+unwind of a bad verdict.
+
 A bank holds the number of the last message applied to it. Each write
 carries the value its message expects to find, which is the in-order
 predecessor of that symbol for the committed bank and the last message of
@@ -149,6 +173,9 @@ Walk finish                                    a walk whose replay of its last r
                                                (stalled clocks are not counted)
 Chains                                         appended in increasing order, head never past tail,
                                                the scan only pops a chain head
+Read ahead                                     in every clock, each symbol that the decision does
+                                               not write changes its state bits and chain pointers
+                                               only by the bulk changes of the next-state function
 Deadlock                                       every state has a successor
 =============================================  ====================================================
 
@@ -159,8 +186,12 @@ forwarded to the read stage, a live message of a closing symbol held, a
 finish step that finds the tail moved, a row read behind a finish step of
 its own walk, a relink of a closing walk in flight, a relink left over a
 good verdict, a full candidate queue while the record stream stalls under a
-closing walk, and a walk closed before its last row below the frame is
-decided.
+closing walk, a walk closed before its last row below the frame is
+decided, a read a stage ahead meeting a bad verdict that clears a
+provisional bit, a read a stage ahead meeting a lost interval that drops a
+chain, a held live message read again while a candidate or the scan is
+decided, a jump holding a lost marker or a snapshot, a jump holding the
+scan, and an unwind holding the next live item.
 
 Results
 -------
@@ -215,7 +246,15 @@ the order they became closing, no start step (a new walk holds its chain
 head as its kept row), and a read stage, candidate queue and candidate
 register folded into a queue of two entries. The undo log of a bad verdict
 is unwound in the verdict's own clock, so relinks held back by a long undo
-are not covered. The scan decides its rows in the clock it reads them and
+are not covered, and the chain pointers are not compared with the read-ahead
+function in that clock. The model has no input port beside the input
+register, so a copy read for an arriving item while another is held (the
+address choice of the read-ahead stage) is not modelled. The waits after a
+jump are one clock after the decision that jumps, while in the RTL the jump
+to a new ``expected`` with no gap open is registered one cycle later. The
+scan is decided in the clock of its read, so its rows have no read-ahead
+copy. A scan end is not taken while a gap marker waits for the unwind,
+because the model opens no gap while a walk is pending. The scan decides its rows in the clock it reads them and
 only when no walk candidate is queued. The bound is checked in model clocks
 (``CLOSE_MAX`` in the model), not in the cycles of the interface, and the
 40 cycles after a stall of the record stream, which cover the record path

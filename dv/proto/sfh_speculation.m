@@ -4,7 +4,9 @@
 -- message, so a write that is out of order, repeated or skips a message of
 -- its symbol fails at once. Walks chase their chains through a link port with
 -- one clock of latency and send rows and finish steps through a candidate
--- queue to the state-bit stage.
+-- queue to the state-bit stage. Every clock checks that the state bits and
+-- chain pointers after it follow from those before it by the next-state
+-- function of the read-ahead copies, with only the decided symbol written.
 --
 -- run: NGAP=2 LOSSES=0
 -- run: NGAP=1 LOSSES=1
@@ -71,6 +73,24 @@ type
     last : seq_t;
   end;
 
+  -- state bits and chain pointers of one symbol, as a read-ahead copy holds them
+  sym_bits : record
+    st : sym_state;
+    ver : bank_t;
+    prov : boolean;
+    head : ptr_t;
+    tail : ptr_t;
+  end;
+
+  -- bulk changes of one clock, as the next-state function of sfh_spc sees them
+  bulk_t : record
+    stale : boolean;
+    good : boolean;
+    prov_clear : boolean;
+    flip : boolean;
+    scan_end : boolean;
+  end;
+
 var
   -- arbiter side and reference
   sym_of : array [seq_t] of sym_t;
@@ -133,6 +153,12 @@ var
   scan_ptr : ptr_t;
   scan_to : ptr_t;
   scanning : boolean;
+
+  -- one-clock waits of the read-ahead stage: after a jump of the scan
+  -- pointer, after a raise of its target, and after an unwind
+  moved : boolean;
+  t_moved : boolean;
+  unwound : boolean;
 
   -- sfh_fv
   bank : array [sym_t] of array [bank_t] of ptr_t;
@@ -686,6 +712,57 @@ begin
   endif;
 end;
 
+-- read-ahead copies
+
+procedure read_bits(s : sym_t; var b : sym_bits);
+begin
+  b.st := st[s];
+  b.ver := ver[s];
+  b.prov := prov[s];
+  b.head := head[s];
+  b.tail := tail[s];
+end;
+
+-- next value of a copy that its own decision does not write, as the state
+-- flops of sfh_spc compute it. A chain dropped by a bulk change clears the
+-- chain valid bit, which is an empty chain here.
+procedure next_bits(var b : sym_bits; k : bulk_t);
+begin
+  if k.stale then
+    b.st := st_stale;
+    b.prov := false;
+    b.head := none();
+    b.tail := none();
+  else
+    if k.flip & b.st = st_spec then
+      b.st := st_clean;
+      b.ver := 1 - b.ver;
+      b.head := none();
+      b.tail := none();
+    elsif k.good & b.prov then
+      b.ver := 1 - b.ver;
+    endif;
+    if k.good | k.prov_clear then
+      b.prov := false;
+    endif;
+    if k.scan_end & (b.st = st_poisoned | b.st = st_restoring) then
+      if b.head = none() then
+        b.st := st_clean;
+      else
+        b.st := st_lagging;
+      endif;
+    endif;
+  endif;
+end;
+
+-- items that compare with the commit point or the scan pointer wait one
+-- clock after a jump of either
+function uses_offset() : boolean;
+begin
+  return inq.kind = it_lost | inq.kind = it_snap
+         | (inq.kind = it_msg & inq.cls = cl_fill);
+end;
+
 -- mirror of expected: rows of the cut-through frame in flight lie above it
 function mirror() : ptr_t;
 begin
@@ -754,7 +831,20 @@ end;
 
 function live_goes() : boolean;
 begin
-  return inq_valid & !live_waits();
+  return inq_valid & !live_waits() & !unwound & !(moved & uses_offset());
+end;
+
+function scan_goes() : boolean;
+begin
+  return scan_can_step() & !moved;
+end;
+
+-- the scan does not end under a gap marker held by a wait, because the model
+-- opens no gap while a walk is pending
+function end_goes() : boolean;
+begin
+  return !scan_can_step() & scan_can_end() & !moved & !t_moved
+         & !(inq_valid & inq.kind = it_gap);
 end;
 
 -- one cycle of the pipeline
@@ -854,6 +944,9 @@ begin
   scan_ptr := 0;
   scan_to := 0;
   scanning := false;
+  moved := false;
+  t_moved := false;
+  unwound := false;
   clear_stage(s1);
   clear_stage(s2);
 end;
@@ -1076,7 +1169,52 @@ var rollback : boolean;
 var flush : boolean;
 var was_lagging : sym_flags;
 var live_msg : boolean;
+var pre : array [sym_t] of sym_bits;
+var post : sym_bits;
+var want : sym_bits;
+var live_good : boolean;
+var bulk : bulk_t;
+var wr : boolean;
+var wr_sym : sym_t;
+var had_gap : boolean;
+var live_kind : item_kind;
+var jump : boolean;
+var raise : boolean;
+var to_before : ptr_t;
 begin
+  -- what the read-ahead stage reads at the start of the clock, and which
+  -- symbol the decision may write
+  for s : sym_t do
+    read_bits(s, pre[s]);
+  endfor;
+  wr := false;
+  undefine wr_sym;
+  if d = dk_live & (inq.kind = it_msg | inq.kind = it_snap) then
+    wr := true;
+    wr_sym := inq.sym;
+  elsif d = dk_cand then
+    wr := true;
+    wr_sym := queue[0].sym;
+  elsif d = dk_scan then
+    if row_written[scan_ptr] then
+      wr := true;
+      wr_sym := row_sym[scan_ptr];
+    endif;
+  endif;
+  had_gap := gap_open();
+  live_good := false;
+  if d = dk_live then
+    live_kind := inq.kind;
+    live_good := inq.kind = it_verdict & inq.good;
+  else
+    undefine live_kind;
+  endif;
+  to_before := scan_to;
+  jump := (d = dk_live & inq.kind = it_lost) | d = dk_scan_end
+          | (d = dk_live & inq.kind = it_snap & inq.seq + 1 < scan_ptr)
+          | (d = dk_live & inq.kind = it_verdict & inq.good & !scanning
+             & scan_ptr = ct_first & !gap_open());
+
   -- read stage, from the state at the start of the clock
   for s : sym_t do
     caught[s] := caught_up(s);
@@ -1178,6 +1316,42 @@ begin
   else
   endswitch;
 
+  -- every symbol that the decision does not write must equal its copy read at
+  -- the start of the clock and passed through the next-state function. The
+  -- unwind of a bad verdict writes one chain a cycle in sfh_spc, so its
+  -- pointers are not compared here.
+  bulk.stale := d = dk_live & live_kind = it_lost;
+  bulk.good := live_good;
+  bulk.prov_clear := rollback;
+  bulk.flip := d = dk_live & had_gap & !gap_open();
+  bulk.scan_end := d = dk_scan_end;
+  for s : sym_t do
+    if !(wr & wr_sym = s) then
+      want := pre[s];
+      next_bits(want, bulk);
+      read_bits(s, post);
+      assert want.st = post.st & want.ver = post.ver & want.prov = post.prov
+        "read-ahead copy of the state bits differs from the flops";
+      if !rollback then
+        assert want.head = post.head & want.tail = post.tail
+          "read-ahead copy of the chain pointers differs from the pointer store";
+      endif;
+    endif;
+  endfor;
+  cover "a read a stage ahead meets a bad verdict"
+    rollback & exists s : sym_t do pre[s].prov endexists;
+  cover "a read a stage ahead meets a lost interval"
+    LOSSES = 0 | (bulk.stale & exists s : sym_t do pre[s].head != none() endexists);
+  cover "a held live item reads its symbol while another decision runs"
+    d != dk_live & d != dk_stall & inq_valid & inq.kind = it_msg;
+
+  -- one-clock waits for the next clock
+  raise := d = dk_live & live_kind = it_msg & scan_to > to_before;
+  moved := jump;
+  t_moved := jump | raise | (d = dk_live & (live_kind = it_snap | live_kind = it_gap))
+             | had_gap != gap_open();
+  unwound := rollback;
+
   -- link returning this clock is kept when no row read takes it, and a bad
   -- verdict or a flush drops it
   if lk_valid then
@@ -1264,22 +1438,22 @@ begin
 end;
 
 rule "clock, scan"
-  !live_goes() & q_count = 0 & scan_can_step()
+  !live_goes() & q_count = 0 & scan_goes()
 ==>
 begin
   clock(dk_scan, false);
 end;
 
 rule "clock, scan ends"
-  !live_goes() & q_count = 0 & !scan_can_step() & scan_can_end()
+  !live_goes() & q_count = 0 & end_goes()
 ==>
 begin
   clock(dk_scan_end, false);
 end;
 
 rule "clock, idle"
-  !live_goes() & q_count = 0 & !scan_can_step() & !scan_can_end()
-  & (!pipe_empty() | lk_valid | walk_pending())
+  !live_goes() & q_count = 0 & !scan_goes() & !end_goes()
+  & (!pipe_empty() | lk_valid | walk_pending() | moved | t_moved | unwound)
 ==>
 begin
   clock(dk_idle, false);
@@ -1375,6 +1549,15 @@ cover "restoring symbol under scan"
 
 cover "provisional frame appends to a walking symbol"
   exists s : sym_t do undo_valid[s] & st[s] = st_lagging endexists;
+
+cover "a jump holds a lost marker or a snapshot"
+  LOSSES = 0 | (inq_valid & moved & uses_offset());
+
+cover "a jump holds the scan"
+  LOSSES = 0 | (moved & scan_can_step());
+
+cover "an unwind holds the next live item"
+  unwound & inq_valid;
 
 cover "same-symbol write forwarded to the read stage"
   s1.valid & s2.valid & s1.sym = s2.sym & s2.bank = s1.rbank;
