@@ -122,7 +122,7 @@ Every candidate is decided in the decision stage from registers that were loaded
      - the symbol of the queue head, or of the read-stage entry when the queue is empty
      - when the candidate register takes a new entry
 
-Neither address of a state copy depends on the decision of the same cycle. Only the final choice between a reloaded and a kept copy does.
+Neither address of a state copy depends on the decision of the same cycle. Only the final choice between a reloaded and a kept copy does. The burst reads the copy for each of its own entries, so the item in the input register is read again in the cycle after the burst and waits for that cycle.
 
 A copy is loaded with the value that the flops of its symbol take at the end of the cycle, not with their present value. The next-state logic of a symbol is one function, used for every symbol's flops and for both read ports. The state write of the decision made in the same cycle reaches the copy when its symbol equals the read address, and every bulk change of that cycle (verdict flip, provisional clear, last-gap flip, stale, scan end) reaches it as it reaches the flops. A copy that is kept passes through the same function every cycle with its own symbol. The copy thus equals the flops of its symbol in the cycle its candidate is decided, which the bound checker asserts for every decidable input item, undo entry and replay candidate. A candidate read a stage ahead therefore sees a flip, a bad verdict, a lost interval or a scan end decided in the cycle of its read, and a write of its own symbol decided in that cycle.
 
@@ -168,7 +168,7 @@ The candidate sequence is taken for the entry the candidate register holds next,
 
 Every other change of ``C``, the scan pointer or the restore bound is a jump: a ``SESSION`` marker, a lost interval, the end of the scan, a restore that moves the scan pointer back, and ``C`` or the scan pointer moving to a new ``expected`` while no gap is open and no scan runs. A jump sets the moved bit for one cycle. In that cycle the offsets still refer to the old value, so a ``FILL`` message, a ``GAP_SET`` marker of a lost interval, a snapshot record and a scan candidate wait one cycle. Other candidates are decided as usual. The restore bound is also raised by every row write, to the written row's ``n - 8191`` (or to ``n`` for the first row after reset). A snapshot record writes no row, so while it waits in the input register the bound does not change, and when it is loaded the bound changes only by the decision of the item before it. The read-ahead stage therefore compares ``N + 1`` with the present bound and with both values that a row write of that item can set, and the registered kind of row write chooses.
 
-``T`` is raised only by a stored fill row and by a restore, and is set by ``SESSION``. The end of the scan is not decided in the cycle after ``T`` was raised or after a jump, because ``t_off`` and ``lag`` still refer to the old values.
+``T`` is raised only by a stored fill row and by a restore, and is set by ``SESSION``. The end of the scan is not decided in the cycle after ``T`` was raised or after a jump, because ``t_off`` and ``lag`` still refer to the old values, nor in the cycle after a ``GAP_SET`` marker.
 
 The mirror registers themselves are still updated in full width (``C + 1``, the scan pointer plus one, the raises of ``T`` and of the restore bound). Each of these is computed from registers in parallel with the decision, and the decision only selects the result.
 
@@ -324,4 +324,4 @@ A walk that trails the live stream of its symbol replays that symbol's rows at t
 
 A finish step that finds an appended row and a start step for a symbol that is no longer lagging each take a candidate slot without issuing an item.
 
-A ``FILL`` message, a ``GAP_SET`` marker of a lost interval, a snapshot record or a scan candidate that reaches the decision stage in the cycle after a jump of the commit mirror waits one cycle. The end of a scan waits one cycle after a jump or a raise of ``T``.
+A ``FILL`` message, a ``GAP_SET`` marker of a lost interval, a snapshot record or a scan candidate that reaches the decision stage in the cycle after a jump of the commit mirror waits one cycle. The end of a scan waits one cycle after a jump, a raise of ``T`` or a ``GAP_SET`` marker. The input item waits one cycle after an undo burst.
