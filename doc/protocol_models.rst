@@ -208,9 +208,15 @@ configuration needs about 450 MB of memory.
 Model                              States        Rules fired       Time      Result
 =================================  ============  ================  ========  ======
 sfh_gap_protocol                   1,594,391     8,687,591         35 s      pass
-sfh_speculation, NGAP=2 LOSSES=0   212,019       410,992           8 s       pass
-sfh_speculation, NGAP=1 LOSSES=1   4,698,282     8,794,087         184 s     pass
+sfh_speculation, NGAP=2 LOSSES=0   234,827       458,288           10 s      pass
+sfh_speculation, NGAP=1 LOSSES=1   5,045,618     9,435,319         145 s     pass
 =================================  ============  ================  ========  ======
+
+The speculation rows are for the model with the read-ahead check and its
+waits, run on a build machine with a load average between 15 and 30 on 8
+cores. In the same ``make model`` run the gap model took 255 s for the same
+state count. Before the read-ahead was added, the speculation model had
+212,019 and 4,698,282 states.
 
 The gap model with numbers 0 to 4 did not finish within 300 seconds (more
 than 18 million states explored), so the model uses 0 to 3. The speculation
@@ -222,9 +228,11 @@ seconds at about 90 bytes per state, so the model is split in two.
 
 The walk finish bound of the model is ``CLOSE_MAX`` = 14, and a walk that
 is still due at the end of its ``CLOSE_MAX``-th counted clock, the
-verdict's clock included, fails it. Both configurations also pass with
-``CLOSE_MAX`` = 7, and the first one with 6 but not with 5, so its longest
-finish takes six counted clocks from the verdict to the flip.
+verdict's clock included, fails it. Before the read-ahead was added, both
+configurations also passed with ``CLOSE_MAX`` = 7, and the first one with 6
+but not with 5, so its longest finish took six counted clocks from the
+verdict to the flip. These smaller bounds have not been run on the model
+with the read-ahead.
 
 What the models leave out
 -------------------------
