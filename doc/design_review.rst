@@ -167,7 +167,7 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - The decision stage of ``sfh_spc`` reads the 4,096-way state multiplexer and the pointer RAM, makes several 64-bit sequence compares and writes back in one cycle, which will not meet 2,560 ps once buffered.
      - missed clock
      - The state bits and the chain pointers are read a stage ahead with the write in flight forwarded, and the 64-bit compares are narrow compares against registered offsets (see DR-41 to DR-43).
-     - 36 tests of the default top-level list pass, among them ``replay_rate``, ``replay_rate_one_chain``, ``busy_symbol_walk``, ``dr08_walk_live``, ``walk_then_new_gap``, ``random_skew`` and ``pending_hedge_load``. Open: buffered timing, ``make unit-spc``, ``lineb_loss``, ``lineb_lag_sweep``, the four listed known failures and the build without speculation have not been run on this RTL
+     - The whole default top-level list passes (47 tests, ``make test-top-default``), among them ``replay_rate``, ``replay_rate_one_chain``, ``busy_symbol_walk``, ``dr08_walk_live``, ``walk_then_new_gap``, ``random_skew``, ``pending_hedge_load``, ``lineb_loss`` and ``lineb_lag_sweep``. ``make lint`` passes in the three builds. Open: buffered timing, and the lists of the ``SFH_NO_SPEC`` and ``SFH_NO_LINEB`` builds and their comparison of committed records have not been run on this RTL
    * - DR-32
      - Sixteen descriptors did not hold a B-wait hold of minimum-size frames at line rate with the other line idle, so frames were dropped for FIFO overflow.
      - lost frames
@@ -217,14 +217,14 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - An input item held in the input register, for an empty slot for a host table write, for ``out_accept`` or behind the closing walk of its own symbol, was decided with chain pointers read for the item then on the input, or read before the hold. With two speculative symbols drained at one message a cycle, a held message of symbol a was linked with b's head, so a's walk later applied b's rows. A message held while its symbol's walk ended at a new gap restored the old head, and the walk later applied an old row again.
      - data corruption
      - The input pointer RAM is read in every cycle for the item that the input register holds in the next cycle, so a held item reads its own pointers before every decision attempt. The write of the read cycle is forwarded with a registered select. The bound checker compares the pointers used by every input message, undo entry and replay candidate of a symbol with a chain against a copy of the pointer RAM.
-     - ``spc_table_write_drain`` and ``spc_hold_during_close`` (top level), ``dr41_held_input`` and ``dr41_closing_gap`` (speculation unit testbench)
+     - ``spc_table_write_drain`` and ``spc_hold_during_close`` (top level, pass), ``dr41_held_input`` and ``dr41_closing_gap`` (speculation unit testbench). ``make model`` passes with the read-ahead check of the speculation model, in which every clock compares each symbol's state bits and chain pointers with the next-state function of its read-ahead copy, including a held live message read again while other decisions run. The model does not check which symbol the copy is read for.
    * - DR-42
      - The registered offsets were 64-bit differences, so a snapshot record whose ``N`` lies 2^63 or more above the scan pointer read as far below it. The restore moved the scan pointer forward past ``C``, the scan never ended, and the arbiter dropped every frame once ``expected`` passed ``C + 8,192``.
      - hang
      - Offsets are 65-bit differences saturated to -4..3. The bound checker compares every narrow compare of the decision stage with the full-width compare it replaces.
-     - ``spc_snapshot_far_ahead`` (top level, a stale symbol restored as of ``expected`` + 2^63 + 5 near 1,000,000; ``N`` = 2^64 - 1 is left out because the specification does not say whether the third late rule rejects it)
+     - ``spc_snapshot_far_ahead`` (top level, passes, a stale symbol restored as of ``expected`` + 2^63 + 5 near 1,000,000; ``N`` = 2^64 - 1 is left out because the specification does not say whether the third late rule rejects it)
    * - DR-43
      - The chapter stated that the decision stage compares nothing wider than 3 bits. The finish step (chain tail against the slot it carries) and the undo entry (head against the rejected frame) compare 13 bits on the pointer RAM output in the decision cycle. The closing hold would hang if its symbol compare were moved into the read-ahead stage with the present closing flags, because a held message can wait for the ``FRAME_END`` queued behind it.
      - missed clock
      - The chapter lists the three compares that stay in the decision stage. The closing hold compares the symbol in the input register with the symbols of the closing contexts, both registers, in the decision cycle. The path from the pointer RAM through the forward select and the 13-bit compare into the state flops remains in one cycle.
-     - open: buffered timing has not been run
+     - The closing hold with its compare in the decision cycle passes ``spc_hold_during_close``, ``walk_close_latency`` and ``walk_finish_after_stall`` (default top level). Open: buffered timing has not been run, so the 13-bit compares are not shown to meet the clock
