@@ -217,7 +217,7 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - An input item held in the input register, for an empty slot for a host table write, for ``out_accept`` or behind the closing walk of its own symbol, was decided with chain pointers read for the item then on the input, or read before the hold. With two speculative symbols drained at one message a cycle, a held message of symbol a was linked with b's head, so a's walk later applied b's rows. A message held while its symbol's walk ended at a new gap restored the old head, and the walk later applied an old row again.
      - data corruption
      - The input pointer RAM is read in every cycle for the item that the input register holds in the next cycle, so a held item reads its own pointers before every decision attempt. The write of the read cycle is forwarded with a registered select. The bound checker compares the pointers used by every input message, undo entry and replay candidate of a symbol with a chain against a copy of the pointer RAM.
-     - ``spc_table_write_drain`` and ``spc_hold_during_close`` (top level, pass), ``dr41_held_input`` and ``dr41_closing_gap`` (speculation unit testbench). ``make model`` passes with the read-ahead check of the speculation model, in which every clock compares each symbol's state bits and chain pointers with the next-state function of its read-ahead copy, including a held live message read again while other decisions run. The model does not check which symbol the copy is read for.
+     - ``spc_table_write_drain`` and ``spc_hold_during_close`` (top level, pass), ``dr41_held_input`` (speculation unit testbench, passes). ``dr41_closing_gap`` fails at seed 15 because its run never links a message that waited behind a walk ended at a new gap, so that case has no passing test and is a listed known failure. ``make model`` passes with the read-ahead check of the speculation model, in which every clock compares each symbol's state bits and chain pointers with the next-state function of its read-ahead copy, including a held live message read again while other decisions run. The model does not check which symbol the copy is read for.
    * - DR-42
      - The registered offsets were 64-bit differences, so a snapshot record whose ``N`` lies 2^63 or more above the scan pointer read as far below it. The restore moved the scan pointer forward past ``C``, the scan never ended, and the arbiter dropped every frame once ``expected`` passed ``C + 8,192``.
      - hang
