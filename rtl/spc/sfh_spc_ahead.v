@@ -202,6 +202,17 @@ module sfh_spc_ahead (
   wire [SFH_SEQ_W-1:0] s1_at_seq = s1_marker ? mk_seq : s1_seq;
 
   // both operands are taken for the item and the candidate held next, and the decision chooses
+  wire [2:0] c_off_d = load ? sat_diff(in_at_seq, commit_q) : sat_diff(s1_at_seq, commit_q);
+  wire [2:0] s_off_d = load ? sat_diff(in_seq, scan_q) : sat_diff(s1_seq, scan_q);
+  wire late_bound_d = load ? below_two(sat_diff(in_seq, restore_low_q)) :
+      below_two(sat_diff(s1_seq, restore_low_q));
+  wire late_back_d = below_two(sat_diff(in_seq, s1_back_q));
+  wire late_first_d = below_two(sat_diff(in_seq, s1_seq));
+  wire [2:0] r_off_d = cand_load ? sat_diff(cand_seq, scan_q) : sat_diff(rp_seq, scan_q);
+  wire beyond_d = cand_load ? cand_seq >= oldest_c : rp_seq >= oldest_c;
+  wire [2:0] t_off_d = sat_diff(scan_q, scan_to_q);
+  wire [2:0] lag_d = sat_diff(commit_q, scan_q);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       c_off_q <= 3'd0;
@@ -214,16 +225,15 @@ module sfh_spc_ahead (
       late_first_q <= 1'b0;
       beyond_q <= 1'b0;
     end else begin
-      c_off_q <= load ? sat_diff(in_at_seq, commit_q) : sat_diff(s1_at_seq, commit_q);
-      s_off_q <= load ? sat_diff(in_seq, scan_q) : sat_diff(s1_seq, scan_q);
-      late_bound_q <= load ? below_two(sat_diff(in_seq, restore_low_q)) :
-          below_two(sat_diff(s1_seq, restore_low_q));
-      late_back_q <= below_two(sat_diff(in_seq, s1_back_q));
-      late_first_q <= below_two(sat_diff(in_seq, s1_seq));
-      r_off_q <= cand_load ? sat_diff(cand_seq, scan_q) : sat_diff(rp_seq, scan_q);
-      beyond_q <= cand_load ? cand_seq >= oldest_c : rp_seq >= oldest_c;
-      t_off_q <= sat_diff(scan_q, scan_to_q);
-      lag_q <= sat_diff(commit_q, scan_q);
+      c_off_q <= c_off_d;
+      s_off_q <= s_off_d;
+      late_bound_q <= late_bound_d;
+      late_back_q <= late_back_d;
+      late_first_q <= late_first_d;
+      r_off_q <= r_off_d;
+      beyond_q <= beyond_d;
+      t_off_q <= t_off_d;
+      lag_q <= lag_d;
     end
   end
 
