@@ -159,7 +159,7 @@ module sfh_arb_req (
         offered_d[g] = 1'b0;
       end
       if (req_accept && offered_q[g] && is_real[g]) begin
-        run_d[g] = 1'b1;
+        run_d[g]   = 1'b1;
         timer_d[g] = cfg_req_timeout;
         if (!started_q[g]) begin
           started_d[g] = 1'b1;

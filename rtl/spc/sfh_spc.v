@@ -222,7 +222,7 @@ module sfh_spc (
   );
 `else
   assign pick_valid = 1'b0;
-  assign pick_sym = {SFH_SYM_W{1'b0}};
+  assign pick_sym   = {SFH_SYM_W{1'b0}};
 
   wire unused_pick = &{1'b0, lag_vec};
 `endif
@@ -369,8 +369,8 @@ module sfh_spc (
       last_closed, session, lost_mark, cut_set, evt_replayed, evt_walk, evt_late_snap;
   wire [SFH_NUM_GAPS-1:0] gap_open_q;
   wire other_gap_open, frame_between, scan_hold;
-  wire [SFH_SEQ_W-1:0] verdict_seq;
-  wire [SFH_SLOT_W-1:0] bad_first_q;
+  wire [  SFH_SEQ_W-1:0] verdict_seq;
+  wire [ SFH_SLOT_W-1:0] bad_first_q;
   wire [SFH_COUNT_W-1:0] bad_count_q;
   wire c_step_q, s_step_q, moved_q, t_moved_q, raise_q, first_q;
 

@@ -204,8 +204,11 @@ module sfh_spc_ahead (
   // both operands are taken for the item and the candidate held next, and the decision chooses
   wire [2:0] c_off_d = load ? sat_diff(in_at_seq, commit_q) : sat_diff(s1_at_seq, commit_q);
   wire [2:0] s_off_d = load ? sat_diff(in_seq, scan_q) : sat_diff(s1_seq, scan_q);
-  wire late_bound_d = load ? below_two(sat_diff(in_seq, restore_low_q)) :
-      below_two(sat_diff(s1_seq, restore_low_q));
+  wire late_bound_d = load ? below_two(
+      sat_diff(in_seq, restore_low_q)
+  ) : below_two(
+      sat_diff(s1_seq, restore_low_q)
+  );
   wire late_back_d = below_two(sat_diff(in_seq, s1_back_q));
   wire late_first_d = below_two(sat_diff(in_seq, s1_seq));
   wire [2:0] r_off_d = cand_load ? sat_diff(cand_seq, scan_q) : sat_diff(rp_seq, scan_q);

@@ -196,7 +196,7 @@ module sfh_spc_mirror (
       if (session) begin
         expected_q <= {{(SFH_SEQ_W - SFH_FV_W) {1'b0}}, mk_low};
         gap_open_q <= {SFH_NUM_GAPS{1'b0}};
-        commit_q <= {{(SFH_SEQ_W - SFH_FV_W) {1'b0}}, mk_low};
+        commit_q   <= {{(SFH_SEQ_W - SFH_FV_W) {1'b0}}, mk_low};
         scanning_q <= 1'b0;
       end else if (commit_lost) begin
         if (s1_end_q > commit_q) begin

@@ -175,12 +175,22 @@ module sfh_spc_state (
   reg [SFH_SYM_W-1:0] l_sym_q;
   reg [BITS_W-1:0] r_q;
   reg [SFH_SYM_W-1:0] r_sym_q;
-  wire [BITS_W-1:0] l_read = {st_q[l_addr*SFH_SST_W+:SFH_SST_W], ver_q[l_addr], prov_q[l_addr], cv_q[l_addr]};
-  wire [BITS_W-1:0] r_read = {st_q[r_addr*SFH_SST_W+:SFH_SST_W], ver_q[r_addr], prov_q[r_addr], cv_q[r_addr]};
-  wire [BITS_W-1:0] l_next = l_load ? next_bits(l_read, wr_en && wr_sym == l_addr) :
-      next_bits(l_q, wr_en && wr_sym == l_sym_q);
-  wire [BITS_W-1:0] r_next = r_load ? next_bits(r_read, wr_en && wr_sym == r_addr) :
-      next_bits(r_q, wr_en && wr_sym == r_sym_q);
+  wire [BITS_W-1:0] l_read = {
+    st_q[l_addr*SFH_SST_W+:SFH_SST_W], ver_q[l_addr], prov_q[l_addr], cv_q[l_addr]
+  };
+  wire [BITS_W-1:0] r_read = {
+    st_q[r_addr*SFH_SST_W+:SFH_SST_W], ver_q[r_addr], prov_q[r_addr], cv_q[r_addr]
+  };
+  wire [BITS_W-1:0] l_next = l_load ? next_bits(
+      l_read, wr_en && wr_sym == l_addr
+  ) : next_bits(
+      l_q, wr_en && wr_sym == l_sym_q
+  );
+  wire [BITS_W-1:0] r_next = r_load ? next_bits(
+      r_read, wr_en && wr_sym == r_addr
+  ) : next_bits(
+      r_q, wr_en && wr_sym == r_sym_q
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -204,10 +214,10 @@ module sfh_spc_state (
   assign {r_st, r_ver, r_cv} = {r_q[BITS_W-1:2], r_q[0]};
 
 `ifndef SFH_NO_SPEC
-  assign lag_vec  = lag_all & ~wk_q;
+  assign lag_vec = lag_all & ~wk_q;
 `else
   // nothing is ever lagging or walking
-  assign lag_vec  = {SFH_NUM_SYMBOLS{1'b0}};
+  assign lag_vec = {SFH_NUM_SYMBOLS{1'b0}};
 
   wire unused_walk = &{1'b0, wk_set, wk_set_sym, wk_clr, wk_clr_sym, wk_clear, lag_all};
 `endif

@@ -412,7 +412,7 @@ module sfh_spc_walk (
               cread_q[c] <= 1'b0;
             end
             SFH_SPC_CTX_KEEP: ;
-            default:  ;
+            default: ;
           endcase
         end
 
