@@ -6,7 +6,7 @@ MUTANTS_JOBS ?= 3
 
 # rows whose test is on a unit bench, run in CI
 MUTANTS_CI_BENCHES := fv spc
-MUTANTS_CI_JOBS ?= 4
+MUTANTS_CI_JOBS ?= 2
 MUTANTS_CI_BUILD_JOBS ?= 2
 
 .PHONY: mutants mutants-baseline mutants-ci

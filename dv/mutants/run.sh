@@ -4,6 +4,7 @@ set -u
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/mutants.tsv
+known_list=$root/dv/mutants/known_survivors.txt
 out=${MUTANT_BUILD:-$root/build/mutants}
 jobs=3
 units=""
@@ -49,14 +50,15 @@ copy_tree() {
   tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$dest" -xf -
 }
 
-# build one bench in a tree, the log goes to $2; the generated C++ is compiled without
-# optimisation, which takes a fraction of the time for the same behaviour
+# build one bench in a tree, the log goes to $2, with the optimisation of the ordinary build
 build_bench() {
   local tree=$1 log=$2 bench=$3
-  local flags=(-C "$tree" --no-print-directory NPROC="$BUILD_JOBS" OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0)
+  local flags=(-C "$tree" --no-print-directory NPROC="$BUILD_JOBS")
   # the unit benches keep one object per generated file, so that ccache rebuilds only the few
   # files a one-line fault changes rather than two concatenated halves of the model
   local separate="--output-groups 0"
+  # every row builds in its own copy, so paths below the copy are hashed as relative paths
+  export CCACHE_BASEDIR=$tree CCACHE_NOHASHDIR=true
   case $bench in
     top) timeout "$BUILD_LIMIT" make "${flags[@]}" TB_BUILD_JOBS="$BUILD_JOBS" tb-build >"$log" 2>&1 ;;
     fv) timeout "$BUILD_LIMIT" make "${flags[@]}" unit-fv UNIT_FV_RUNS= UNIT_FV_VFLAGS="$separate" >"$log" 2>&1 ;;
@@ -212,24 +214,27 @@ one() {
 
   copy_tree "$tree"
 
-  # edits elsewhere in the file move lines, so the old text is looked up and the nearest copy taken
-  line=$(OLD_TEXT=$old awk -v drawn="$line" '
+  # a moved line is taken only when the old text occurs once in the file, because a nearer copy
+  # of a common statement can sit in another branch
+  local found count
+  found=$(OLD_TEXT=$old awk '
     {
       text = $0
       sub(/^[[:space:]]+/, "", text)
       sub(/[[:space:]]+$/, "", text)
-      if (text == ENVIRON["OLD_TEXT"]) {
-        distance = NR > drawn ? NR - drawn : drawn - NR
-        if (best == "" || distance < best_distance) {
-          best = NR
-          best_distance = distance
-        }
-      }
-    }
-    END { print best }' "$tree/$file" 2>/dev/null)
-  if [ -z "$line" ]; then
+      if (text == ENVIRON["OLD_TEXT"]) print NR
+    }' "$tree/$file" 2>/dev/null)
+  count=$(printf '%s' "$found" | grep -c .)
+  if [ "$count" -eq 0 ]; then
     echo "$id LINE-GONE $file no longer holds the old text" >"$dir/result"
     return
+  fi
+  if ! printf '%s\n' "$found" | grep -qx "$line"; then
+    if [ "$count" -ne 1 ]; then
+      echo "$id NOT-RUN line $line of $file no longer holds the old text, which is on lines $(echo $found | tr ' ' ,)" >"$dir/result"
+      return
+    fi
+    line=$found
   fi
   OLD_TEXT=$old NEW_TEXT=$new awk -v target="$line" '
     NR == target {
@@ -268,8 +273,10 @@ one() {
   fi
   echo "$id $status" >"$dir/result"
 
-  # the copy is only needed to rebuild by hand
-  rm -rf "$tree/build"
+  # a survivor's bench is kept for trying other tests on it
+  if [[ $status != SURVIVED* ]]; then
+    rm -rf "$tree/build"
+  fi
 }
 
 # the whole run is one function, so that the script can be edited while it runs
@@ -309,30 +316,41 @@ main() {
   equivalent=0
   survived=0
   notrun=0
-  unwaived=0
+  failing=0
   for id in $ids; do
     result=$(cat "$out/$id/result" 2>/dev/null || echo "$id NOT-RUN no result written")
     note=$(rows | awk -F '\t' -v id="$id" '$1 == id { print $10 }')
+    known=$(awk -v id="$id" '$1 == id' "$known_list" 2>/dev/null)
     case $(echo "$result" | cut -d' ' -f2) in
-      KILLED) killed=$((killed + 1)) ;;
+      KILLED)
+        killed=$((killed + 1))
+        if [ -n "$known" ]; then
+          result="$result, but listed in $(basename "$known_list"): take it off the list"
+          failing=$((failing + 1))
+        fi
+        ;;
       EQUIVALENT) equivalent=$((equivalent + 1)) ;;
       SURVIVED)
         survived=$((survived + 1))
         if [[ $note == waived:* ]]; then
           result="$result ($note)"
+        elif [ -n "$known" ]; then
+          result="$result (known survivor)"
         else
-          unwaived=$((unwaived + 1))
+          result="$result, not a known survivor"
+          failing=$((failing + 1))
         fi
         ;;
-      *) notrun=$((notrun + 1)); unwaived=$((unwaived + 1)) ;;
+      *) notrun=$((notrun + 1)); failing=$((failing + 1)) ;;
     esac
     echo "$result"
   done
   echo "$killed killed, $equivalent proved equivalent, $survived survived, $notrun not run"
 
-  # a survivor needs a waiver in the note column, and a row that did not run is never a pass
-  if [ $check -eq 1 ] && [ $unwaived -gt 0 ]; then
-    echo "mutants: $unwaived rows survived without a waiver or did not run"
+  # a survivor must be waived or listed, a listed row that is killed leaves the list, and a row
+  # that did not run is never a pass
+  if [ $check -eq 1 ] && [ $failing -gt 0 ]; then
+    echo "mutants: $failing rows survived unlisted, did not run, or were killed while listed"
     return 1
   fi
 }
