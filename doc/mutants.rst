@@ -85,9 +85,11 @@ Operators
 Running
 =======
 
-``dv/mutants/run.sh all`` first builds the unmutated tree once per bench named by the selected rows and runs every named test there. A row whose test does not pass on the unmutated tree is reported as not run, because its result would mean nothing. The rows then run three at a time. For each row the runner copies the tree (without ``build`` and ``.git``), looks up the line that reads as the ``old`` text (the one nearest the drawn line number, because edits above it move lines), replaces it with the ``new`` text, builds the bench with its own make rule (``tb-build``, or ``unit-fv`` and ``unit-spc`` with an empty run list, two compile jobs each unless ``MUTANT_BUILD_JOBS`` says otherwise, through ``ccache`` when it is installed) and runs the test with the seed and plusargs of its suite. ``-u`` selects rows by unit and ``-b`` by the bench of their test. ``run.sh ID...`` runs single rows against the unmutated results already in the build directory, and ``run.sh baseline`` runs only the unmutated tree.
+``dv/mutants/run.sh all`` first builds the unmutated tree once per bench named by the selected rows and runs every named test there. A row whose test does not pass on the unmutated tree is reported as not run, because its result would mean nothing. The rows then run three at a time (``-j``). For each row the runner copies the tree (without ``build`` and ``.git``), finds the line that reads as the ``old`` text, replaces it with the ``new`` text, builds the bench with its own make rule (``tb-build``, or ``unit-fv`` and ``unit-spc`` with an empty run list, two compile jobs each unless ``MUTANT_BUILD_JOBS`` says otherwise, through ``ccache`` when it is installed) and runs the test with the seed and plusargs of its suite. ``-u`` selects rows by unit and ``-b`` by the bench of their test. ``run.sh ID...`` runs single rows against the unmutated results already in the build directory, and ``run.sh baseline`` runs only the unmutated tree.
 
-The ``unit-fv`` and ``unit-spc`` builds of the runner pass ``--output-groups 0`` to Verilator (through ``UNIT_FV_VFLAGS`` and ``UNIT_SPC_VFLAGS``), so every generated C++ file is compiled on its own. A one-line fault changes few of them (3 of the 68 files of the ``unit-spc`` bench for m10), and ``ccache`` takes the others from the unmutated build. With the default grouping into one file per compile job, every mutant build compiled the whole model again.
+The fault is applied to the row's own line when that line still reads as the ``old`` text. Otherwise it is applied to the one line of the file that does, and when the file holds the text on several other lines the row is not run. A common statement such as ``issue = 1'b1;`` appears in many branches, and the copy nearest a stale line number can sit in another branch, which would test a different fault. A row whose line has moved gets its new line number in the table, and its ``old`` and ``new`` text stay as drawn.
+
+The benches are compiled with the optimisation of the ordinary ``unit-fv`` and ``unit-spc`` builds. The ``unit-fv`` and ``unit-spc`` builds of the runner pass ``--output-groups 0`` to Verilator (through ``UNIT_FV_VFLAGS`` and ``UNIT_SPC_VFLAGS``), so every generated C++ file is compiled on its own. A one-line fault changes few of them (3 of the 68 files of the ``unit-spc`` bench for m10), and ``ccache`` takes the others from the unmutated build. Every row builds in its own copy, so the runner sets ``CCACHE_BASEDIR`` to the copy and ``CCACHE_NOHASHDIR``, which lets the copies share cache entries.
 
 A survivor whose note reads ``equivalent: MODULE`` is compared with ``eqy`` against the unmutated tree, with ``MODULE`` as the top of both sides and the file lists of its unit and of ``rtl/common``. The row counts as equivalent only when ``eqy`` passes, and otherwise it stays a survivor.
 
@@ -104,7 +106,7 @@ A survivor whose note reads ``equivalent: MODULE`` is compared with ``eqy`` agai
    * - ``EQUIVALENT``
      - The row survived and ``eqy`` proved the module named in its note unchanged.
    * - ``NOT-RUN``
-     - The build failed, the test hit the wall-clock limit, gave no result line, or does not pass on the unmutated tree.
+     - The build failed, the test hit the wall-clock limit, gave no result line, or does not pass on the unmutated tree, or the row's line no longer holds the ``old`` text while several other lines do.
    * - ``LINE-GONE``
      - No line of the file reads as the ``old`` text any more. It counts as not run.
 
@@ -113,17 +115,44 @@ The wall-clock limit is 900 s for a top-level test and 300 s for a unit test. Th
 Make targets
 ------------
 
-``make mutants-ci`` runs every row whose test is on a unit bench (``fv/`` or ``spc/``). It fails when a row survives without a waiver, does not run, or survives after ``eqy`` failed to prove it equivalent, so a row that was killed and survives after a change of the RTL or the test fails CI. It builds the unmutated ``unit-fv`` and ``unit-spc`` benches and one bench per row, four rows at a time with two compile jobs each (``MUTANTS_CI_JOBS``, ``MUTANTS_CI_BUILD_JOBS``), under ``build/mutants_ci``.
+``make mutants-ci`` runs every row whose test is on a unit bench (``fv/`` or ``spc/``) and is part of ``make test``. It builds the unmutated ``unit-fv`` and ``unit-spc`` benches and one bench per row, two rows at a time with two compile jobs each (``MUTANTS_CI_JOBS``, ``MUTANTS_CI_BUILD_JOBS``), under ``build/mutants_ci``. It fails when a row does not run, when a row survives that is neither waived nor listed in ``dv/mutants/known_survivors.txt``, and when a listed row is killed. A killed row that survives after a change of the RTL or of its test therefore fails ``make test``, and a listed row that a new test kills must leave the list, so that it stays killed from then on.
 
-``make mutants-ci`` is not part of ``make test``. On the shared build machine a ``unit-spc`` build at ``-O0`` takes 10 to 25 minutes, most of it in Verilator itself, and ``random_a:101`` at ``-O0`` ran for 892 s of wall-clock time (126 s of CPU time) on the unmutated tree, past the unit-test limit of 300 s. The target therefore reports m10, m13 and m25 as not run there and takes more than an hour, against the ten minutes that ``make test`` aims at. It joins ``make test`` once every ``spc`` row runs within the limit and the whole target fits the time of ``make test``.
+``dv/mutants/known_survivors.txt`` holds the open survivors, one a line, with the row name and a one-line reason. A row stays on it until a test kills the row or ``eqy`` proves it equivalent. The bench of a survivor is kept under ``build/mutants_ci/<id>/tree/build`` so that other tests can be tried on it.
 
-The rows whose test is on the top-level testbench stay out of CI. Each of them needs a full build of the top-level testbench, which takes several minutes, and a run of up to 900 s. ``make mutants`` runs the rows of the units in ``MUTANTS_UNITS``, the top-level rows included, outside CI, and fails like ``mutants-ci``. A unit is added to ``MUTANTS_UNITS`` once its own tests pass.
+The rows whose test is on the top-level testbench stay out of ``make test``. Each of them needs a full build of the top-level testbench, which takes 10 to 15 minutes on the shared build machine, and a run of up to 900 s. ``make mutants`` runs the rows of the units in ``MUTANTS_UNITS``, the top-level rows included, and fails like ``mutants-ci``. A unit is added to ``MUTANTS_UNITS`` once its own tests pass.
 
 Results
 =======
 
 Unit-bench rows
 ---------------
+
+The speculation controller has since been split into several files, and the ``spc`` rows now point at the same statements in them:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 32 60
+
+   * - Row
+     - Place
+     - Statement
+   * - m09
+     - ``sfh_spc_decide.v`` line 516
+     - Issue of a scan row at the scan pointer whose symbol is replayable (restoring below ``C``).
+   * - m10
+     - ``sfh_spc_decide.v`` line 521
+     - Chain emptied when that scan row is both head and tail.
+   * - m11
+     - ``sfh_spc_decide.v`` line 539
+     - A walk row step frees its context when the symbol is no longer lagging.
+   * - m13
+     - ``sfh_spc_walk.v`` line 327
+     - Reset value of ``clast_seq_q``, the last built row of a walk context.
+   * - m25
+     - ``sfh_spc_mirror.v`` line 104
+     - Start value of the search for the oldest open gap.
+
+The results in the table below were obtained before the split. The rows have not been run on the split controller (the tree of commit 79060f6), because the ``unit-spc`` bench did not finish building on the shared machine in the time available. The first run of ``make mutants-ci`` on that tree gives their results.
 
 The rows of the unit benches were run on the RTL of commit cc993a7 with the benches and runner of commit 958b915, on a build machine shared with other jobs (a load average near 30 on 8 cores, with all memory in use). ``make mutants-ci MUTANTS_CI_JOBS=2 MUTANTS_CI_BUILD_JOBS=2`` ran the unmutated benches and every row. On the unmutated tree it passed ``fv/random:101``, ``spc/gap_in_order:2`` and ``spc/walk_live:4``, and reported ``spc/random_a:101`` as not run at the wall-clock limit of 300 s, so that m10, m13 and m25 were not run by the target. These three rows were then run from the same tree with ``dv/mutants/run.sh m10 m13 m25`` and ``MUTANT_UNIT_LIMIT=900``, after the unmutated bench had passed ``random_a:101`` with the same binary in 892 s.
 
@@ -138,7 +167,7 @@ The rows of the unit benches were run on the RTL of commit cc993a7 with the benc
    * - m09
      - spc
      - SURVIVED
-     - Open. The nearest line that reads ``issue = 1'b1;`` is now line 756, and ``gap_in_order:2`` passes with the same 840 records and 8 walks as the unmutated tree. The row was killed on commit 439b0ac, where the nearest copy of the line was line 761. It needs a test that reaches the branch the fault now sits in.
+     - The fault was applied to line 756, the copy of ``issue = 1'b1;`` nearest the drawn line number, which sits in another branch, and ``gap_in_order:2`` passed with the same 840 records and 8 walks as the unmutated tree. The row was killed on commit 439b0ac, where the fault sat on the drawn statement. The row now names that statement again and no longer takes the nearest copy.
    * - m10
      - spc
      - KILLED
@@ -154,7 +183,7 @@ The rows of the unit benches were run on the RTL of commit cc993a7 with the benc
    * - m13
      - spc
      - SURVIVED
-     - Open. ``random_a:101`` passes with the same 9,009 records and 61 walks as the unmutated tree. No reason why the changed clear value of ``clast_seq_q`` could never be read has been worked out, and no ``eqy`` proof was tried.
+     - ``random_a:101`` passes with the same 9,009 records and 61 walks as the unmutated tree. On the split controller ``clast_seq_q`` of a context is read only while its ``cbuilt_q`` bit is set (``rp_last_seq`` for a ``SYM_COMMIT`` of a built walk, and the low bound of running walks), and the write that sets ``cbuilt_q`` also loads ``clast_seq_q``, so the reset value is never read. ``eqy`` on ``sfh_spc_walk`` does not prove it, because it matches ``clast_seq_q`` in both trees and finds the four partitions of that register different. The row is listed in ``dv/mutants/known_survivors.txt``.
    * - m25
      - spc
      - NOT-RUN
@@ -197,6 +226,8 @@ The times below were measured on the same loaded machine, so they show the order
      - cut_through, gap_in_order, gap_reverse_partial, walk_live, dr02_reverse_fill, dr06_bad_append, dr08_gap_in_walk, lost_gap and random_a passed with the record counts of the runs before the change. The other runs had not finished when this table was written.
    * - ``make mutants-ci MUTANTS_CI_JOBS=2 MUTANTS_CI_BUILD_JOBS=2``
      - 3,427 s
+   * - Unmutated ``unit-spc`` build of ``make mutants-ci`` with the ordinary optimisation (commit 79060f6), empty cache, load average near 30 with all memory in use
+     - Verilator took about 4 minutes, and 47 of the 124 generated files were compiled in the following 35 minutes, when the build was stopped. Its objects stay in ``ccache``.
 
 Top-level rows
 --------------
@@ -321,7 +352,7 @@ The first run used a wall-clock limit of 240 s, which ended m03 before its watch
 Open survivors
 --------------
 
-The survivors below are open. None of them has a new test or an ``eqy`` proof yet, and none was run again on this commit, so the top-level group ``run_checks_test`` planned for their tests does not exist yet. The equivalence notes of m02, m06, m17 and m20 are reasoning only and need an ``equivalent:`` note with a passing proof, or a waiver, before ``make mutants`` can pass.
+The survivors below are open. None of them has a new test or an ``eqy`` proof yet, and none was run again after commit f3e2b4f. No top-level test has been written for them. The equivalence notes of m02, m06, m17 and m20 are reasoning only and need an ``equivalent:`` note with a passing proof, or a waiver, before ``make mutants`` can pass.
 
 .. list-table::
    :header-rows: 1
@@ -347,10 +378,10 @@ The unit-bench survivors of commit cc993a7 are open as well.
    * - Row
      - Test needed
    * - m09
-     - A ``unit-spc`` scenario in which the fault now on line 756 of ``sfh_spc.v`` changes a record. Which part of the interface that line serves has not been worked out.
+     - A run of ``gap_in_order:2`` with the fault on the drawn statement (line 516 of ``sfh_spc_decide.v``). No new test is needed unless that run survives.
    * - m13
-     - A ``unit-spc`` scenario in which the cleared last sequence number of a chain is read before it is written again, or an ``eqy`` proof that it never is.
-m22 needs no new test, because ``late_fill`` compares the lost interval that the count sets. Its table entry names ``gap_fill`` and is left for the architect to change.
+     - A proof that the reset value of ``clast_seq_q`` is never read, which needs the invariant that a set ``cbuilt_q`` bit implies a loaded ``clast_seq_q`` (a sequential proof such as ``mcy`` or ``sby`` with that invariant, rather than the partitioned ``eqy`` comparison). No test can kill it if the reasoning above holds.
+The test column of m22 names ``late_fill:26``, because ``late_fill`` compares the lost interval that the count sets and ``gap_fill`` loses no entry. The row has not been run against ``late_fill`` yet, so it stays open until that run kills it.
 
 Waivers
 =======
