@@ -347,6 +347,20 @@ main() {
   done
   echo "$killed killed, $equivalent proved equivalent, $survived survived, $notrun not run"
 
+  # every line of the list names a table row and gives a reason
+  if [ ! -f "$known_list" ]; then
+    echo "mutants: $known_list not found"
+    failing=$((failing + 1))
+  else
+    while read -r listed reason; do
+      case $listed in ''|'#'*) continue ;; esac
+      if [ -z "$(rows | awk -F '\t' -v id="$listed" '$1 == id')" ] || [ -z "$reason" ]; then
+        echo "mutants: $(basename "$known_list") line for $listed names no table row or gives no reason"
+        failing=$((failing + 1))
+      fi
+    done <"$known_list"
+  fi
+
   # a survivor must be waived or listed, a listed row that is killed leaves the list, and a row
   # that did not run is never a pass
   if [ $check -eq 1 ] && [ $failing -gt 0 ]; then
