@@ -152,7 +152,9 @@ The speculation controller has since been split into several files, and the ``sp
      - ``sfh_spc_mirror.v`` line 104
      - Start value of the search for the oldest open gap.
 
-The results in the table below were obtained before the split. The rows have not been run on the split controller (the tree of commit 79060f6), because the ``unit-spc`` bench did not finish building on the shared machine in the time available. The first run of ``make mutants-ci`` on that tree gives their results.
+The ``fv`` rows were run on the RTL of commit 79060f6 with the runner of commit e924569, through ``dv/mutants/run.sh -c -j 2 -b fv all``. The unmutated bench passed ``random:101`` (20,000 items, 19,151 records). m27 was killed by ``random:101`` at cycle 4,166, with a record value off in the low bits (``00004e2c4a19`` seen, ``00004e2b4a1a`` expected), and m28 survived and is waived. The run took 1,354 s with a load average between 14 and 36 on 8 cores, most of it in the unmutated build, whose objects were not yet in ``ccache`` under the relative paths.
+
+The ``spc`` results in the table below were obtained before the split. The rows have not been run on the split controller (the tree of commit 79060f6), because the ``unit-spc`` bench did not finish building on the shared machine in the time available. The first run of ``make mutants-ci`` on that tree gives their results.
 
 The rows of the unit benches were run on the RTL of commit cc993a7 with the benches and runner of commit 958b915, on a build machine shared with other jobs (a load average near 30 on 8 cores, with all memory in use). ``make mutants-ci MUTANTS_CI_JOBS=2 MUTANTS_CI_BUILD_JOBS=2`` ran the unmutated benches and every row. On the unmutated tree it passed ``fv/random:101``, ``spc/gap_in_order:2`` and ``spc/walk_live:4``, and reported ``spc/random_a:101`` as not run at the wall-clock limit of 300 s, so that m10, m13 and m25 were not run by the target. These three rows were then run from the same tree with ``dv/mutants/run.sh m10 m13 m25`` and ``MUTANT_UNIT_LIMIT=900``, after the unmutated bench had passed ``random_a:101`` with the same binary in 892 s.
 
