@@ -383,6 +383,7 @@ The unit-bench survivors of commit cc993a7 are open as well.
      - A run of ``gap_in_order:2`` with the fault on the drawn statement (line 516 of ``sfh_spc_decide.v``). No new test is needed unless that run survives.
    * - m13
      - A proof that the reset value of ``clast_seq_q`` is never read, which needs the invariant that a set ``cbuilt_q`` bit implies a loaded ``clast_seq_q`` (a sequential proof such as ``mcy`` or ``sby`` with that invariant, rather than the partitioned ``eqy`` comparison). No test can kill it if the reasoning above holds.
+
 The test column of m22 names ``late_fill:26``, because ``late_fill`` compares the lost interval that the count sets and ``gap_fill`` loses no entry. The row has not been run against ``late_fill`` yet, so it stays open until that run kills it.
 
 Waivers
