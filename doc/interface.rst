@@ -336,7 +336,7 @@ A field descriptor gives an enable bit, a byte offset in the body (0 to 63) and 
      - Size, or the bid size of a snapshot record. Low 32 bits, unsigned.
    * - 3
      - time
-     - Exchange timestamp. The tick is bits ``TS_SHIFT + 31`` to ``TS_SHIFT`` of the 64-bit value.
+     - Exchange timestamp, 64 bits. The tick is this value shifted right by ``TS_SHIFT``, with zeros shifted in.
    * - 4
      - side
      - For action ``SIDE``, a value (zero-extended) equal to the bid-side code means a bid update, anything else an ask update.
@@ -383,7 +383,7 @@ After the type table and the locator lookup every message is carried as the norm
      - 32
      - size, or bid size of a snapshot record
    * - tick
-     - 32
+     - 64
      - timestamp tick
    * - ask price, ask size
      - 32 each
@@ -403,7 +403,7 @@ A message logged in the replay buffer is stored at slot ``sequence mod 8192`` as
      - Meaning
    * - 31:0
      - tick
-     - timestamp tick
+     - timestamp tick bits 31:0
    * - 63:32
      - size
      - size
@@ -439,7 +439,7 @@ The host places each locator and may move entries between their candidate places
 Fair value
 ==========
 
-Each symbol has a state of bid price, bid size, ask price, ask size (32 bits each, unsigned), a fair value ``fv`` (48 bits, unsigned, 16 fraction bits), the last tick, the applied point (the sequence number of the last message applied) and valid bits for ``fv`` and the tick. After the reset sweep every field is zero and both valid bits are clear.
+Each symbol has a state of bid price, bid size, ask price, ask size (32 bits each, unsigned), a fair value ``fv`` (48 bits, unsigned, 16 fraction bits), the last tick (64 bits), the applied point (the sequence number of the last message applied) and valid bits for ``fv`` and the tick. After the reset sweep every field is zero and both valid bits are clear.
 
 The arithmetic below is exact. ``>>`` truncates toward minus infinity, and all products are exact.
 
@@ -462,12 +462,14 @@ With bid ``b``, ask ``a``, bid size ``qb`` and ask size ``qa``:
 Decay
 -----
 
-If the tick is valid, ``dt = (tick - last_tick) mod 2^32``. The decay factor is zero if the tick is not valid or ``dt >= 2^30``, and otherwise
+If the tick is valid, ``dt = (tick - last_tick) mod 2^64``. The decay factor is zero if the tick is not valid or ``dt >= 2^30``, and otherwise
 
 * ``a01 = (E0[dt[9:0]] * E1[dt[19:10]] + 2^23) >> 24``,
 * ``alpha = (a01 * E2[dt[29:20]] + 2^23) >> 24``,
 
 where ``E0``, ``E1`` and ``E2`` are the host-loaded exp tables of 25-bit entries (value ``2^24`` is 1.0). A host computes ``Ej[n] = round(2^24 * exp(-n * 2^(10j) / tau))``. Entries above ``2^24`` are out of range, and a decay factor above ``2^24`` is taken as ``2^24``.
+
+The tick and the last tick are 64 bits wide, so a symbol that has been quiet for ``2^30`` ticks or more always gets a decay factor of zero, however long the quiet spell.
 
 Update
 ------
@@ -772,7 +774,7 @@ Registers are 32 bits wide. Reads of undefined bits return zero, writes to read-
      - ``TS_SHIFT``
      - RW
      - 0
-     - Timestamp shift for the tick, 0 to 32.
+     - Timestamp shift for the tick, 0 to 63.
    * - 0x0054
      - ``TYPE_OFF``
      - RW
