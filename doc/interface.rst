@@ -11,6 +11,8 @@ Clock and reset
 
 The block has one clock, ``clk``, at 390.625 MHz, and one active-low asynchronous reset, ``rst_n``. The reset is released through a two-stage synchronizer, so the block leaves reset two rising edges after ``rst_n`` rises. There is one clock domain, so a reset always resets the whole block. No port accepts a transfer while the block is in reset or while the reset sweep runs (see `Reset and sweep`_).
 
+The APB port holds ``pready`` low while the block is in reset and in the first cycle after it leaves reset, and nothing is read or written in that time. From the second cycle on, ``pready`` follows the rules under `Registers`_. A transfer whose access phase starts in reset or in the first cycle waits and completes in the second cycle, with the read data, the error response and the write effect of that cycle. A transfer whose setup phase is in the first cycle completes in the second cycle without a wait state. Counting the rising edges of ``clk`` at which ``rst_n`` is high from 1, the block leaves reset at edge 2, ``pready`` is first high after edge 3, and the earliest transfer completes at edge 4.
+
 Ports
 =====
 
@@ -699,7 +701,7 @@ Let K be the longest run of cycles in which ``m_gap_tvalid`` is high and ``m_gap
 Registers
 =========
 
-Registers are 32 bits wide. Reads of undefined bits return zero, writes to read-only registers are ignored, and an access to an unmapped address completes with ``pslverr``. Register accesses complete without wait states. A table write is taken into a one-entry buffer and completes within 64 cycles, because exp table and band writes wait for an empty slot to cross the fair-value pipeline. A second table write while one is pending waits with ``pready`` low.
+Registers are 32 bits wide. Reads of undefined bits return zero, writes to read-only registers are ignored, and an access to an unmapped address completes with ``pslverr``. Register accesses complete without wait states, except around reset (see `Clock and reset`_). A table write is taken into a one-entry buffer and completes within 64 cycles, because exp table and band writes wait for an empty slot to cross the fair-value pipeline. A second table write while one is pending waits with ``pready`` low.
 
 .. list-table::
    :header-rows: 1

@@ -121,9 +121,18 @@ module sfh_out_chk (
   apb_error_only_when_ready :
   assert property (psel && penable && pslverr |-> pready);
 
-  // only a table write may wait, so a read always completes at once
+  // only a table write may wait, so a read completes at once except in the first cycle out of reset
   apb_read_no_wait :
-  assert property (psel && penable && !pwrite |-> pready);
+  assert property (psel && penable && !pwrite && $past(rst_n) |-> pready);
+
+  apb_wait_after_reset :
+  assert property (!$past(rst_n) |-> !pready);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      apb_wait_in_reset : assert (!pready);
+    end
+  end
 
   // record stream
   rec_hold_while_stalled :

@@ -158,6 +158,7 @@ module sfh_out_regs (
 
   reg [SFH_APB_DATA_W-1:0] rd_data_q;
   reg err_q;
+  reg alive_q;
 
   // byte lanes below a word carry no meaning
   wire unused_byte_lane = &{1'b0, paddr[1:0]};
@@ -263,20 +264,30 @@ module sfh_out_regs (
   wire tbl_hit = loc_cmd || in_exp || in_band;
   wire access = psel && penable;
   wire tbl_wait = access && pwrite && tbl_hit && !err_q && tbl_busy_q;
-  wire wr_en = access && pwrite && !err_q && !tbl_wait;
+  wire wr_en = alive_q && access && pwrite && !err_q && !tbl_wait;
   wire tbl_accept = wr_en && tbl_hit;
   wire tbl_done = (tbl_kind_q == TBL_LOC) ? loc_wr_done :
       (tbl_kind_q == TBL_EXP) ? exp_wr_done : band_wr_done;
 
-  assign pready  = !tbl_wait;
+  assign pready  = alive_q && !tbl_wait;
   assign pslverr = err_q;
   assign prdata  = rd_data_q;
+
+  // pready stays low in reset and in the first cycle after it, and a transfer
+  // held there is decoded again in that first cycle
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alive_q <= 1'b0;
+    end else begin
+      alive_q <= 1'b1;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_data_q <= {SFH_APB_DATA_W{1'b0}};
       err_q     <= 1'b0;
-    end else if (psel && !penable) begin
+    end else if (psel && (!penable || !alive_q)) begin
       rd_data_q <= pwrite ? {SFH_APB_DATA_W{1'b0}} : rd_mux;
       err_q     <= !map_hit || (pwrite && (pstrb != STRB_ALL));
     end
