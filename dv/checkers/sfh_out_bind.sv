@@ -66,7 +66,7 @@ bind sfh_out sfh_out_chk u_chk (
     .walk_load_word(u_gate.u_walk.load_word),
     .walk_group_any(u_gate.u_walk.group_any_q),
     .walk_todo(u_gate.u_walk.todo_q),
-    .walk_pending(u_gate.u_walk.pending_q),
+    .walk_pending(u_gate.u_walk.pending_next),
     .walk_set(u_gate.u_walk.set_valid),
     .walk_set_sym(u_gate.u_walk.set_sym),
     .walk_pick_valid(u_gate.u_walk.pick_valid_s1),

@@ -46,7 +46,12 @@ module sfh_out_walk (
   reg [GROUP_BITS-1:0] next_group_q;
   reg [GROUP_W-1:0] word_q;
   reg [GROUP_BITS-1:0] word_group_q;
+  reg word_fresh_q;
   reg [SHARE_W-1:0] since_pick_q;
+  reg set_valid_q;
+  reg [SFH_SYM_W-1:0] set_sym_q;
+  reg clear_valid_q;
+  reg [SFH_SYM_W-1:0] clear_sym_q;
 
   reg [SFH_NUM_SYMBOLS-1:0] pending_next;
   reg [SFH_NUM_SYMBOLS-1:0] todo_next;
@@ -68,21 +73,31 @@ module sfh_out_walk (
     end
   endfunction
 
-  // pick from the loaded group word, one bit per cycle
+  function [NUM_GROUPS-1:0] group_bit;
+    input [GROUP_BITS-1:0] group;
+    begin
+      group_bit = {{(NUM_GROUPS - 1) {1'b0}}, 1'b1} << group;
+    end
+  endfunction
+
+  // pick from the loaded word, one bit per cycle
   wire word_any = |word_q;
   wire [GROUP_BITS-1:0] word_bit = first_set(word_q);
+  wire [GROUP_W-1:0] word_after = word_q & (word_q - 1'b1);
+  wire word_last = (word_after == {GROUP_W{1'b0}});
   wire share_due = (since_pick_q == SHARE_LAST);
   wire pick = walk_enable && word_any && (gate_idle || share_due);
-  wire [GROUP_W-1:0] word_rest = pick ? (word_q & (word_q - 1'b1)) : word_q;
+  wire word_done = !word_any || (word_last && pick);
 
-  // load the next group when the word runs out, and clear its todo bits
-  wire load = next_valid_q && (word_rest == {GROUP_W{1'b0}});
+  // load the chosen group when the word runs out
+  wire load = next_valid_q && word_done;
   wire [GROUP_W-1:0] load_word = todo_q[next_group_q*GROUP_W+:GROUP_W];
 
-  // round-robin group choice after the last chosen group, from registered summaries
-  wire [NUM_GROUPS-1:0] held_mask =
-      next_valid_q ? ({{(NUM_GROUPS - 1) {1'b0}}, 1'b1} << next_group_q) : {NUM_GROUPS{1'b0}};
-  wire [NUM_GROUPS-1:0] eligible = group_any_q & ~held_mask;
+  // round-robin group choice after the last chosen group, from registered summaries; the group
+  // loaded in the previous cycle still shows its bits until its clear lands
+  wire [NUM_GROUPS-1:0] held_mask = next_valid_q ? group_bit(next_group_q) : {NUM_GROUPS{1'b0}};
+  wire [NUM_GROUPS-1:0] clearing_mask = word_fresh_q ? group_bit(word_group_q) : {NUM_GROUPS{1'b0}};
+  wire [NUM_GROUPS-1:0] eligible = group_any_q & ~held_mask & ~clearing_mask;
   wire [NUM_GROUPS-1:0] above_mask = ~({NUM_GROUPS{1'b1}} >> ~next_group_q);
   wire [NUM_GROUPS-1:0] eligible_above = eligible & above_mask;
   wire [GROUP_BITS-1:0] first_above = first_set(eligible_above);
@@ -90,30 +105,35 @@ module sfh_out_walk (
   wire [GROUP_BITS-1:0] choose_group = (|eligible_above) ? first_above : first_any;
   wire choose = (!next_valid_q || load) && (|eligible);
 
-  // pending lookup one stage ahead of its use, with the set or clear of that cycle forwarded
-  wire lookup_set = set_valid && (set_sym == lookup_sym);
-  wire lookup_clear = clear_valid && (clear_sym == lookup_sym);
-  wire lookup_next = lookup_set || (!lookup_clear && pending_q[lookup_sym]);
-
-  // a set and a clear of one symbol in one cycle leave it pending
+  // set and clear land one cycle after they are made; a set and a clear of one symbol in one
+  // cycle leave it pending
   always @(*) begin
     pending_next = pending_q;
-    if (clear_valid) begin
-      pending_next[clear_sym] = 1'b0;
+    if (clear_valid_q) begin
+      pending_next[clear_sym_q] = 1'b0;
     end
-    if (set_valid) begin
-      pending_next[set_sym] = 1'b1;
+    if (set_valid_q) begin
+      pending_next[set_sym_q] = 1'b1;
     end
   end
 
+  // pending lookup one stage ahead of its use, with the sets and clears not yet landed forwarded
+  wire lookup_set = set_valid && (set_sym == lookup_sym);
+  wire lookup_clear = clear_valid && (clear_sym == lookup_sym);
+  wire lookup_set_q = set_valid_q && (set_sym_q == lookup_sym);
+  wire lookup_clear_q = clear_valid_q && (clear_sym_q == lookup_sym);
+  wire lookup_stored = lookup_set_q || (!lookup_clear_q && pending_q[lookup_sym]);
+  wire lookup_next = lookup_set || (!lookup_clear && lookup_stored);
+
+  // the loaded bits leave the walk bits one cycle after the load, taken from the word register
   integer g;
   always @(*) begin
     todo_next = todo_q;
-    if (load) begin
-      todo_next[next_group_q*GROUP_W+:GROUP_W] = {GROUP_W{1'b0}};
+    if (word_fresh_q) begin
+      todo_next[word_group_q*GROUP_W+:GROUP_W] = todo_q[word_group_q*GROUP_W+:GROUP_W] & ~word_q;
     end
     if (refresh) begin
-      todo_next = todo_next | pending_q;
+      todo_next = todo_next | pending_next;
     end
     for (g = 0; g < NUM_GROUPS; g = g + 1) begin
       group_any_next[g] = |todo_next[g*GROUP_W+:GROUP_W];
@@ -129,7 +149,12 @@ module sfh_out_walk (
       next_group_q <= {GROUP_BITS{1'b0}};
       word_q <= {GROUP_W{1'b0}};
       word_group_q <= {GROUP_BITS{1'b0}};
+      word_fresh_q <= 1'b0;
       since_pick_q <= {SHARE_W{1'b0}};
+      set_valid_q <= 1'b0;
+      set_sym_q <= {SFH_SYM_W{1'b0}};
+      clear_valid_q <= 1'b0;
+      clear_sym_q <= {SFH_SYM_W{1'b0}};
       pick_valid_s1 <= 1'b0;
       pick_sym_s1 <= {SFH_SYM_W{1'b0}};
       lookup_pending_s1 <= 1'b0;
@@ -137,6 +162,10 @@ module sfh_out_walk (
       pending_q <= pending_next;
       todo_q <= todo_next;
       group_any_q <= group_any_next;
+      set_valid_q <= set_valid;
+      set_sym_q <= set_sym;
+      clear_valid_q <= clear_valid;
+      clear_sym_q <= clear_sym;
 
       if (choose) begin
         next_valid_q <= 1'b1;
@@ -145,11 +174,12 @@ module sfh_out_walk (
         next_valid_q <= 1'b0;
       end
 
+      word_fresh_q <= load;
       if (load) begin
         word_q <= load_word;
         word_group_q <= next_group_q;
-      end else begin
-        word_q <= word_rest;
+      end else if (pick) begin
+        word_q <= word_after;
       end
 
       if (pick) begin
