@@ -164,7 +164,7 @@ Pending walk
 
 A walk sets the walk bit of every pending symbol. It is started by a ``COMMIT``, ``SYM_COMMIT`` or ``RESTORE`` entry at G2, and when ``gap_active`` has stayed low for 32 cycles. The delay lets the records issued before the gap closed reach the table, so a flipped symbol is evaluated against its final speculative value. Walk bits are picked while ``CTRL.HEDGE_EN`` is set, the gap has been closed for 32 cycles and the sweep is over.
 
-The 4,096 walk bits form 64 groups of 64. The pick is spread over three registered steps so that no cycle works on all 4,096 bits at once.
+The 4,096 walk bits form 64 groups of 64. The pick is spread over registered steps so that no logic works on more than one group of 64 bits, or on the 64 group summaries, in one cycle. The only wide structures are the 64-way group read of the load step and the 4,096-way pending-bit read of G1, which are plain multiplexers on flop outputs.
 
 .. list-table::
    :header-rows: 1
@@ -175,9 +175,11 @@ The 4,096 walk bits form 64 groups of 64. The pick is spread over three register
    * - summary
      - One register per group holds the OR of its walk bits. It is computed from the next value of the walk bits, so it is always exact.
    * - choose
-     - The next group is chosen round-robin from the summaries, starting after the last chosen group, and registered. The group that waits to be loaded is masked out.
+     - The next group is chosen round-robin from the summaries, starting after the last chosen group, and registered. The group that waits to be loaded and the group loaded in the previous cycle are masked out.
    * - load
-     - When the group word runs out, the chosen group's 64 walk bits move into the word register and are cleared. A new group is chosen in the same cycle, so a load follows the last pick of a word without a gap.
+     - When the word register runs out, the chosen group's 64 walk bits move into it. Whether the word runs out is decided from the word register alone, with the pick of the cycle applied last. A new group is chosen in the same cycle, so a load follows the last pick of a word without a gap.
+   * - clear
+     - One cycle after a load, the bits of the word register, which still holds the loaded word, are cleared from the group's walk bits. Bits set by a walk in between stay, so their group is chosen again later.
    * - pick
      - The lowest bit of the word register is cleared and its symbol registered (W0).
 
@@ -198,7 +200,7 @@ The picked symbol then goes through the clean query.
 
 A pick is made in every cycle in which the queue head cannot issue. In addition, when 15 cycles have passed without a pick, the next cycle picks whether or not the head is ready, so a walk advances by at least one symbol every 16 cycles. A clean symbol then takes one G0 slot from the queue, so pending decisions take at most one slot in 16 while the queue is busy. A symbol that is not clean takes no slot, keeps its pending bit and waits for the next walk.
 
-The pending bit for G2 is read at G1 and registered, with the set or clear made at G2 in the same cycle forwarded, so the 4,096-bit read is not in the G2 decision path.
+A set or clear of a pending bit made at G2 is registered and lands in the pending bits one cycle later, so the decode over 4,096 bits starts from flops and not from the G2 decision. A walk started in that cycle takes the registered set or clear into account. The pending bit for G2 is read at G1 and registered, with the registered set or clear and the one made at G2 in the same cycle forwarded, so the 4,096-bit read is not in the G2 decision path.
 
 Pending bound
 -------------
@@ -240,7 +242,7 @@ Hazards
 Registers
 =========
 
-The decode, the read data and ``pslverr`` are registered in the setup phase, and writes take effect in the access phase. ``pslverr`` is returned for an unmapped address and for a write with ``pstrb`` other than ``4'hF``, and such a write has no effect. ``LOC_CMD``, ``EXP*`` and ``BAND`` writes go into a one-entry buffer that also captures ``LOC_KEY``, ``LOC_DATA`` and ``LOC_INDEX``, so those registers can be written again while the command is pending. A table write that finds the buffer busy is held with ``pready`` low. The buffer issues nothing before ``sweep_done``, and it frees on ``loc_wr_done``, ``exp_wr_done`` or the band insertion. ``LOC_CMD`` starts a write only when bit 0 of the written value is set.
+The decode, the read data and ``pslverr`` are registered in the setup phase, and writes take effect in the access phase. A flop set in the first cycle after reset holds ``pready`` low until then. While it is clear, a selected transfer is decoded in every cycle whatever ``penable`` is, and nothing is written, so a transfer held across reset completes with the decode of the first cycle. ``pslverr`` is returned for an unmapped address and for a write with ``pstrb`` other than ``4'hF``, and such a write has no effect. ``LOC_CMD``, ``EXP*`` and ``BAND`` writes go into a one-entry buffer that also captures ``LOC_KEY``, ``LOC_DATA`` and ``LOC_INDEX``, so those registers can be written again while the command is pending. A table write that finds the buffer busy is held with ``pready`` low. The buffer issues nothing before ``sweep_done``, and it frees on ``loc_wr_done``, ``exp_wr_done`` or the band insertion. ``LOC_CMD`` starts a write only when bit 0 of the written value is set.
 
 ``IRQ_STATUS`` bits are set by the events below and cleared by writing 1. A set and a clear in the same cycle leave the bit set. ``irq`` is the OR of ``IRQ_STATUS`` and ``IRQ_ENABLE``.
 
