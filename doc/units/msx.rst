@@ -96,6 +96,8 @@ Extraction pipeline
 
 An item is valid in the fourth cycle after the word holding a message's last byte is taken, which meets the budget of 4 cycles. The type entry is registered in stage 2, so a message uses the entry as it was when its type byte was looked up.
 
+The tick is the 64-bit time field shifted right by ``TS_SHIFT`` in the output stage and is carried whole in the item.
+
 The sequence number is ``frm_first_seq`` plus the index, or ``frm_first_seq`` alone for class ``SNAP``. The 64-bit add is split into the low half in stage 2 and the carry into the high half in the output stage.
 
 The action is resolved in the order below, and the first rule that applies gives it.

@@ -1083,7 +1083,7 @@ module sfh_tb;
         SFH_ROW_TAG_LSB
     };
     int unsigned width[7] = '{
-        SFH_TICK_W,
+        SFH_ROW_TICK_W,
         SFH_QTY_W,
         SFH_PRICE_W,
         SFH_ACTION_W,

@@ -11,6 +11,7 @@ module sfh_fv (
     fvi_price,
     fvi_size,
     fvi_tick,
+    fvi_tick_low,
     fvi_ask_price,
     fvi_ask_size,
     fvi_kind,
@@ -45,6 +46,7 @@ module sfh_fv (
   input wire [SFH_PRICE_W-1:0] fvi_price;
   input wire [SFH_QTY_W-1:0] fvi_size;
   input wire [SFH_TICK_W-1:0] fvi_tick;
+  input wire fvi_tick_low;
   input wire [SFH_PRICE_W-1:0] fvi_ask_price;
   input wire [SFH_QTY_W-1:0] fvi_ask_size;
   input wire [SFH_RK_W-1:0] fvi_kind;
@@ -81,6 +83,8 @@ module sfh_fv (
   localparam integer WRITE_STAGE = 18;
   localparam integer RETIRE_STAGE = 19;
   localparam integer DIST_W = 5;
+  localparam integer TICK_LOW_W = SFH_ROW_TICK_W;
+  localparam integer TICK_HIGH_W = SFH_TICK_W - SFH_ROW_TICK_W;
   localparam integer MARK_W = SFH_FV_W - SFH_PRICE_W;
   localparam integer KNOWN_STAGE = WRITE_STAGE - 1;
   localparam integer GRAB_STAGE_S2 = WRITE_STAGE - 2;
@@ -202,6 +206,7 @@ module sfh_fv (
   reg [ SFH_PRICE_W-1:0] price_s1;
   reg [   SFH_QTY_W-1:0] size_s1;
   reg [  SFH_TICK_W-1:0] tick_s1;
+  reg                    tick_low_s1;
   reg [ SFH_PRICE_W-1:0] ask_price_s1;
   reg [   SFH_QTY_W-1:0] ask_size_s1;
   reg                    near_s1;
@@ -217,6 +222,7 @@ module sfh_fv (
     price_s1     <= fvi_price;
     size_s1      <= fvi_size;
     tick_s1      <= fvi_tick;
+    tick_low_s1  <= fvi_tick_low;
     ask_price_s1 <= fvi_ask_price;
     ask_size_s1  <= fvi_ask_size;
     near_s1      <= hit[1];
@@ -247,6 +253,7 @@ module sfh_fv (
   reg [SFH_PRICE_W-1:0] price_s2;
   reg [SFH_QTY_W-1:0] size_s2;
   reg [SFH_TICK_W-1:0] tick_s2;
+  reg tick_low_s2;
   reg [SFH_PRICE_W-1:0] ask_price_s2;
   reg [SFH_QTY_W-1:0] ask_size_s2;
   reg near_s2;
@@ -258,6 +265,7 @@ module sfh_fv (
     price_s2      <= price_s1;
     size_s2       <= size_s1;
     tick_s2       <= tick_s1;
+    tick_low_s2   <= tick_low_s1;
     ask_price_s2  <= ask_price_s1;
     ask_size_s2   <= ask_size_s1;
     near_s2       <= near_s1;
@@ -273,7 +281,9 @@ module sfh_fv (
   wire [SFH_QTY_W-1:0] old_bid_size = old_state[SFH_SST_BID_SZ_LSB+:SFH_QTY_W];
   wire [SFH_PRICE_W-1:0] old_ask_price = old_state[SFH_SST_ASK_PX_LSB+:SFH_PRICE_W];
   wire [SFH_QTY_W-1:0] old_ask_size = old_state[SFH_SST_ASK_SZ_LSB+:SFH_QTY_W];
-  wire [SFH_TICK_W-1:0] old_tick = old_state[SFH_SST_TICK_LSB+:SFH_TICK_W];
+  wire [TICK_LOW_W-1:0] old_tick_low = old_state[SFH_SST_TICK_LSB+:TICK_LOW_W];
+  wire [TICK_HIGH_W-1:0] old_tick_high = old_state[SFH_SST_TICK_HIGH_LSB+:TICK_HIGH_W];
+  wire [SFH_TICK_W-1:0] old_tick = {old_tick_high, old_tick_low};
   wire [SFH_SEQ_W-1:0] old_applied = old_state[SFH_SST_APPLIED_LSB+:SFH_SEQ_W];
   wire old_fv_valid = old_state[SFH_SST_FV_VALID_BIT];
   wire old_tick_valid = old_state[SFH_SST_TICK_VALID_BIT];
@@ -300,6 +310,13 @@ module sfh_fv (
   wire observes = book_obs || trade;
   wire snap_mp = is_snap && two_sided;
 
+  // a replayed row keeps only the low tick bits, the high bits are taken as the nearest at or after the last tick
+  wire [TICK_LOW_W-1:0] row_tick_low = tick_s2[TICK_LOW_W-1:0];
+  wire [TICK_HIGH_W-1:0] row_tick_high = old_tick_high + {{(TICK_HIGH_W - 1) {1'b0}},
+                                                          (row_tick_low < old_tick_low)};
+  wire [SFH_TICK_W-1:0] item_tick = tick_low_s2 ? {row_tick_high, row_tick_low} : tick_s2;
+  wire [SFH_TICK_W-1:0] new_tick = (is_snap || observes) ? item_tick : old_tick;
+
   wire [SFH_STATE_W-1:0] new_state;
 
   assign new_state[SFH_SST_BID_PX_LSB+:SFH_PRICE_W] = new_bid_price;
@@ -307,7 +324,8 @@ module sfh_fv (
   assign new_state[SFH_SST_ASK_PX_LSB+:SFH_PRICE_W] = new_ask_price;
   assign new_state[SFH_SST_ASK_SZ_LSB+:SFH_QTY_W] = new_ask_size;
   assign new_state[SFH_SST_FV_LSB+:SFH_FV_W] = {SFH_FV_W{1'b0}};
-  assign new_state[SFH_SST_TICK_LSB+:SFH_TICK_W] = (is_snap || observes) ? tick_s2 : old_tick;
+  assign new_state[SFH_SST_TICK_LSB+:TICK_LOW_W] = new_tick[TICK_LOW_W-1:0];
+  assign new_state[SFH_SST_TICK_HIGH_LSB+:TICK_HIGH_W] = new_tick[SFH_TICK_W-1:TICK_LOW_W];
   assign new_state[SFH_SST_APPLIED_LSB+:SFH_SEQ_W] = (is_read || suppress) ? old_applied : seq_s2;
   assign new_state[SFH_SST_FV_VALID_BIT] = is_snap ? snap_mp : (observes || old_fv_valid);
   assign new_state[SFH_SST_TICK_VALID_BIT] = is_snap || observes || old_tick_valid;
@@ -343,7 +361,7 @@ module sfh_fv (
     integer stage;
     mode_s3            <= mode;
     source_s3          <= source;
-    tick_s3            <= tick_s2;
+    tick_s3            <= item_tick;
     last_tick_s3       <= old_tick;
     last_tick_valid_s3 <= old_tick_valid;
     price_s3           <= price_s2;

@@ -44,7 +44,7 @@ localparam integer SFH_SYM_W = 12;
 localparam integer SFH_LOC_W = 32;
 localparam integer SFH_PRICE_W = 32;
 localparam integer SFH_QTY_W = 32;
-localparam integer SFH_TICK_W = 32;
+localparam integer SFH_TICK_W = 64;
 localparam integer SFH_TS_W = 64;
 localparam integer SFH_TYPE_W = 8;
 
@@ -93,6 +93,7 @@ localparam integer SFH_SLOT_W = 13;
 localparam integer SFH_TAG_W = 16;
 localparam integer SFH_ROW_W = 128;
 localparam integer SFH_ROW_TICK_LSB = 0;
+localparam integer SFH_ROW_TICK_W = 32;
 localparam integer SFH_ROW_SIZE_LSB = 32;
 localparam integer SFH_ROW_PRICE_LSB = 64;
 localparam integer SFH_ROW_ACTION_LSB = 96;
@@ -142,7 +143,8 @@ localparam integer SFH_SST_TICK_LSB = 176;
 localparam integer SFH_SST_APPLIED_LSB = 208;
 localparam integer SFH_SST_FV_VALID_BIT = 272;
 localparam integer SFH_SST_TICK_VALID_BIT = 273;
-localparam integer SFH_STATE_W = 274;
+localparam integer SFH_SST_TICK_HIGH_LSB = 274;
+localparam integer SFH_STATE_W = 306;
 
 // message item (units after the arbiter); a marker overlays seq, loc and price
 localparam integer SFH_ITEM_KIND_BIT = 0;
@@ -157,9 +159,9 @@ localparam integer SFH_ITEM_LOC_LSB = 91;
 localparam integer SFH_ITEM_PRICE_LSB = 123;
 localparam integer SFH_ITEM_SIZE_LSB = 155;
 localparam integer SFH_ITEM_TICK_LSB = 187;
-localparam integer SFH_ITEM_ASK_PRICE_LSB = 219;
-localparam integer SFH_ITEM_ASK_SIZE_LSB = 251;
-localparam integer SFH_ITEM_W = 283;
+localparam integer SFH_ITEM_ASK_PRICE_LSB = 251;
+localparam integer SFH_ITEM_ASK_SIZE_LSB = 283;
+localparam integer SFH_ITEM_W = 315;
 localparam integer SFH_ITEM_MARKER_LSB = 27;
 localparam integer SFH_MARKER_W = 128;
 

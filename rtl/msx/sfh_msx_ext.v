@@ -261,7 +261,7 @@ module sfh_msx_ext (
   end
 
   wire unused_bits = &{1'b0, type_ctrl_s2[15:12], type_ctrl_s2[30:24], type_ctrl_s2[7:0],
-                       type_ctrl_s2[31], cond_value[VALUE_W-1:8], tick_shifted[VALUE_W-1:SFH_TICK_W],
+                       type_ctrl_s2[31], cond_value[VALUE_W-1:8],
                        raw_aligned[RAW_W-1:WINDOW_W], field_value[SFH_FIELD_LOC*VALUE_W+32+:32],
                        field_value[SFH_FIELD_PRICE*VALUE_W+32+:32],
                        field_value[SFH_FIELD_SIZE*VALUE_W+32+:32],

@@ -14,6 +14,7 @@ module sfh_spc (
     fvi_price,
     fvi_size,
     fvi_tick,
+    fvi_tick_low,
     fvi_ask_price,
     fvi_ask_size,
     fvi_kind,
@@ -50,6 +51,7 @@ module sfh_spc (
   output reg [SFH_PRICE_W-1:0] fvi_price;
   output reg [SFH_QTY_W-1:0] fvi_size;
   output reg [SFH_TICK_W-1:0] fvi_tick;
+  output reg fvi_tick_low;
   output reg [SFH_PRICE_W-1:0] fvi_ask_price;
   output reg [SFH_QTY_W-1:0] fvi_ask_size;
   output reg [SFH_RK_W-1:0] fvi_kind;
@@ -384,7 +386,7 @@ module sfh_spc (
     s1_noop ? SFH_ACT_NOOP : s1_action,
     s1_price,
     s1_size,
-    s1_tick
+    s1_tick[SFH_ROW_TICK_W-1:0]
   };
 
   sfh_spc_replay u_replay (
@@ -534,6 +536,7 @@ module sfh_spc (
   reg [SFH_PRICE_W-1:0] i_price;
   reg [SFH_QTY_W-1:0] i_size;
   reg [SFH_TICK_W-1:0] i_tick;
+  reg i_tick_low;
   reg [SFH_PRICE_W-1:0] i_ask_price;
   reg [SFH_QTY_W-1:0] i_ask_size;
   reg [SFH_RK_W-1:0] i_kind;
@@ -565,6 +568,7 @@ module sfh_spc (
     i_price = s1_price;
     i_size = s1_size;
     i_tick = s1_tick;
+    i_tick_low = 1'b0;
     i_ask_price = s1_q[SFH_ITEM_ASK_PRICE_LSB+:SFH_PRICE_W];
     i_ask_size = s1_q[SFH_ITEM_ASK_SIZE_LSB+:SFH_QTY_W];
     i_kind = SFH_RK_MSG_COMMITTED;
@@ -799,7 +803,8 @@ module sfh_spc (
       i_action = rp_row[SFH_ROW_ACTION_LSB+:SFH_ACTION_W];
       i_price = rp_row[SFH_ROW_PRICE_LSB+:SFH_PRICE_W];
       i_size = rp_row[SFH_ROW_SIZE_LSB+:SFH_QTY_W];
-      i_tick = rp_row[SFH_ROW_TICK_LSB+:SFH_TICK_W];
+      i_tick = {{(SFH_TICK_W - SFH_ROW_TICK_W) {1'b0}}, rp_row[SFH_ROW_TICK_LSB+:SFH_ROW_TICK_W]};
+      i_tick_low = 1'b1;
       i_ask_price = {SFH_PRICE_W{1'b0}};
       i_ask_size = {SFH_QTY_W{1'b0}};
       i_rd = r_ver;
@@ -1056,6 +1061,7 @@ module sfh_spc (
       fvi_price <= i_price;
       fvi_size <= i_size;
       fvi_tick <= i_tick;
+      fvi_tick_low <= i_tick_low;
       fvi_ask_price <= i_ask_price;
       fvi_ask_size <= i_ask_size;
       fvi_kind <= i_kind;

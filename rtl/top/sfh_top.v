@@ -169,6 +169,7 @@ module sfh_top (
   wire [                                  SFH_PRICE_W-1:0] fvi_price;
   wire [                                    SFH_QTY_W-1:0] fvi_size;
   wire [                                   SFH_TICK_W-1:0] fvi_tick;
+  wire                                                     fvi_tick_low;
   wire [                                  SFH_PRICE_W-1:0] fvi_ask_price;
   wire [                                    SFH_QTY_W-1:0] fvi_ask_size;
   wire [                                     SFH_RK_W-1:0] fvi_kind;
@@ -480,6 +481,7 @@ module sfh_top (
       .fvi_price        (fvi_price),
       .fvi_size         (fvi_size),
       .fvi_tick         (fvi_tick),
+      .fvi_tick_low     (fvi_tick_low),
       .fvi_ask_price    (fvi_ask_price),
       .fvi_ask_size     (fvi_ask_size),
       .fvi_kind         (fvi_kind),
@@ -513,6 +515,7 @@ module sfh_top (
       .fvi_price    (fvi_price),
       .fvi_size     (fvi_size),
       .fvi_tick     (fvi_tick),
+      .fvi_tick_low (fvi_tick_low),
       .fvi_ask_price(fvi_ask_price),
       .fvi_ask_size (fvi_ask_size),
       .fvi_kind     (fvi_kind),

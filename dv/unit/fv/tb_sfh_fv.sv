@@ -20,7 +20,8 @@ module tb_sfh_fv;
   logic [2:0] fvi_action;
   logic [31:0] fvi_price;
   logic [31:0] fvi_size;
-  logic [31:0] fvi_tick;
+  logic [63:0] fvi_tick;
+  logic fvi_tick_low;
   logic [31:0] fvi_ask_price;
   logic [31:0] fvi_ask_size;
   logic [3:0] fvi_kind;
@@ -56,6 +57,7 @@ module tb_sfh_fv;
       .fvi_price    (fvi_price),
       .fvi_size     (fvi_size),
       .fvi_tick     (fvi_tick),
+      .fvi_tick_low (fvi_tick_low),
       .fvi_ask_price(fvi_ask_price),
       .fvi_ask_size (fvi_ask_size),
       .fvi_kind     (fvi_kind),
@@ -214,6 +216,7 @@ module tb_sfh_fv;
     fvi_price = '0;
     fvi_size = '0;
     fvi_tick = '0;
+    fvi_tick_low = 1'b0;
     fvi_ask_price = '0;
     fvi_ask_size = '0;
     fvi_kind = '0;
@@ -245,7 +248,7 @@ module tb_sfh_fv;
     fvi_action = '0;
     fvi_price = $urandom;
     fvi_size = $urandom;
-    fvi_tick = $urandom;
+    fvi_tick = {$urandom, $urandom};
     fvi_ask_price = $urandom;
     fvi_ask_size = $urandom;
     fvi_seq = {$urandom, $urandom};
@@ -263,7 +266,7 @@ module tb_sfh_fv;
         fvi_action = 3'(action);
         fvi_price = 32'd20000 + 32'(urand(40));
         fvi_size = urand(20) == 0 ? 32'd0 : 32'(1 + urand(3000));
-        fvi_tick = tick;
+        fvi_tick = 64'(tick);
         rec = sfh_dpi_apply(st, action, seq, fvi_price, fvi_size, tick);
         shadow[wr_bank][sym] = st;
         fv_unknown[wr_bank][sym] = fv_unknown[rd_bank][sym] && !st[272];
@@ -288,9 +291,9 @@ module tb_sfh_fv;
         fvi_size = urand(8) == 0 ? 32'd0 : 32'(1 + urand(3000));
         fvi_ask_price = 32'd20020 + 32'(urand(20));
         fvi_ask_size = 32'(1 + urand(3000));
-        fvi_tick = last_tick[sym] + 32'(urand(12));
-        last_tick[sym] = fvi_tick;
-        void'(sfh_dpi_snap(st, seq, fvi_price, fvi_size, fvi_ask_price, fvi_ask_size, fvi_tick));
+        last_tick[sym] = last_tick[sym] + 32'(urand(12));
+        fvi_tick = 64'(last_tick[sym]);
+        void'(sfh_dpi_snap(st, seq, fvi_price, fvi_size, fvi_ask_price, fvi_ask_size, 32'(fvi_tick)));
         shadow[wr_bank][sym] = st;
         e.seq = seq;
         e.value = st[175:128];
@@ -381,8 +384,8 @@ module tb_sfh_fv;
     fvi_action = 3'(venue_action.pop_front());
     fvi_price = venue_price.pop_front();
     fvi_size = venue_size.pop_front();
-    fvi_tick = venue_tick.pop_front();
-    rec = sfh_dpi_apply(st, int'(fvi_action), fvi_seq, fvi_price, fvi_size, fvi_tick);
+    fvi_tick = 64'(venue_tick.pop_front());
+    rec = sfh_dpi_apply(st, int'(fvi_action), fvi_seq, fvi_price, fvi_size, 32'(fvi_tick));
     shadow[0][sym] = st;
     e.seq = fvi_seq;
     e.value = st[175:128];
