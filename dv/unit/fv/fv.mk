@@ -2,7 +2,7 @@ UNIT_FV_BUILD ?= build/unit_fv
 UNIT_FV_RUNS ?= random:101 random:102 burst:201 flip:301 snap:401 exp:501 wide:601 venue:1:400000
 UNIT_FV_ITEMS ?= 20000
 
-UNIT_FV_C := dv/c/sfh_model.c dv/c/sfh_venue.c dv/c/sfh_dpi.c
+UNIT_FV_C := dv/c/sfh_model.c dv/c/sfh_venue.c dv/c/sfh_dpi.c dv/unit/fv/tb_sfh_fv_dpi.c
 
 # the C files are built with gcc as C11, because Verilator would compile them as C++
 UNIT_FV_FLAGS := --binary --assert --timing -j $(NPROC) --top-module tb_sfh_fv --timescale 1ns/1ps \

@@ -7,6 +7,34 @@ module tb_sfh_fv;
   localparam int OP_MARK = 3;
   localparam int LATENCY_LIMIT = 64;
   localparam int SWEEP_CYCLES = 4096;
+  localparam longint unsigned TICK_WRAP = 64'h1_0000_0000;
+  localparam longint unsigned FULL_DECAY_DT = 64'h4000_0000;
+
+  // state entry of sfh_fv, the model's entry with the high tick half at bit 274
+  typedef bit [305:0] fv_state_t;
+
+  import "DPI-C" function void tb_fv_model_reset();
+  import "DPI-C" function void tb_fv_apb_write(
+    input int unsigned addr,
+    input int unsigned data
+  );
+  import "DPI-C" function int tb_fv_apply(
+    inout fv_state_t st,
+    input int action,
+    input longint unsigned seq,
+    input int unsigned price,
+    input int unsigned size,
+    input longint unsigned tick
+  );
+  import "DPI-C" function int tb_fv_snap(
+    inout fv_state_t st,
+    input longint unsigned n,
+    input int unsigned bid,
+    input int unsigned bid_size,
+    input int unsigned ask,
+    input int unsigned ask_size,
+    input longint unsigned tick
+  );
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -92,10 +120,10 @@ module tb_sfh_fv;
   } rec_t;
 
   rec_t expected[$];
-  sfh_state_t shadow[2][4096];
+  fv_state_t shadow[2][4096];
   bit fv_unknown[2][4096];
   logic [63:0] next_seq[4096];
-  logic [31:0] last_tick[4096];
+  logic [63:0] last_tick[4096];
 
   string test_name;
   int unsigned seed;
@@ -110,6 +138,9 @@ module tb_sfh_fv;
   int unsigned flip_pct;
   int unsigned exp_pct;
   int unsigned big_dt_pct;
+  int unsigned row_pct;
+  int unsigned quiet_runs;
+  int unsigned row_items;
   bit venue_mode;
   int unsigned venue_exp[int unsigned];
   longint unsigned venue_cycle;
@@ -223,13 +254,40 @@ module tb_sfh_fv;
     fvi_hedge = '0;
   endtask
 
+  // next tick of a symbol: mostly small steps, sometimes a quiet spell or a step back
+  function automatic logic [63:0] next_tick(logic [63:0] last);
+    if (urand(100) >= big_dt_pct) return last + 64'(urand(12));
+    quiet_runs++;
+    case (urand(6))
+      0: return last + FULL_DECAY_DT - 64'(1 + urand(2));
+      1: return last + TICK_WRAP + 64'(urand(12));
+      2: return last + TICK_WRAP * 64'(1 + urand(1 << 20)) + 64'(urand(12));
+      3: return {last[63:32] + 32'(urand(2)), 32'hFFFF_FFF8};
+      4: return last - 64'(1 + urand(1 << 20));
+      default: return {$urandom, $urandom};
+    endcase
+  endfunction
+
+  // a replayed row keeps the low tick half, completed as the first tick at or after the last one
+  function automatic logic [63:0] completed_tick(fv_state_t st, logic [31:0] low);
+    logic [63:0] last;
+    last = {st[305:274], st[207:176]};
+    return {last[63:32] + 32'(low < last[31:0]), low};
+  endfunction
+
+  // the frame decoder and the fair-value reference each keep their own model
+  function automatic void model_apb_write(int unsigned addr, int unsigned data);
+    sfh_dpi_apb_write(addr, data);
+    tb_fv_apb_write(addr, data);
+  endfunction
+
   // one item, with its expected record computed from the shadow in issue order
   task automatic issue(int op, int sym, bit rd_bank, bit wr_bank);
-    sfh_state_t st;
+    fv_state_t st;
     rec_t e;
     int rec;
     logic [63:0] seq;
-    logic [31:0] tick;
+    logic [63:0] tick;
     int action;
 
     st = shadow[rd_bank][sym];
@@ -258,7 +316,15 @@ module tb_sfh_fv;
         if (urand(100) < stale_seq_pct && st[271:208] != 0) seq = st[271:208] - 64'(urand(3));
         else seq = next_seq[sym] + 64'(1 + urand(3));
         if (seq > next_seq[sym]) next_seq[sym] = seq;
-        tick = urand(100) < big_dt_pct ? $urandom : last_tick[sym] + 32'(urand(12));
+        tick = next_tick(last_tick[sym]);
+        if (urand(100) < row_pct) begin
+          row_items++;
+          fvi_tick_low = 1'b1;
+          fvi_tick = {$urandom, tick[31:0]};
+          tick = completed_tick(st, tick[31:0]);
+        end else begin
+          fvi_tick = tick;
+        end
         last_tick[sym] = tick;
         action = urand(10);
         action = action < 4 ? 1 : action < 8 ? 2 : action < 9 ? 3 : 0;
@@ -266,8 +332,7 @@ module tb_sfh_fv;
         fvi_action = 3'(action);
         fvi_price = 32'd20000 + 32'(urand(40));
         fvi_size = urand(20) == 0 ? 32'd0 : 32'(1 + urand(3000));
-        fvi_tick = 64'(tick);
-        rec = sfh_dpi_apply(st, action, seq, fvi_price, fvi_size, tick);
+        rec = tb_fv_apply(st, action, seq, fvi_price, fvi_size, tick);
         shadow[wr_bank][sym] = st;
         fv_unknown[wr_bank][sym] = fv_unknown[rd_bank][sym] && !st[272];
         e.seq = seq;
@@ -291,9 +356,9 @@ module tb_sfh_fv;
         fvi_size = urand(8) == 0 ? 32'd0 : 32'(1 + urand(3000));
         fvi_ask_price = 32'd20020 + 32'(urand(20));
         fvi_ask_size = 32'(1 + urand(3000));
-        last_tick[sym] = last_tick[sym] + 32'(urand(12));
-        fvi_tick = 64'(last_tick[sym]);
-        void'(sfh_dpi_snap(st, seq, fvi_price, fvi_size, fvi_ask_price, fvi_ask_size, 32'(fvi_tick)));
+        last_tick[sym] = next_tick(last_tick[sym]);
+        fvi_tick = last_tick[sym];
+        void'(tb_fv_snap(st, seq, fvi_price, fvi_size, fvi_ask_price, fvi_ask_size, fvi_tick));
         shadow[wr_bank][sym] = st;
         e.seq = seq;
         e.value = st[175:128];
@@ -325,7 +390,7 @@ module tb_sfh_fv;
           fvi_ask_size,
           st[175:128],
           st[272],
-          st[207:176]
+          {st[305:274], st[207:176]}
       );
     items_sent++;
   endtask
@@ -359,7 +424,7 @@ module tb_sfh_fv;
   endtask
 
   task automatic issue_venue();
-    sfh_state_t st;
+    fv_state_t st;
     rec_t e;
     int rec;
     int sym;
@@ -385,7 +450,7 @@ module tb_sfh_fv;
     fvi_price = venue_price.pop_front();
     fvi_size = venue_size.pop_front();
     fvi_tick = 64'(venue_tick.pop_front());
-    rec = sfh_dpi_apply(st, int'(fvi_action), fvi_seq, fvi_price, fvi_size, 32'(fvi_tick));
+    rec = tb_fv_apply(st, int'(fvi_action), fvi_seq, fvi_price, fvi_size, fvi_tick);
     shadow[0][sym] = st;
     e.seq = fvi_seq;
     e.value = st[175:128];
@@ -438,6 +503,7 @@ module tb_sfh_fv;
     flip_pct = 20;
     exp_pct = 0;
     big_dt_pct = 5;
+    row_pct = 10;
     case (test_name)
       "random": ;
       "burst": begin
@@ -471,6 +537,7 @@ module tb_sfh_fv;
         mark_pct = 0;
         stale_seq_pct = 0;
         flip_pct = 0;
+        row_pct = 0;
         venue_mode = 1'b1;
       end
       "wide": begin
@@ -512,12 +579,13 @@ module tb_sfh_fv;
     sweep_active = 1'b0;
     sweep_addr   = '0;
     sfh_dpi_model_reset();
+    tb_fv_model_reset();
     foreach (shadow[b, s]) begin
       shadow[b][s] = '0;
       fv_unknown[b][s] = 1'b0;
     end
     foreach (next_seq[s]) next_seq[s] = 64'(urand(4));
-    foreach (last_tick[s]) last_tick[s] = $urandom;
+    foreach (last_tick[s]) last_tick[s] = {$urandom, $urandom};
 
     // reset and sweep
     repeat (5) @(negedge clk);
@@ -544,16 +612,19 @@ module tb_sfh_fv;
       for (int i = 0; i < sfh_dpi_venue_apb_count(); i++) begin
         int unsigned addr, data;
         sfh_dpi_venue_apb_get(i, addr, data);
-        if (addr < 32'h1000 || addr >= 32'h4000) sfh_dpi_apb_write(addr, data);
+        if (addr < 32'h1000 || addr >= 32'h4000) model_apb_write(addr, data);
         else venue_exp[addr] = data;
       end
     end
 
-    // exp entries the small tick deltas use, or every venue entry
+    // exp entries the small tick deltas use and the last entry of each table, or every venue
+    // entry; the last entries at 1.0 give a delta of 2^30 - 1 a decay factor of 1.0
     for (int t = 0; t < 3; t++)
-    for (int n = 0; n < (venue_mode ? 1024 : t == 0 ? 16 : 2); n++) begin
+    for (int k = 0; k < (venue_mode ? 1024 : t == 0 ? 17 : 3); k++) begin
       logic [24:0] v;
-      v = exp_value(t, n);
+      int n;
+      n = (!venue_mode && k == (t == 0 ? 16 : 2)) ? 1023 : k;
+      v = n == 1023 && !venue_mode ? 25'h100_0000 : exp_value(t, n);
       if (venue_mode) begin
         automatic int unsigned addr = 32'h1000 * (t + 1) + 4 * n;
         if (!venue_exp.exists(addr)) fail($sformatf("venue exp write %0d/%0d not found", t, n));
@@ -565,7 +636,7 @@ module tb_sfh_fv;
       while (exp_pending) begin
         idle_inputs();
         @(negedge clk);
-        if (host_slot_req === 1'b1) sfh_dpi_apb_write(32'h1000 * (t + 1) + 4 * n, 32'(v));
+        if (host_slot_req === 1'b1) model_apb_write(32'h1000 * (t + 1) + 4 * n, 32'(v));
         if (exp_wr_done === 1'b1) begin
           exp_pending  = 1'b0;
           exp_wr_valid = 1'b0;
@@ -593,7 +664,7 @@ module tb_sfh_fv;
       end
 
       if (exp_pending && exp_slot_due && exp_slot_delay == 0) begin
-        sfh_dpi_apb_write(32'h1000 * (32'(exp_table_q) + 1) + 4 * 32'(exp_addr_q), 32'(exp_data_q));
+        model_apb_write(32'h1000 * (32'(exp_table_q) + 1) + 4 * 32'(exp_addr_q), 32'(exp_data_q));
         exp_slot_due   = 1'b0;
         exp_slot_delay = -1;
       end else begin
@@ -639,18 +710,22 @@ module tb_sfh_fv;
     if (!failed && expected.size() != 0)
       fail($sformatf("%0d records missing at the end", expected.size()));
     if (!failed && records_seen == 0) fail("no record seen");
+    if (!failed && big_dt_pct != 0 && quiet_runs == 0) fail("no quiet spell issued");
+    if (!failed && row_pct != 0 && row_items == 0) fail("no replayed row issued");
     if (!failed && test_name == "exp" && exp_writes < 30)
       fail($sformatf("only %0d exp writes under traffic", exp_writes));
     if (failed) $display("FAIL unit_fv_%s: seed %0d: %s", test_name, seed, fail_reason);
     else
       $display(
-          "PASS unit_fv_%s (seed %0d, %0d items, %0d records, %0d suppressed, %0d exp writes)",
+          "PASS unit_fv_%s (seed %0d, %0d items, %0d records, %0d suppressed, %0d exp writes, %0d quiet spells, %0d replayed rows)",
           test_name,
           seed,
           items_sent,
           records_seen,
           suppressed,
-          exp_writes
+          exp_writes,
+          quiet_runs,
+          row_items
       );
     $finish;
   end
