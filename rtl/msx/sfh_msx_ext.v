@@ -220,7 +220,9 @@ module sfh_msx_ext (
       item[SFH_ITEM_LOC_LSB+:SFH_LOC_W] = field_value[SFH_FIELD_LOC*VALUE_W+:SFH_LOC_W];
       item[SFH_ITEM_PRICE_LSB+:SFH_PRICE_W] = field_value[SFH_FIELD_PRICE*VALUE_W+:SFH_PRICE_W];
       item[SFH_ITEM_SIZE_LSB+:SFH_QTY_W] = field_value[SFH_FIELD_SIZE*VALUE_W+:SFH_QTY_W];
-      item[SFH_ITEM_TICK_LSB+:SFH_TICK_W] = tick_shifted[SFH_TICK_W-1:0];
+      item[SFH_ITEM_TICK_LSB+:SFH_ROW_TICK_W] = tick_shifted[SFH_ROW_TICK_W-1:0];
+      item[SFH_ITEM_TICK_HIGH_LSB+:SFH_TICK_W-SFH_ROW_TICK_W] =
+          tick_shifted[SFH_TICK_W-1:SFH_ROW_TICK_W];
       item[SFH_ITEM_ASK_PRICE_LSB+:SFH_PRICE_W] =
           field_value[SFH_FIELD_ASK_PRICE*VALUE_W+:SFH_PRICE_W];
       item[SFH_ITEM_ASK_SIZE_LSB+:SFH_QTY_W] = field_value[SFH_FIELD_ASK_SIZE*VALUE_W+:SFH_QTY_W];

@@ -158,7 +158,9 @@ module sfh_spc (
   wire [SFH_SEQ_W-1:0] s1_seq = s1_q[SFH_ITEM_SEQ_LSB+:SFH_SEQ_W];
   wire [SFH_PRICE_W-1:0] s1_price = s1_q[SFH_ITEM_PRICE_LSB+:SFH_PRICE_W];
   wire [SFH_QTY_W-1:0] s1_size = s1_q[SFH_ITEM_SIZE_LSB+:SFH_QTY_W];
-  wire [SFH_TICK_W-1:0] s1_tick = s1_q[SFH_ITEM_TICK_LSB+:SFH_TICK_W];
+  wire [SFH_TICK_W-1:0] s1_tick = {
+    s1_q[SFH_ITEM_TICK_HIGH_LSB+:SFH_TICK_W-SFH_ROW_TICK_W], s1_q[SFH_ITEM_TICK_LSB+:SFH_ROW_TICK_W]
+  };
   wire [SFH_MARKER_W-1:0] s1_mk = s1_q[SFH_ITEM_MARKER_LSB+:SFH_MARKER_W];
   wire [SFH_MK_KIND_W-1:0] mk_kind = s1_mk[SFH_MK_KIND_LSB+:SFH_MK_KIND_W];
   wire mk_good = s1_mk[SFH_MK_GOOD_BIT];

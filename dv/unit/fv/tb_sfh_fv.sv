@@ -537,6 +537,7 @@ module tb_sfh_fv;
         mark_pct = 0;
         stale_seq_pct = 0;
         flip_pct = 0;
+        big_dt_pct = 0;
         row_pct = 0;
         venue_mode = 1'b1;
       end
