@@ -14,6 +14,7 @@ module sfh_spc (
     fvi_price,
     fvi_size,
     fvi_tick,
+    fvi_tick_low,
     fvi_ask_price,
     fvi_ask_size,
     fvi_kind,
@@ -50,6 +51,7 @@ module sfh_spc (
   output reg [SFH_PRICE_W-1:0] fvi_price;
   output reg [SFH_QTY_W-1:0] fvi_size;
   output reg [SFH_TICK_W-1:0] fvi_tick;
+  output reg fvi_tick_low;
   output reg [SFH_PRICE_W-1:0] fvi_ask_price;
   output reg [SFH_QTY_W-1:0] fvi_ask_size;
   output reg [SFH_RK_W-1:0] fvi_kind;
@@ -158,7 +160,9 @@ module sfh_spc (
   wire [SFH_SEQ_W-1:0] s1_seq = s1_q[SFH_ITEM_SEQ_LSB+:SFH_SEQ_W];
   wire [SFH_PRICE_W-1:0] s1_price = s1_q[SFH_ITEM_PRICE_LSB+:SFH_PRICE_W];
   wire [SFH_QTY_W-1:0] s1_size = s1_q[SFH_ITEM_SIZE_LSB+:SFH_QTY_W];
-  wire [SFH_TICK_W-1:0] s1_tick = s1_q[SFH_ITEM_TICK_LSB+:SFH_TICK_W];
+  wire [SFH_TICK_W-1:0] s1_tick = {
+    s1_q[SFH_ITEM_TICK_HIGH_LSB+:SFH_TICK_W-SFH_ROW_TICK_W], s1_q[SFH_ITEM_TICK_LSB+:SFH_ROW_TICK_W]
+  };
   wire [SFH_MARKER_W-1:0] s1_mk = s1_q[SFH_ITEM_MARKER_LSB+:SFH_MARKER_W];
   wire [SFH_MK_KIND_W-1:0] mk_kind = s1_mk[SFH_MK_KIND_LSB+:SFH_MK_KIND_W];
   wire mk_good = s1_mk[SFH_MK_GOOD_BIT];
@@ -405,7 +409,7 @@ module sfh_spc (
     s1_noop ? SFH_ACT_NOOP : s1_action,
     s1_price,
     s1_size,
-    s1_tick
+    s1_tick[SFH_ROW_TICK_W-1:0]
   };
 
   sfh_spc_replay u_replay (
@@ -569,6 +573,7 @@ module sfh_spc (
   reg [SFH_PRICE_W-1:0] i_price;
   reg [SFH_QTY_W-1:0] i_size;
   reg [SFH_TICK_W-1:0] i_tick;
+  reg i_tick_low;
   reg [SFH_PRICE_W-1:0] i_ask_price;
   reg [SFH_QTY_W-1:0] i_ask_size;
   reg [SFH_RK_W-1:0] i_kind;
@@ -602,6 +607,7 @@ module sfh_spc (
     i_price = s1_price;
     i_size = s1_size;
     i_tick = s1_tick;
+    i_tick_low = 1'b0;
     i_ask_price = s1_q[SFH_ITEM_ASK_PRICE_LSB+:SFH_PRICE_W];
     i_ask_size = s1_q[SFH_ITEM_ASK_SIZE_LSB+:SFH_QTY_W];
     i_kind = SFH_RK_MSG_COMMITTED;
@@ -865,7 +871,8 @@ module sfh_spc (
       i_action = rp_row[SFH_ROW_ACTION_LSB+:SFH_ACTION_W];
       i_price = rp_row[SFH_ROW_PRICE_LSB+:SFH_PRICE_W];
       i_size = rp_row[SFH_ROW_SIZE_LSB+:SFH_QTY_W];
-      i_tick = rp_row[SFH_ROW_TICK_LSB+:SFH_TICK_W];
+      i_tick = {{(SFH_TICK_W - SFH_ROW_TICK_W) {1'b0}}, rp_row[SFH_ROW_TICK_LSB+:SFH_ROW_TICK_W]};
+      i_tick_low = 1'b1;
       i_ask_price = {SFH_PRICE_W{1'b0}};
       i_ask_size = {SFH_QTY_W{1'b0}};
       i_rd = r_ver;
@@ -1200,6 +1207,7 @@ module sfh_spc (
       fvi_price <= i_price;
       fvi_size <= i_size;
       fvi_tick <= i_tick;
+      fvi_tick_low <= i_tick_low;
       fvi_ask_price <= i_ask_price;
       fvi_ask_size <= i_ask_size;
       fvi_kind <= i_kind;
