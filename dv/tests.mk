@@ -67,7 +67,14 @@ TOP_TESTS_LOAD := \
   pending_hedge_load:45
 
 # operation tests: corruption campaign, table loading, statistics, resets and backpressure
-TOP_TESTS_OPERATION :=
+TOP_TESTS_OPERATION := \
+  corruption_campaign:40 \
+  undo_after_scan_pop:41 \
+  locators_under_traffic:42 \
+  reset_first_cycle:43 \
+  backpressure_replay:44 \
+  apb_in_reset:46 \
+  tick_wrap:47
 
 TOP_TESTS_default := $(TOP_TESTS) $(TOP_TESTS_RECOVERY) $(TOP_TESTS_LOAD) $(TOP_TESTS_OPERATION)
 

@@ -135,6 +135,14 @@ void sfh_dpi_symbol(int symbol, svBitVecVal *st, int *stale) {
   sfh_model_state_pack(&s, (uint32_t *)st);
 }
 
+unsigned long long sfh_dpi_symbol_tick(int symbol, int *tick_valid) {
+  sfh_state_t s;
+  int stale;
+  sfh_model_symbol(the_model(), (unsigned)symbol, &s, &stale);
+  *tick_valid = s.tick_valid;
+  return s.last_tick;
+}
+
 int sfh_dpi_hedge(int symbol, unsigned long long fv, int *up) { return sfh_model_hedge(the_model(), (unsigned)symbol, fv, up); }
 
 int sfh_dpi_session_started(unsigned long long *session, unsigned long long *start) {
@@ -292,3 +300,7 @@ int sfh_dpi_venue_r_peek(unsigned long long *tdata, unsigned char *tkeep, svBit 
 void sfh_dpi_venue_r_next(unsigned long long cycle) { sfh_venue_r_next(the_venue(), cycle); }
 
 void sfh_dpi_venue_r_corrupt_next(int kind) { sfh_venue_r_corrupt_next(the_venue(), kind); }
+
+unsigned sfh_dpi_venue_injected(int line, int kind) { return sfh_venue_injected(the_venue(), line, kind); }
+
+void sfh_dpi_venue_frame_symbol(unsigned long long frame, int symbol) { sfh_venue_frame_symbol(the_venue(), frame, (unsigned)symbol); }

@@ -149,10 +149,10 @@ uint64_t sfh_model_microprice(uint32_t bid, uint32_t ask, uint32_t bid_size, uin
   return (uint64_t)((s128)((uint64_t)bid << 16) + prod) & 0xFFFFFFFFFFFFull;
 }
 
-uint32_t sfh_model_alpha(const sfh_exp_t *exp, int tick_valid, uint32_t dt) {
+uint32_t sfh_model_alpha(const sfh_exp_t *exp, int tick_valid, uint64_t dt) {
   uint64_t a01, alpha;
 
-  if (!tick_valid || dt >= (1u << 30)) return 0;
+  if (!tick_valid || dt >= (1ull << 30)) return 0;
   a01 = ((uint64_t)exp->e[0][dt & 1023u] * exp->e[1][(dt >> 10) & 1023u] + (1ull << 23)) >> 24;
   alpha = (a01 * exp->e[2][(dt >> 20) & 1023u] + (1ull << 23)) >> 24;
   if (alpha > (1ull << 24)) alpha = 1ull << 24;
@@ -263,7 +263,7 @@ void sfh_model_state_unpack(const uint32_t words[9], sfh_state_t *st) {
   st->ask_px = (uint32_t)get_bits(words, 64, 32);
   st->ask_sz = (uint32_t)get_bits(words, 96, 32);
   st->fv = get_bits(words, 128, 48);
-  st->last_tick = (uint32_t)get_bits(words, 176, 32);
+  st->last_tick = get_bits(words, 176, 32);
   st->applied = get_bits(words, 208, 64);
   st->fv_valid = (uint8_t)get_bits(words, 272, 1);
   st->tick_valid = (uint8_t)get_bits(words, 273, 1);
@@ -484,7 +484,7 @@ static void decode_msg(const sfh_model_t *m, int snapshot, const uint8_t *body, 
   out->locator = (uint32_t)field[0];
   out->price = (uint32_t)field[1];
   out->size = (uint32_t)field[2];
-  out->tick = (uint32_t)(m->ts_shift >= 64 ? 0 : field[3] >> m->ts_shift);
+  out->tick = m->ts_shift >= 64 ? 0 : field[3] >> m->ts_shift;
   out->ask_price = (uint32_t)field[5];
   out->ask_size = (uint32_t)field[6];
 

@@ -81,7 +81,7 @@ typedef struct {
   uint32_t locator;
   uint32_t price;
   uint32_t size;
-  uint32_t tick;
+  uint64_t tick;     /* timestamp >> TS_SHIFT, all 64 bits */
   uint32_t ask_price;
   uint32_t ask_size;
   uint8_t unknown_type; /* counted in UNKNOWN_TYPE */
@@ -97,7 +97,7 @@ typedef struct {
   uint32_t ask_px;
   uint32_t ask_sz;
   uint64_t fv; /* 48 bits, 16 fraction bits */
-  uint32_t last_tick;
+  uint64_t last_tick;
   uint64_t applied;
   uint8_t fv_valid;
   uint8_t tick_valid;
@@ -136,7 +136,7 @@ typedef struct sfh_model sfh_model_t;
 /* arithmetic helpers, exact as in the interface document */
 uint16_t sfh_model_recip(unsigned index);
 uint64_t sfh_model_microprice(uint32_t bid, uint32_t ask, uint32_t bid_size, uint32_t ask_size);
-uint32_t sfh_model_alpha(const sfh_exp_t *exp, int tick_valid, uint32_t dt);
+uint32_t sfh_model_alpha(const sfh_exp_t *exp, int tick_valid, uint64_t dt);
 uint64_t sfh_model_ewma(uint64_t fv, int fv_valid, uint64_t x, uint32_t alpha);
 /* returns 1 when the message produces a record (value is st->fv), 0 when at or below the applied point */
 int sfh_model_apply(const sfh_exp_t *exp, sfh_state_t *st, const sfh_msg_t *msg);

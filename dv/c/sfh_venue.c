@@ -108,10 +108,16 @@ struct sfh_venue {
   vsession_t *sess_events;
   unsigned n_sess_events, cap_sess_events;
 
+  int32_t *frame_syms;
+  size_t n_frame_syms;
+  int frame_symbol;
+  unsigned walk_next;
+
   vqueue_t line_q[3];
   voffer_t *offers;
   size_t off_head, off_tail, off_cap;
   int r_corrupt;
+  unsigned injected[3][SFH_V_CORRUPT_ALL];
 };
 
 /* random numbers */
@@ -192,6 +198,10 @@ int sfh_venue_cfg_knob(sfh_venue_cfg_t *c, const char *name, uint64_t value) {
   else if (!strcmp(name, "hot_share_ppm")) c->hot_share_ppm = u > 1000000 ? 1000000 : u;
   else if (!strcmp(name, "mute_symbol")) c->mute_symbol = u;
   else if (!strcmp(name, "side_only")) c->side_only = u;
+  else if (!strcmp(name, "symbol_walk")) c->symbol_walk = u;
+  else if (!strcmp(name, "live_symbols")) c->live_symbols = u;
+  else if (!strcmp(name, "calm_time")) c->calm_time = u;
+  else if (!strcmp(name, "time_jump")) c->time_jump = value;
   else if (!strcmp(name, "tau_ns")) c->tau_ns = u ? u : 1;
   else if (!strcmp(name, "band")) c->band = u;
   else if (!strcmp(name, "hedge_en")) c->hedge_en = u;
@@ -377,6 +387,7 @@ sfh_venue_t *sfh_venue_new(const sfh_venue_cfg_t *cfg) {
   v->n_sess = 1;
   v->next_start = 16;
   v->r_corrupt = -1;
+  v->frame_symbol = -1;
   return v;
 }
 
@@ -401,6 +412,7 @@ void sfh_venue_free(sfh_venue_t *v) {
   free(v->pool);
   free(v->msgs);
   free(v->plans);
+  free(v->frame_syms);
   free(v->sess_events);
   free(v);
 }
@@ -565,7 +577,16 @@ static void book_note(sfh_venue_t *v, unsigned s, uint64_t seq) {
 }
 
 static void advance_time(sfh_venue_t *v) {
-  unsigned r = rnd_below(v, 100);
+  unsigned r;
+  if (v->cfg.time_jump) {
+    v->time_ns += v->cfg.time_jump;
+    v->cfg.time_jump = 0;
+  }
+  if (v->cfg.calm_time) {
+    v->time_ns += rnd_below(v, 4);
+    return;
+  }
+  r = rnd_below(v, 100);
   if (r < 30) v->time_ns += rnd_below(v, 4);
   else if (r < 80) v->time_ns += 1 + (uint64_t)(-200.0 * log((rnd_below(v, 1000000) + 1) / 1000001.0));
   else if (r < 98) v->time_ns += rnd_below(v, 100000);
@@ -576,6 +597,16 @@ static void advance_time(sfh_venue_t *v) {
 static unsigned pick_symbol(sfh_venue_t *v) {
   const sfh_venue_cfg_t *c = &v->cfg;
   unsigned hot = c->hot_symbols < c->symbols ? c->hot_symbols : c->symbols;
+  if (v->frame_symbol >= 0) return (unsigned)v->frame_symbol % c->symbols;
+  if (c->symbol_walk || c->live_symbols) {
+    unsigned live = c->live_symbols && c->live_symbols < c->symbols ? c->live_symbols : c->symbols;
+    unsigned s;
+    if (rnd_below(v, 100) < 30) return rnd_below(v, live < HOT_SYMBOLS ? live : HOT_SYMBOLS);
+    if (!c->symbol_walk) return rnd_below(v, live);
+    s = v->walk_next % live;
+    v->walk_next = s + 1;
+    return s;
+  }
   if (!c->hot_symbols)
     return rnd_below(v, 100) < 30 ? rnd_below(v, c->symbols < HOT_SYMBOLS ? c->symbols : HOT_SYMBOLS) : rnd_below(v, c->symbols);
   if (hot == c->symbols) return rnd_below(v, hot);
@@ -728,6 +759,40 @@ static void corrupt(sfh_venue_t *v, vframe_t *f, int kind) {
     case SFH_V_CORRUPT_GROUP:
       put_be(f->bytes + o + 22, (unsigned)(f->bytes[o + 22] << 8 | f->bytes[o + 23]) + 1, 2);
       break;
+    case SFH_V_CORRUPT_ETHERTYPE:
+      put_be(f->bytes + o - 2, rnd_below(v, 2) ? 0x86DD : 0x0806, 2);
+      break;
+    case SFH_V_CORRUPT_VERSION:
+      f->bytes[o] = (uint8_t)(f->bytes[o] & 0x0F) | (rnd_below(v, 2) ? 0x60 : 0x50);
+      ip_checksum(f->bytes + o);
+      break;
+    case SFH_V_CORRUPT_IHL:
+      f->bytes[o] = (uint8_t)(0x40 | (rnd_below(v, 2) ? 4 : 6 + rnd_below(v, 10)));
+      ip_checksum(f->bytes + o);
+      break;
+    case SFH_V_CORRUPT_FRAG:
+      if (rnd_below(v, 2)) f->bytes[o + 6] |= 0x20;
+      else put_be(f->bytes + o + 6, (unsigned)(f->bytes[o + 6] & 0xE0) << 8 | (1 + rnd_below(v, 0x1FFF)), 2);
+      ip_checksum(f->bytes + o);
+      break;
+    case SFH_V_CORRUPT_SHORT: {
+      /* ip and udp lengths stay consistent, so only the payload length check fails */
+      unsigned keep = rnd_below(v, HDR_LEN);
+      put_be(f->bytes + o + 2, 28 + keep, 2);
+      put_be(f->bytes + o + 24, 8 + keep, 2);
+      ip_checksum(f->bytes + o);
+      f->len = p + keep < 60 ? 60 : p + keep;
+      f->beats = (unsigned)((f->len + 7) / 8);
+      break;
+    }
+    case SFH_V_CORRUPT_OVERSIZE: {
+      size_t len = MAX_FRAME_BYTES + 1 + rnd_below(v, 64);
+      f->bytes = (uint8_t *)realloc(f->bytes, len);
+      memset(f->bytes + f->len, 0, len - f->len);
+      f->len = len;
+      f->beats = (unsigned)((f->len + 7) / 8);
+      break;
+    }
     case SFH_V_CORRUPT_SEQ: {
       uint64_t seq = 0;
       unsigned i, count = (unsigned)(f->bytes[p + 18] << 8 | f->bytes[p + 19]);
@@ -755,11 +820,14 @@ static void corrupt(sfh_venue_t *v, vframe_t *f, int kind) {
   }
 }
 
+/* the draw over the first nine kinds is kept as it was, so masks without header kinds give the same stimulus */
 static int pick_kind(sfh_venue_t *v) {
-  unsigned mask = v->cfg.corrupt_mask & ((1u << SFH_V_CORRUPT_KINDS) - 1);
+  unsigned all = (1u << SFH_V_CORRUPT_ALL) - 1;
+  unsigned mask = v->cfg.corrupt_mask & all;
+  unsigned range = mask >> SFH_V_CORRUPT_KINDS ? SFH_V_CORRUPT_ALL : SFH_V_CORRUPT_KINDS;
   int k;
   if (!mask) return SFH_V_CORRUPT_FCS;
-  do k = (int)rnd_below(v, SFH_V_CORRUPT_KINDS);
+  do k = (int)rnd_below(v, range);
   while (!((mask >> k) & 1));
   return k;
 }
@@ -777,7 +845,7 @@ static void build_frame(sfh_venue_t *v) {
   const sfh_venue_cfg_t *c = &v->cfg;
   uint8_t payload[1472];
   size_t plen;
-  unsigned count = 0, i, s, plan = 0, kind = 0, want, low;
+  unsigned count = 0, i, s, plan = 0, kind = 0, want, low, longest;
   vframe_t f;
   int vlan = chance(v, c->vlan_ppm);
   int send[2], bad[2];
@@ -799,6 +867,7 @@ static void build_frame(sfh_venue_t *v) {
     plan = v->plans[v->frames] & 0xFFu;
     kind = v->plans[v->frames] >> 8;
   }
+  v->frame_symbol = v->frames < v->n_frame_syms ? v->frame_syms[v->frames] : -1;
 
   first = v->next_seq;
   plen = HDR_LEN;
@@ -815,6 +884,7 @@ static void build_frame(sfh_venue_t *v) {
     v->next_seq++;
     count++;
   }
+  v->frame_symbol = -1;
   seq_header(payload, v->session, first, count);
   f = wrap(v, payload, plen, vlan, c->group_port);
 
@@ -839,15 +909,19 @@ static void build_frame(sfh_venue_t *v) {
       if (c->loss_exclusive && !send[0] && !send[1]) send[1] = c->line_b_enable != 0;
       break;
   }
+  longest = f.beats;
   for (i = 0; i < 2; i++) {
     vframe_t lf;
     if (!send[i]) continue;
     lf = copy_frame(&f);
     if (bad[i] >= 0) corrupt(v, &lf, bad[i]);
+    if (bad[i] >= 0 && bad[i] < SFH_V_CORRUPT_ALL) v->injected[i][bad[i]]++;
+    if (lf.beats > longest) longest = lf.beats;
     lf.start = v->next_start + (i ? c->lag_b : 0);
     q_push(&v->line_q[i], lf);
   }
-  v->next_start += f.beats + IFG_CYCLES;
+  /* an oversized copy is longer than the source frame, and the next frame waits for it */
+  v->next_start += longest + IFG_CYCLES;
   if (chance(v, c->idle_ppm)) v->next_start += rnd_below(v, c->idle_max + 1);
   free(f.bytes);
   v->frames++;
@@ -937,6 +1011,7 @@ static void queue_recovery(sfh_venue_t *v, const uint8_t *payload, size_t plen, 
   f.snapshot = snapshot;
   if (v->r_corrupt >= 0) {
     corrupt(v, &f, v->r_corrupt);
+    if (v->r_corrupt < SFH_V_CORRUPT_ALL) v->injected[SFH_V_LINE_R][v->r_corrupt]++;
     v->r_corrupt = -1;
   }
   q_push(&v->line_q[2], f);
@@ -1060,3 +1135,19 @@ void sfh_venue_r_next(sfh_venue_t *v, uint64_t cycle) {
 }
 
 void sfh_venue_r_corrupt_next(sfh_venue_t *v, int kind) { v->r_corrupt = kind; }
+
+unsigned sfh_venue_injected(const sfh_venue_t *v, int line, int kind) {
+  if (line < 0 || line > 2 || kind < 0 || kind >= SFH_V_CORRUPT_ALL) return 0;
+  return v->injected[line][kind];
+}
+
+void sfh_venue_frame_symbol(sfh_venue_t *v, uint64_t frame, unsigned symbol) {
+  if (frame > (1u << 24)) return;
+  if (frame >= v->n_frame_syms) {
+    size_t n = (size_t)frame + 1024, i;
+    v->frame_syms = (int32_t *)realloc(v->frame_syms, n * sizeof(int32_t));
+    for (i = v->n_frame_syms; i < n; i++) v->frame_syms[i] = -1;
+    v->n_frame_syms = n;
+  }
+  v->frame_syms[frame] = (int32_t)symbol;
+}

@@ -33,8 +33,18 @@ enum {
   SFH_V_CORRUPT_KINDS = 9
 };
 
-/* directed corruption only, never drawn at random: sequence and count fields rewritten, with bad fcs */
-enum { SFH_V_CORRUPT_SEQ = 16 };
+/* header corruptions, drawn only when corrupt_mask has a bit above SFH_V_CORRUPT_GROUP */
+enum {
+  SFH_V_CORRUPT_ETHERTYPE = 9,
+  SFH_V_CORRUPT_VERSION = 10,
+  SFH_V_CORRUPT_IHL = 11,
+  SFH_V_CORRUPT_FRAG = 12,
+  SFH_V_CORRUPT_SHORT = 13,    /* udp payload shorter than the sequenced header */
+  SFH_V_CORRUPT_OVERSIZE = 14  /* padded past 1,522 bytes */
+};
+
+/* sequence and count fields rewritten, with bad fcs; drawn only with the header corruptions */
+enum { SFH_V_CORRUPT_SEQ = 16, SFH_V_CORRUPT_ALL = 17 };
 
 /* knobs, probabilities in parts per million */
 typedef struct {
@@ -64,6 +74,10 @@ typedef struct {
   unsigned hot_share_ppm;     /* share of messages that go to the hot set */
   unsigned mute_symbol;       /* symbol index plus one that gets no message, 0 for none */
   unsigned side_only;         /* every message a 32-byte side-coded bid or ask */
+  unsigned symbol_walk;       /* messages outside the hot set visit the symbols in turn */
+  unsigned live_symbols;      /* only symbols 0 to n-1 get messages, 0 for all */
+  unsigned calm_time;         /* timestamps move by at most 3 ns a message */
+  uint64_t time_jump;         /* added once to the timestamp of the next message */
   unsigned tau_ns;            /* decay constant of the exp tables */
   unsigned band;              /* hedge band, fv units */
   unsigned hedge_en;
@@ -113,6 +127,10 @@ int sfh_venue_r_peek(sfh_venue_t *v, uint64_t *tdata, uint8_t *tkeep, int *tlast
 void sfh_venue_r_next(sfh_venue_t *v, uint64_t cycle);
 /* corrupt the next recovery frame built (SFH_V_CORRUPT_*) */
 void sfh_venue_r_corrupt_next(sfh_venue_t *v, int kind);
+/* corrupted frames queued so far per line (A, B, R) and kind */
+unsigned sfh_venue_injected(const sfh_venue_t *v, int line, int kind);
+/* every message of a source frame goes to one symbol */
+void sfh_venue_frame_symbol(sfh_venue_t *v, uint64_t frame, unsigned symbol);
 
 /* venue book of a symbol as of a sequence number */
 void sfh_venue_book(const sfh_venue_t *v, unsigned symbol, uint64_t as_of, uint32_t *bid, uint32_t *bid_size, uint32_t *ask, uint32_t *ask_size, uint32_t *tick);

@@ -89,6 +89,11 @@ package sfh_dpi_pkg;
     output sfh_state_t st,
     output int stale
   );
+  // last tick of a symbol at all 64 bits
+  import "DPI-C" function longint unsigned sfh_dpi_symbol_tick(
+    input int symbol,
+    output int tick_valid
+  );
   import "DPI-C" function int sfh_dpi_hedge(
     input int symbol,
     input longint unsigned fv,
@@ -205,5 +210,15 @@ package sfh_dpi_pkg;
   );
   import "DPI-C" function void sfh_dpi_venue_r_next(input longint unsigned cycle);
   import "DPI-C" function void sfh_dpi_venue_r_corrupt_next(input int kind);
+  // corrupted frames queued per line and kind
+  import "DPI-C" function int unsigned sfh_dpi_venue_injected(
+    input int line,
+    input int kind
+  );
+  // every message of a source frame for one symbol
+  import "DPI-C" function void sfh_dpi_venue_frame_symbol(
+    input longint unsigned frame,
+    input int symbol
+  );
 
 endpackage
