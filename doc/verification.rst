@@ -394,6 +394,8 @@ These knobs are off by default and can be changed while traffic runs.
      - The timestamp moves by 0 to 3 ns a message, with none of the long idle steps.
    * - ``time_jump``
      - Added once to the timestamp of the next message built.
+   * - ``resume``
+     - After the lines have paused at a frame limit, the next frame starts at the next cycle driven instead of at its place in the old schedule.
 
 A directed frame can also be given to one symbol, so that every message of that source frame is for it.
 

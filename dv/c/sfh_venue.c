@@ -112,6 +112,7 @@ struct sfh_venue {
   size_t n_frame_syms;
   int frame_symbol;
   unsigned walk_next;
+  int resume;
 
   vqueue_t line_q[3];
   voffer_t *offers;
@@ -218,6 +219,11 @@ int sfh_venue_knob(sfh_venue_t *v, const char *name, uint64_t value) {
   unsigned i;
   for (i = 0; i < sizeof fixed / sizeof fixed[0]; i++)
     if (!strcmp(name, fixed[i])) return -1;
+  /* after a pause the next frame starts at the next line beat asked for, not in the past */
+  if (!strcmp(name, "resume")) {
+    v->resume = value != 0;
+    return 0;
+  }
   return sfh_venue_cfg_knob(&v->cfg, name, value);
 }
 
@@ -936,6 +942,10 @@ void sfh_venue_line_beat(sfh_venue_t *v, int line, uint64_t cycle, uint64_t *tda
   *tkeep = 0;
   *tvalid = *tlast = *tuser = 0;
   if (line < 0 || line > 1) return;
+  if (v->resume) {
+    if (v->next_start < cycle) v->next_start = cycle;
+    v->resume = 0;
+  }
   while (v->next_start <= cycle && (!v->limit || v->frames < v->limit)) build_frame(v);
 
   q = &v->line_q[line];

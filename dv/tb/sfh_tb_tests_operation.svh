@@ -816,6 +816,7 @@
   endfunction
 
   task automatic tick_frames(input longint unsigned frames);
+    knob("resume", 1);
     sfh_dpi_venue_set_limit(frames);
     wait_quiet(500);
   endtask
