@@ -357,7 +357,7 @@ The operation tests cover the corruption campaign, table loading under traffic, 
      - The second case of the protocol models document (section Test cases from the counterexamples). Symbols X and Y, line A only, full rate. Gap G1 (a Y frame) and gap G2 (an X frame) are dropped with 4, 8, 14, 20 or 28 X frames between them and Y frames after G2. The agent answers G2 first and G1 300 cycles later. The second line A frame after the last beat of the G1 answer carries up to 48 X messages and has a bad FCS, so it is forwarded cut-through while the scan works through X's logged rows, and it must end with a bad ``VERDICT``. Its range is requested and filled from the recovery stream. Five runs with reset between them, because the point where the scan pops the saved tail is not visible at the ports. Each run also needs a ``COMMIT`` record and a third gap request.
    * - ``locators_under_traffic``
      - 42
-     - DR-16. 4,096 symbols, line A only at full rate, up to 16 messages per frame, every counter exact, bands left at zero to save 4,096 table writes, watchdog at 2,000,000 cycles. The venue's placement (two-choice with relocation and the stash) is checked against the candidate sets of the specification, and the 4,096 locator writes are held back from the configuration. Traffic starts with unknown locators only. The locators are then written in batches of 256 under traffic, and a batch gets messages 128 cycles after its last write. Once all are loaded, 256 moves (first the four hot symbols, then random locators into a free way of their other set or a free stash entry, each written at its new place before its old place is cleared) and 64 rewrites of live entries run under traffic. The non-hot messages visit the symbols in turn, and the run goes on until every one of the 4,096 symbols has a final record, for at most 80,000 cycles.
+     - DR-16. 4,096 symbols, line A only at full rate, up to 16 messages per frame, every counter exact, bands left at zero to save 4,096 table writes, watchdog at 2,000,000 cycles. The venue's placement (two-choice with relocation and the stash) is checked against the candidate sets of the specification, and the 4,096 locator writes are held back from the configuration. Traffic starts with unknown locators only. The locators are then written in batches of 256 under traffic, and a batch gets messages 128 cycles after its last write. Once all are loaded, 256 moves (first the four hot symbols, then random locators into a free way of their other set or a free stash entry, each written at its new place before its old place is cleared) and 64 rewrites of live entries run under traffic. The non-hot messages visit the symbols in turn, timestamps move by at most 3 ns a message so that no symbol is quiet for 2^30 ticks, and the run goes on until every one of the 4,096 symbols has a final record, for at most 80,000 cycles.
    * - ``reset_first_cycle``
      - 43
      - Lines A and B with 1% loss and the agent answering, then ``rst_n`` alone in mid-traffic, asserted at a recovery frame boundary. From the release on, both lines present a beat every cycle, the recovery stream holds a beat valid, and ``m_rec_tready`` and ``m_gap_tready`` are high. In the first cycles out of reset ``BWAIT`` and ``REQ_TIMEOUT`` are written, ``ID`` is read and one locator is written through ``LOC_CMD``. Checks: no transfer on any port until 4,096 cycles after the release and ``pready`` never high while ``rst_n`` is low, both register writes read back, ``STATUS`` shows the sweep running and the table write pending, the sweep ends no earlier than 4,096 cycles after the release, the recovery beat is taken within 64 cycles of the sweep's end with ``ENABLE`` clear, the table write is done, and every counter of the three lines reads zero. A second run of 150 frames on a fresh venue then gets every check, and the symbol whose locator was written in the first cycles must have records.

@@ -458,6 +458,8 @@
     knob("max_msgs", 16);
     knob("unknown_loc_ppm", 1000000);
     knob("live_symbols", 1);
+    // symbols wait long between messages here, and the test is about the table, not the tick range
+    knob("calm_time", 1);
     exact_line_a = 1'b1;
     expect_tail = 1'b1;
     max_cycles = 2000000;
