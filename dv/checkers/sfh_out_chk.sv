@@ -128,8 +128,16 @@ module sfh_out_chk (
   apb_wait_after_reset :
   assert property (!$past(rst_n) |-> !pready);
 
+  // a reset already low at time zero has no falling edge, and the flops are only cleared by the
+  // first clock edge that samples it, so the check starts at a falling edge or the clock after
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n && reset_seen) begin
       apb_wait_in_reset : assert (!pready);
     end
   end
