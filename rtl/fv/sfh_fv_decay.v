@@ -44,6 +44,7 @@ module sfh_fv_decay (
   localparam [1:0] MODE_EWMA = 2'd3;
 
   localparam integer SPLIT = 13;
+  localparam integer DT_HALF_W = SFH_TICK_W / 2;
   localparam integer HIGH_W = SFH_ALPHA_W - SPLIT;
   localparam integer A01_W = SFH_ALPHA_W + 1;
   localparam integer RAW_W = SFH_ALPHA_W + 2;
@@ -54,16 +55,21 @@ module sfh_fv_decay (
     {(E2_W - SFH_ALPHA_FRAC) {1'b0}}, 1'b1, {(SFH_ALPHA_FRAC - 1) {1'b0}}
   };
 
-  // tick delta
-  wire [SFH_TICK_W-1:0] dt = tick_s3 - last_tick_s3;
+  // tick delta in two halves, so no carry crosses 64 bits
+  wire [DT_HALF_W:0] dt_low = {1'b0, tick_s3[DT_HALF_W-1:0]} - {1'b0, last_tick_s3[DT_HALF_W-1:0]};
+  wire [DT_HALF_W-1:0] dt_high = tick_s3[SFH_TICK_W-1:DT_HALF_W] -
+      last_tick_s3[SFH_TICK_W-1:DT_HALF_W];
+  wire dt_borrow = dt_low[DT_HALF_W];
+  wire dt_near = (dt_high == {{(DT_HALF_W - 1) {1'b0}}, dt_borrow}) &&
+      (dt_low[DT_HALF_W-1:SFH_DT_W] == 0);
 
   reg  [  SFH_DT_W-1:0] dt_s4;
   reg                   dt_zero_s4;
   reg  [           1:0] mode_s4;
 
   always @(posedge clk) begin
-    dt_s4      <= dt[SFH_DT_W-1:0];
-    dt_zero_s4 <= !last_tick_valid_s3 || (dt[SFH_TICK_W-1:SFH_DT_W] != 0);
+    dt_s4      <= dt_low[SFH_DT_W-1:0];
+    dt_zero_s4 <= !last_tick_valid_s3 || !dt_near;
     mode_s4    <= mode_s3;
   end
 
