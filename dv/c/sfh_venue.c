@@ -33,7 +33,8 @@ typedef struct {
 
 typedef struct {
   uint64_t seq;
-  uint32_t bid, bid_size, ask, ask_size, tick;
+  uint32_t bid, bid_size, ask, ask_size;
+  uint64_t tick;
 } vbook_t;
 
 typedef struct {
@@ -579,7 +580,7 @@ static void book_note(sfh_venue_t *v, unsigned s, uint64_t seq) {
   h->bid_size = y->bid_size;
   h->ask = y->ask;
   h->ask_size = y->ask_size;
-  h->tick = (uint32_t)v->time_ns;
+  h->tick = v->time_ns;
 }
 
 static void advance_time(sfh_venue_t *v) {
@@ -1056,12 +1057,13 @@ int sfh_venue_build_retx_session(sfh_venue_t *v, uint64_t session, uint64_t firs
   return frames;
 }
 
-void sfh_venue_book(const sfh_venue_t *v, unsigned symbol, uint64_t as_of, uint32_t *bid, uint32_t *bid_size, uint32_t *ask, uint32_t *ask_size, uint32_t *tick) {
+void sfh_venue_book(const sfh_venue_t *v, unsigned symbol, uint64_t as_of, uint32_t *bid, uint32_t *bid_size, uint32_t *ask, uint32_t *ask_size, uint64_t *tick) {
   const vsym_t *y = &v->syms[symbol % v->cfg.symbols];
   size_t lo = y->hist_base, hi = y->n_hist;
   const vbook_t *b;
 
-  *bid = *bid_size = *ask = *ask_size = *tick = 0;
+  *bid = *bid_size = *ask = *ask_size = 0;
+  *tick = 0;
   /* search the current session only, the book carries over from the one before */
   while (lo < hi) {
     size_t mid = (lo + hi) / 2;
@@ -1089,7 +1091,8 @@ int sfh_venue_build_snapshot(sfh_venue_t *v, const unsigned *symbols, unsigned n
     unsigned k = 0;
     while (i < n && k < max_records && plen + 2 + LEN_SNAP <= v->cfg.max_payload) {
       uint8_t *b = payload + plen + 2;
-      uint32_t bid, bsz, ask, asz, tick;
+      uint32_t bid, bsz, ask, asz;
+      uint64_t tick;
       unsigned s = symbols[i] % v->cfg.symbols;
       sfh_venue_book(v, s, as_of, &bid, &bsz, &ask, &asz, &tick);
       put_be(payload + plen, LEN_SNAP, 2);

@@ -133,6 +133,6 @@ unsigned sfh_venue_injected(const sfh_venue_t *v, int line, int kind);
 void sfh_venue_frame_symbol(sfh_venue_t *v, uint64_t frame, unsigned symbol);
 
 /* venue book of a symbol as of a sequence number */
-void sfh_venue_book(const sfh_venue_t *v, unsigned symbol, uint64_t as_of, uint32_t *bid, uint32_t *bid_size, uint32_t *ask, uint32_t *ask_size, uint32_t *tick);
+void sfh_venue_book(const sfh_venue_t *v, unsigned symbol, uint64_t as_of, uint32_t *bid, uint32_t *bid_size, uint32_t *ask, uint32_t *ask_size, uint64_t *tick);
 
 #endif
