@@ -106,7 +106,13 @@ TOP_TESTS_no_spec := \
   retrans_mid_snapshot:42 \
   snapshot_before_loss:43 \
   fill_below_snapshot:44 \
-  give_up_cleanly:45
+  give_up_cleanly:45 \
+  corruption_campaign:40 \
+  undo_after_scan_pop:41 \
+  locators_under_traffic:42 \
+  reset_first_cycle:43 \
+  apb_in_reset:46 \
+  tick_wrap:47
 
 # single line: tests on line A and the recovery stream only
 TOP_TESTS_no_lineb := \
@@ -133,7 +139,12 @@ TOP_TESTS_no_lineb := \
   dr10_restore_in_gap:41 \
   retrans_mid_snapshot:42 \
   snapshot_before_loss:43 \
-  fill_below_snapshot:44
+  fill_below_snapshot:44 \
+  undo_after_scan_pop:41 \
+  locators_under_traffic:42 \
+  backpressure_replay:44 \
+  apb_in_reset:46 \
+  tick_wrap:47
 
 # builds with a top-level run, each with its own testbench binary
 TOP_BUILDS := default no_spec no_lineb
