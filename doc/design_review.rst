@@ -176,8 +176,8 @@ The plan was reviewed before design work by reviewers who had only the requireme
    * - DR-33
      - ``dt`` was taken modulo 2^32, so a symbol quiet for more than 2^32 ticks got a small ``dt`` and almost no decay.
      - wrong fair value
-     - Planned: 64-bit ticks and last ticks. It is not in this RTL.
-     - open: ``tick_wrap`` (not yet in the suite)
+     - The tick and the last tick are 64 bits in ``sfh_fv``, and ``dt`` is taken in two 32-bit halves. A replay row holds only tick bits 31:0, and ``sfh_fv`` completes it from the last tick of the symbol. A replayed message that is ``2^32`` ticks or more after that last tick is completed too low, so the next message of the symbol with a whole tick gets a decay factor of zero where the specification blends. Keeping the high tick half with the replay row is not in this RTL.
+     - ``tick_wrap`` (passes, line A only, no replay). The replayed case fails in ``dr08_walk_live`` and ``backpressure_replay``, listed as known failures.
    * - DR-34
      - The request register always served the lowest pending gap entry, so the upper part of a split gap waited behind the retries of lower entries.
      - missed bound
@@ -191,12 +191,12 @@ The plan was reviewed before design work by reviewers who had only the requireme
    * - DR-36
      - ``pready`` was high while the block was in reset, so an APB write in reset completed on the bus and was lost.
      - lost register write
-     - Planned: ``pready`` low in reset and in the first cycle after it, and no register or table write taken before then. It is not in this RTL.
-     - open: ``apb_in_reset`` (not yet in the suite)
+     - ``pready`` is low in reset and in the first cycle after it, and no register or table write is taken before the second cycle. A transfer held over the release is decoded again in the first cycle and completes in the second.
+     - ``apb_in_reset`` and ``reset_first_cycle``, and the output checker's ``apb_wait_in_reset`` and ``apb_wait_after_reset`` in every top-level test
    * - DR-37
      - The pending walk of ``sfh_out`` picked, decoded and cleared over 4,096 bits in the cycle of the gate decision.
      - missed clock
-     - Planned: set, clear and group clear registered a cycle later, with forwarding. It is not in this RTL.
+     - Set, clear and group clear of the pending walk are registered and land a cycle later, with the pending bits forwarded to the pick.
      - open: buffered timing has not been run
    * - DR-38
      - Without speculation, the scan that applies logged messages after a fill could chase ``expected`` for as long as steady traffic lasted.
