@@ -134,6 +134,17 @@ module sfh_fv (
     end
   end
 
+  // newest whole tick issued, for a replayed row of a symbol whose tick is not valid
+  reg [SFH_TICK_W-1:0] ref_tick_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_tick_q <= {SFH_TICK_W{1'b0}};
+    end else if (fvi_valid && ((fvi_op == OP_APPLY) || (fvi_op == OP_SNAP)) && !fvi_tick_low) begin
+      ref_tick_q <= fvi_tick;
+    end
+  end
+
   always @(posedge clk) begin : p_tags
     integer stage;
     sym_q[1]     <= fvi_sym;
@@ -207,6 +218,7 @@ module sfh_fv (
   reg [   SFH_QTY_W-1:0] size_s1;
   reg [  SFH_TICK_W-1:0] tick_s1;
   reg                    tick_low_s1;
+  reg [  SFH_TICK_W-1:0] ref_tick_s1;
   reg [ SFH_PRICE_W-1:0] ask_price_s1;
   reg [   SFH_QTY_W-1:0] ask_size_s1;
   reg                    near_s1;
@@ -223,6 +235,7 @@ module sfh_fv (
     size_s1      <= fvi_size;
     tick_s1      <= fvi_tick;
     tick_low_s1  <= fvi_tick_low;
+    ref_tick_s1  <= ref_tick_q;
     ask_price_s1 <= fvi_ask_price;
     ask_size_s1  <= fvi_ask_size;
     near_s1      <= hit[1];
@@ -244,6 +257,15 @@ module sfh_fv (
 
   wire [SFH_STATE_W-1:0] merged = far_hit_s1 ? far_state : bank_rdata[rd_bank_s1];
 
+  // high tick half nearest the reference, within 2^31 either side
+  wire [TICK_LOW_W-1:0] ref_low_s1 = ref_tick_s1[TICK_LOW_W-1:0];
+  wire [TICK_HIGH_W-1:0] ref_high_s1 = ref_tick_s1[SFH_TICK_W-1:TICK_LOW_W];
+  wire [TICK_LOW_W-1:0] row_low_s1 = tick_s1[TICK_LOW_W-1:0];
+  wire [TICK_LOW_W-1:0] ref_diff_s1 = row_low_s1 - ref_low_s1;
+  wire [TICK_HIGH_W-1:0] ref_near_high_s1 = ref_diff_s1[TICK_LOW_W-1] ?
+      ref_high_s1 - {{(TICK_HIGH_W - 1) {1'b0}}, (row_low_s1 > ref_low_s1)} :
+      ref_high_s1 + {{(TICK_HIGH_W - 1) {1'b0}}, (row_low_s1 < ref_low_s1)};
+
   // a fair value still being computed is picked up when its writer reaches the write stage
   wire far_fv_known = !far_hit_s1 || (far_dist_s1 >= KNOWN_DIST);
 
@@ -254,6 +276,7 @@ module sfh_fv (
   reg [SFH_QTY_W-1:0] size_s2;
   reg [SFH_TICK_W-1:0] tick_s2;
   reg tick_low_s2;
+  reg [TICK_HIGH_W-1:0] ref_high_s2;
   reg [SFH_PRICE_W-1:0] ask_price_s2;
   reg [SFH_QTY_W-1:0] ask_size_s2;
   reg near_s2;
@@ -266,6 +289,7 @@ module sfh_fv (
     size_s2       <= size_s1;
     tick_s2       <= tick_s1;
     tick_low_s2   <= tick_low_s1;
+    ref_high_s2   <= ref_near_high_s1;
     ask_price_s2  <= ask_price_s1;
     ask_size_s2   <= ask_size_s1;
     near_s2       <= near_s1;
@@ -310,10 +334,11 @@ module sfh_fv (
   wire observes = book_obs || trade;
   wire snap_mp = is_snap && two_sided;
 
-  // a replayed row keeps only the low tick bits, the high bits are taken as the nearest at or after the last tick
+  // a replayed row keeps only the low tick bits, the high bits are taken as the nearest at or after
+  // the last tick, or nearest the reference when the symbol has no valid tick
   wire [TICK_LOW_W-1:0] row_tick_low = tick_s2[TICK_LOW_W-1:0];
-  wire [TICK_HIGH_W-1:0] row_tick_high = old_tick_high + {{(TICK_HIGH_W - 1) {1'b0}},
-                                                          (row_tick_low < old_tick_low)};
+  wire [TICK_HIGH_W-1:0] row_tick_high = !old_tick_valid ? ref_high_s2 :
+      old_tick_high + {{(TICK_HIGH_W - 1) {1'b0}}, (row_tick_low < old_tick_low)};
   wire [SFH_TICK_W-1:0] item_tick = tick_low_s2 ? {row_tick_high, row_tick_low} : tick_s2;
   wire [SFH_TICK_W-1:0] new_tick = (is_snap || observes) ? item_tick : old_tick;
 

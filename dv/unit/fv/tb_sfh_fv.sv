@@ -141,6 +141,7 @@ module tb_sfh_fv;
   int unsigned row_pct;
   int unsigned quiet_runs;
   int unsigned row_items;
+  int unsigned ref_rows;
   bit venue_mode;
   int unsigned venue_exp[int unsigned];
   longint unsigned venue_cycle;
@@ -268,9 +269,20 @@ module tb_sfh_fv;
     endcase
   endfunction
 
-  // a replayed row keeps the low tick half, completed as the first tick at or after the last one
+  // newest whole tick issued on an apply or snapshot item
+  logic [63:0] ref_tick = '0;
+
+  // a replayed row keeps the low tick half, completed as the first tick at or after the last one,
+  // or as the tick nearest the newest whole tick when the symbol has no valid tick
   function automatic logic [63:0] completed_tick(fv_state_t st, logic [31:0] low);
     logic [63:0] last;
+    logic [31:0] diff;
+    if (!st[273]) begin
+      ref_rows++;
+      diff = low - ref_tick[31:0];
+      if (diff[31]) return {ref_tick[63:32] - 32'(low > ref_tick[31:0]), low};
+      return {ref_tick[63:32] + 32'(low < ref_tick[31:0]), low};
+    end
     last = {st[305:274], st[207:176]};
     return {last[63:32] + 32'(low < last[31:0]), low};
   endfunction
@@ -324,6 +336,7 @@ module tb_sfh_fv;
           tick = completed_tick(st, tick[31:0]);
         end else begin
           fvi_tick = tick;
+          ref_tick = tick;
         end
         last_tick[sym] = tick;
         action = urand(10);
@@ -358,6 +371,7 @@ module tb_sfh_fv;
         fvi_ask_size = 32'(1 + urand(3000));
         last_tick[sym] = next_tick(last_tick[sym]);
         fvi_tick = last_tick[sym];
+        ref_tick = fvi_tick;
         void'(tb_fv_snap(st, seq, fvi_price, fvi_size, fvi_ask_price, fvi_ask_size, fvi_tick));
         shadow[wr_bank][sym] = st;
         e.seq = seq;
@@ -450,6 +464,7 @@ module tb_sfh_fv;
     fvi_price = venue_price.pop_front();
     fvi_size = venue_size.pop_front();
     fvi_tick = 64'(venue_tick.pop_front());
+    ref_tick = fvi_tick;
     rec = tb_fv_apply(st, int'(fvi_action), fvi_seq, fvi_price, fvi_size, fvi_tick);
     shadow[0][sym] = st;
     e.seq = fvi_seq;
@@ -718,7 +733,7 @@ module tb_sfh_fv;
     if (failed) $display("FAIL unit_fv_%s: seed %0d: %s", test_name, seed, fail_reason);
     else
       $display(
-          "PASS unit_fv_%s (seed %0d, %0d items, %0d records, %0d suppressed, %0d exp writes, %0d quiet spells, %0d replayed rows)",
+          "PASS unit_fv_%s (seed %0d, %0d items, %0d records, %0d suppressed, %0d exp writes, %0d quiet spells, %0d replayed rows, %0d with no valid tick)",
           test_name,
           seed,
           items_sent,
@@ -726,7 +741,8 @@ module tb_sfh_fv;
           suppressed,
           exp_writes,
           quiet_runs,
-          row_items
+          row_items,
+          ref_rows
       );
     $finish;
   end
