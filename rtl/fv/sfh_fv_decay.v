@@ -63,9 +63,9 @@ module sfh_fv_decay (
   wire dt_near = (dt_high == {{(DT_HALF_W - 1) {1'b0}}, dt_borrow}) &&
       (dt_low[DT_HALF_W-1:SFH_DT_W] == 0);
 
-  reg  [  SFH_DT_W-1:0] dt_s4;
-  reg                   dt_zero_s4;
-  reg  [           1:0] mode_s4;
+  reg [SFH_DT_W-1:0] dt_s4;
+  reg dt_zero_s4;
+  reg [1:0] mode_s4;
 
   always @(posedge clk) begin
     dt_s4      <= dt_low[SFH_DT_W-1:0];
