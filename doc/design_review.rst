@@ -177,7 +177,7 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - ``dt`` was taken modulo 2^32, so a symbol quiet for more than 2^32 ticks got a small ``dt`` and almost no decay.
      - wrong fair value
      - The tick and the last tick are 64 bits in ``sfh_fv``, and ``dt`` is taken in two 32-bit halves. A replay row holds only tick bits 31:0, and ``sfh_fv`` completes it from the last tick of the symbol, or from the newest whole tick issued when the symbol has no valid tick. A replayed message that is ``2^32`` ticks or more after that last tick is completed too low, so the next message of the symbol with a whole tick gets a decay factor of zero where the specification blends. Keeping the high tick half with the replay row is not in this RTL.
-     - ``tick_wrap`` (passes, line A only, no replay). The replayed case fails in ``dr08_walk_live`` and ``backpressure_replay``, listed as known failures.
+     - ``tick_wrap`` and ``lineb_loss`` (pass, no replay). ``dr08_walk_live``, ``multi_gap``, ``walk_then_new_gap``, ``random_skew`` and ``backpressure_replay`` fail with a message after replayed messages of its symbol that decays fully where the model blends, which this case explains but which has not been traced to it.
    * - DR-34
      - The request register always served the lowest pending gap entry, so the upper part of a split gap waited behind the retries of lower entries.
      - missed bound
