@@ -192,7 +192,7 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - ``pready`` was high while the block was in reset, so an APB write in reset completed on the bus and was lost.
      - lost register write
      - ``pready`` is low in reset and in the first cycle after it, and no register or table write is taken before the second cycle. A transfer held over the release is decoded again in the first cycle and completes in the second.
-     - ``apb_in_reset`` and ``reset_first_cycle``, and the output checker's ``apb_wait_in_reset`` and ``apb_wait_after_reset`` in every top-level test
+     - ``apb_in_reset`` and ``reset_first_cycle`` (pass), and the output checker's ``apb_wait_in_reset`` and ``apb_wait_after_reset`` in every top-level test
    * - DR-37
      - The pending walk of ``sfh_out`` picked, decoded and cleared over 4,096 bits in the cycle of the gate decision.
      - missed clock
