@@ -134,7 +134,7 @@ module sfh_fv (
     end
   end
 
-  // newest whole tick issued, for a replayed row of a symbol whose tick is not valid
+  // newest whole tick issued, the reference for replayed rows
   reg [SFH_TICK_W-1:0] ref_tick_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -334,12 +334,8 @@ module sfh_fv (
   wire observes = book_obs || trade;
   wire snap_mp = is_snap && two_sided;
 
-  // a replayed row keeps only the low tick bits, the high bits are taken as the nearest at or after
-  // the last tick, or nearest the reference when the symbol has no valid tick
-  wire [TICK_LOW_W-1:0] row_tick_low = tick_s2[TICK_LOW_W-1:0];
-  wire [TICK_HIGH_W-1:0] row_tick_high = !old_tick_valid ? ref_high_s2 :
-      old_tick_high + {{(TICK_HIGH_W - 1) {1'b0}}, (row_tick_low < old_tick_low)};
-  wire [SFH_TICK_W-1:0] item_tick = tick_low_s2 ? {row_tick_high, row_tick_low} : tick_s2;
+  // a replayed row keeps only the low tick bits, so its high half comes from the reference
+  wire [SFH_TICK_W-1:0] item_tick = tick_low_s2 ? {ref_high_s2, tick_s2[TICK_LOW_W-1:0]} : tick_s2;
   wire [SFH_TICK_W-1:0] new_tick = (is_snap || observes) ? item_tick : old_tick;
 
   wire [SFH_STATE_W-1:0] new_state;

@@ -272,19 +272,18 @@ module tb_sfh_fv;
   // newest whole tick issued on an apply or snapshot item
   logic [63:0] ref_tick = '0;
 
-  // a replayed row keeps the low tick half, completed as the first tick at or after the last one,
-  // or as the tick nearest the newest whole tick when the symbol has no valid tick
-  function automatic logic [63:0] completed_tick(fv_state_t st, logic [31:0] low);
-    logic [63:0] last;
+  // a replayed row keeps the low tick half and is completed as the tick nearest the newest whole
+  // tick, so a row more than 2^31 ticks from it is outside the operating condition and counted
+  function automatic logic [63:0] completed_tick(logic [63:0] tick);
+    logic [31:0] low;
     logic [31:0] diff;
-    if (!st[273]) begin
-      ref_rows++;
-      diff = low - ref_tick[31:0];
-      if (diff[31]) return {ref_tick[63:32] - 32'(low > ref_tick[31:0]), low};
-      return {ref_tick[63:32] + 32'(low < ref_tick[31:0]), low};
-    end
-    last = {st[305:274], st[207:176]};
-    return {last[63:32] + 32'(low < last[31:0]), low};
+    logic [63:0] full;
+    low  = tick[31:0];
+    diff = low - ref_tick[31:0];
+    if (diff[31]) full = {ref_tick[63:32] - 32'(low > ref_tick[31:0]), low};
+    else full = {ref_tick[63:32] + 32'(low < ref_tick[31:0]), low};
+    if (full != tick) ref_rows++;
+    return full;
   endfunction
 
   // the frame decoder and the fair-value reference each keep their own model
@@ -333,7 +332,7 @@ module tb_sfh_fv;
           row_items++;
           fvi_tick_low = 1'b1;
           fvi_tick = {$urandom, tick[31:0]};
-          tick = completed_tick(st, tick[31:0]);
+          tick = completed_tick(tick);
         end else begin
           fvi_tick = tick;
           ref_tick = tick;
@@ -733,7 +732,7 @@ module tb_sfh_fv;
     if (failed) $display("FAIL unit_fv_%s: seed %0d: %s", test_name, seed, fail_reason);
     else
       $display(
-          "PASS unit_fv_%s (seed %0d, %0d items, %0d records, %0d suppressed, %0d exp writes, %0d quiet spells, %0d replayed rows, %0d with no valid tick)",
+          "PASS unit_fv_%s (seed %0d, %0d items, %0d records, %0d suppressed, %0d exp writes, %0d quiet spells, %0d replayed rows, %0d far from the newest tick)",
           test_name,
           seed,
           items_sent,
