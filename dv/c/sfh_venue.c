@@ -597,7 +597,9 @@ static void advance_time(sfh_venue_t *v) {
   if (r < 30) v->time_ns += rnd_below(v, 4);
   else if (r < 80) v->time_ns += 1 + (uint64_t)(-200.0 * log((rnd_below(v, 1000000) + 1) / 1000001.0));
   else if (r < 98) v->time_ns += rnd_below(v, 100000);
-  else v->time_ns += (uint64_t)rnd_below(v, 1u << 31) * (1 + rnd_below(v, 4));
+  /* idle steps of at most 2^22 ns keep a replayed message within 2^31 ticks of the newest one, and
+     longer quiet spells come only from time_jump */
+  else v->time_ns += (uint64_t)rnd_below(v, 1u << 20) * (1 + rnd_below(v, 4));
 }
 
 /* the hot set takes its share exactly, the rest is spread over the other symbols */
