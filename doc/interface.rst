@@ -473,6 +473,12 @@ where ``E0``, ``E1`` and ``E2`` are the host-loaded exp tables of 25-bit entries
 
 The tick and the last tick are 64 bits wide, so a symbol that has been quiet for ``2^30`` ticks or more always gets a decay factor of zero, however long the quiet spell.
 
+A replay row keeps only bits 31:0 of the tick (see `Replay row`_). When a message is applied from its replay row, the block restores the upper 32 bits from the newest whole tick it has seen, which is the tick of the last message or snapshot record it handled from a frame rather than from a replay row. The restored tick is the one with the row's low bits that lies within ``2^31`` ticks either side of that tick. It is therefore the message's own tick as long as every message is replayed within ``2^31`` ticks of the newest tick on the feed, and this is an operating condition. It holds when
+
+``2^(31 + TS_SHIFT) > T_gap + T_buf``,
+
+where ``T_gap`` is the longest life of a gap, ``REQ_TIMEOUT`` x (``RETRY_LIMIT`` + 1) + 64 cycles of 2.56 ns, and ``T_buf`` is the longest span of the timestamps of 8,192 consecutive messages (the depth of the replay buffer), both expressed in timestamp units. With nanosecond timestamps, ``TS_SHIFT`` 0 and the reset values of ``REQ_TIMEOUT`` and ``RETRY_LIMIT``, ``T_gap`` is about 154 us, so the condition holds while 8,192 messages span less than about 2.1 s. Outside the condition the restored tick can be wrong by a multiple of ``2^32``, and the decay of that message and of the next message of its symbol can differ from the rule above.
+
 Update
 ------
 
