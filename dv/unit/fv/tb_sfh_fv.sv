@@ -142,6 +142,7 @@ module tb_sfh_fv;
   int unsigned quiet_runs;
   int unsigned row_items;
   int unsigned ref_rows;
+  int unsigned quiet_rows;
   bit venue_mode;
   int unsigned venue_exp[int unsigned];
   longint unsigned venue_cycle;
@@ -299,6 +300,7 @@ module tb_sfh_fv;
     int rec;
     logic [63:0] seq;
     logic [63:0] tick;
+    logic [63:0] row_tick;
     int action;
 
     st = shadow[rd_bank][sym];
@@ -332,7 +334,10 @@ module tb_sfh_fv;
           row_items++;
           fvi_tick_low = 1'b1;
           fvi_tick = {$urandom, tick[31:0]};
-          tick = completed_tick(tick);
+          row_tick = completed_tick(tick);
+          if (st[273] && row_tick == tick && tick - {st[305:274], st[207:176]} >= TICK_WRAP)
+            quiet_rows++;
+          tick = row_tick;
         end else begin
           fvi_tick = tick;
           ref_tick = tick;
@@ -732,7 +737,7 @@ module tb_sfh_fv;
     if (failed) $display("FAIL unit_fv_%s: seed %0d: %s", test_name, seed, fail_reason);
     else
       $display(
-          "PASS unit_fv_%s (seed %0d, %0d items, %0d records, %0d suppressed, %0d exp writes, %0d quiet spells, %0d replayed rows, %0d far from the newest tick)",
+          "PASS unit_fv_%s (seed %0d, %0d items, %0d records, %0d suppressed, %0d exp writes, %0d quiet spells, %0d replayed rows, %0d far from the newest tick, %0d exact after 2^32 quiet ticks)",
           test_name,
           seed,
           items_sent,
@@ -741,7 +746,8 @@ module tb_sfh_fv;
           exp_writes,
           quiet_runs,
           row_items,
-          ref_rows
+          ref_rows,
+          quiet_rows
       );
     $finish;
   end
