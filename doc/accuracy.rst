@@ -35,6 +35,8 @@ The messages come from the venue generator's line A stream through its API, and 
      - 0
    * - ``max_msgs``
      - 32
+   * - ``long_idle``
+     - 1, so 2% of the timestamp steps are idle steps of up to 2^33 ns
    * - other knobs
      - venue defaults
 
@@ -135,4 +137,4 @@ Limits
 
 The run bounds the error and does not check the bit-exact result. A change of the fixed-point rounding that stays within 2^-8 passes here and is caught only by the bit-for-bit tests.
 
-The tick is 32 bits of the timestamp, so under ``TS_SHIFT`` 0 a quiet spell of 2^32 ns or more aliases to a short tick delta. The venue's quiet spells reach 2^33 ns. Both models use the tick delta, so this run does not measure the effect, and it depends on ``TS_SHIFT`` and tau rather than on the arithmetic.
+Both models take the same 64-bit tick delta, so the run does not measure the effect of quiet spells of 2^32 ticks or more, which depends on ``TS_SHIFT`` and tau rather than on the arithmetic.

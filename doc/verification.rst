@@ -394,6 +394,8 @@ These knobs are off by default and can be changed while traffic runs.
      - The timestamp moves by 0 to 3 ns a message, with none of the long idle steps.
    * - ``time_jump``
      - Added once to the timestamp of the next message built.
+   * - ``long_idle``
+     - The idle steps, 2% of the timestamp steps, reach 2^33 ns instead of 2^22 ns. Only the accuracy run sets it, because it has no replay.
    * - ``resume``
      - After the lines have paused at a frame limit, the next frame starts at the next cycle driven instead of at its place in the old schedule.
 

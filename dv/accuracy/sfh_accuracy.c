@@ -232,6 +232,7 @@ static int run_one(const run_t *run) {
   cfg.loss_a_ppm = 0;
   cfg.idle_ppm = 0;
   cfg.max_msgs = 32;
+  cfg.long_idle = 1;
 
   /* exp tables from the venue's apb writes */
   for (t = 0; t < TAUS; t++) {

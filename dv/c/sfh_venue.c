@@ -204,6 +204,7 @@ int sfh_venue_cfg_knob(sfh_venue_cfg_t *c, const char *name, uint64_t value) {
   else if (!strcmp(name, "live_symbols")) c->live_symbols = u;
   else if (!strcmp(name, "calm_time")) c->calm_time = u;
   else if (!strcmp(name, "time_jump")) c->time_jump = value;
+  else if (!strcmp(name, "long_idle")) c->long_idle = u;
   else if (!strcmp(name, "tau_ns")) c->tau_ns = u ? u : 1;
   else if (!strcmp(name, "band")) c->band = u;
   else if (!strcmp(name, "hedge_en")) c->hedge_en = u;
@@ -597,8 +598,8 @@ static void advance_time(sfh_venue_t *v) {
   if (r < 30) v->time_ns += rnd_below(v, 4);
   else if (r < 80) v->time_ns += 1 + (uint64_t)(-200.0 * log((rnd_below(v, 1000000) + 1) / 1000001.0));
   else if (r < 98) v->time_ns += rnd_below(v, 100000);
-  /* idle steps of at most 2^22 ns keep a replayed message within 2^31 ticks of the newest one, and
-     longer quiet spells come only from time_jump */
+  /* idle steps of at most 2^22 ns keep a replayed message within 2^31 ticks of the newest one */
+  else if (v->cfg.long_idle) v->time_ns += (uint64_t)rnd_below(v, 1u << 31) * (1 + rnd_below(v, 4));
   else v->time_ns += (uint64_t)rnd_below(v, 1u << 20) * (1 + rnd_below(v, 4));
 }
 

@@ -78,6 +78,7 @@ typedef struct {
   unsigned live_symbols;      /* only symbols 0 to n-1 get messages, 0 for all */
   unsigned calm_time;         /* timestamps move by at most 3 ns a message */
   uint64_t time_jump;         /* added once to the timestamp of the next message */
+  unsigned long_idle;         /* idle steps of up to 2^33 ns, for runs with no replay */
   unsigned tau_ns;            /* decay constant of the exp tables */
   unsigned band;              /* hedge band, fv units */
   unsigned hedge_en;
