@@ -174,10 +174,10 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - Each line FIFO holds 256 descriptors in a RAM and 1,024 words, enough for the largest ``BWAIT`` plus two maximum frames of shortest frames at line rate.
      - ``bwait_hold_min_frames`` (fails, listed as a known failure)
    * - DR-33
-     - ``dt`` was taken modulo 2^32, so a symbol quiet for more than 2^32 ticks got a small ``dt`` and almost no decay.
+     - ``dt`` was taken modulo 2^32, so a symbol quiet for more than 2^32 ticks got a small ``dt`` and almost no decay. A replay row holds only tick bits 31:0, and completing it from the last tick of its symbol gave too low a tick for a replayed message after a quiet spell of 2^32 ticks or more, so the next message of the symbol decayed fully where the specification blends.
      - wrong fair value
-     - The tick and the last tick are 64 bits in ``sfh_fv``, and ``dt`` is taken in two 32-bit halves. A replay row holds only tick bits 31:0, and ``sfh_fv`` completes it from the last tick of the symbol, or from the newest whole tick issued when the symbol has no valid tick. A replayed message that is ``2^32`` ticks or more after that last tick is completed too low, so the next message of the symbol with a whole tick gets a decay factor of zero where the specification blends. Keeping the high tick half with the replay row is not in this RTL.
-     - ``tick_wrap`` and ``lineb_loss`` (pass, no replay). ``dr08_walk_live``, ``multi_gap``, ``walk_then_new_gap``, ``random_skew`` and ``backpressure_replay`` fail with a message after replayed messages of its symbol that decays fully where the model blends, which this case explains but which has not been traced to it.
+     - The tick and the last tick are 64 bits in ``sfh_fv``, and ``dt`` is taken in two 32-bit halves. Every replayed row is completed as the tick nearest the newest whole tick issued, within ``2^31`` either side, whatever the last tick of its symbol. The interface specification (section "Decay") makes a message replayed within ``2^31`` ticks of the newest tick an operating condition and gives it as a bound on ``TS_SHIFT``. The venue's default idle steps are at most 2^22 ns, and the longer quiet spells of the top-level tests come only from the ``time_jump`` knob while no gap is open.
+     - ``make unit-fv`` (every replayed row completed from the newest whole tick, with rows exact after more than 2^32 quiet ticks), ``tick_wrap`` and ``lineb_loss`` (no replay), and the replayed cases ``dr08_walk_live``, ``multi_gap``, ``walk_then_new_gap``, ``random_skew``, ``busy_symbol_walk``, ``dr02_reverse_fill``, ``dr10_restore_in_gap``, ``replay_rate``, ``timeout_retry``, ``corruption_campaign`` and ``undo_after_scan_pop``, which pass in ``make test-top-default``. ``backpressure_replay`` and ``fifth_gap_dropped`` show no fair-value error but still fail for the reasons listed as known failures. No top-level test has a symbol quiet for more than 2^32 ticks whose next message is replayed.
    * - DR-34
      - The request register always served the lowest pending gap entry, so the upper part of a split gap waited behind the retries of lower entries.
      - missed bound
