@@ -477,7 +477,7 @@ A replay row keeps only bits 31:0 of the tick (see `Replay row`_). When a messag
 
 ``2^(31 + TS_SHIFT) > T_gap + T_buf``,
 
-where ``T_gap`` is the longest life of a gap, ``REQ_TIMEOUT`` x (``RETRY_LIMIT`` + 1) + 64 cycles of 2.56 ns, and ``T_buf`` is the longest span of the timestamps of 8,192 consecutive messages (the depth of the replay buffer), both expressed in timestamp units. With nanosecond timestamps, ``TS_SHIFT`` 0 and the reset values of ``REQ_TIMEOUT`` and ``RETRY_LIMIT``, ``T_gap`` is about 154 us, so the condition holds while 8,192 messages span less than about 2.1 s. A longer pause of the whole feed does no harm as long as no message from before the pause is replayed after it. Outside the condition the restored tick can be wrong by a multiple of ``2^32``, and the decay of that message and of the next message of its symbol can differ from the rule above.
+where ``T_gap`` is the longest life of a gap, ``REQ_TIMEOUT`` x (``RETRY_LIMIT`` + 1) + 64 cycles of 2.56 ns, and ``T_buf`` is the longest span of the timestamps of 8,192 consecutive messages (the depth of the replay buffer), both expressed in timestamp units. With nanosecond timestamps, ``TS_SHIFT`` 0 and the reset values of ``REQ_TIMEOUT`` and ``RETRY_LIMIT``, ``T_gap`` is about 153,800 ns, so the condition holds while 8,192 messages span less than about 2.1 s. A longer pause of the whole feed does no harm as long as no message from before the pause is replayed after it. Outside the condition the restored tick can be wrong by a multiple of ``2^32``, and the decay of that message and of the next message of its symbol can differ from the rule above.
 
 Update
 ------
