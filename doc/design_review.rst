@@ -174,10 +174,10 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - Each line FIFO holds 256 descriptors in a RAM and 1,024 words, enough for the largest ``BWAIT`` plus two maximum frames of shortest frames at line rate.
      - ``bwait_hold_min_frames`` (passes). It used to drop frame 10, which at its seed is a heartbeat and takes no sequence number, so no gap opened. It now drops the first frame from 10 on that carries a message, found on a dry run of the venue with the same seed and settings.
    * - DR-33
-     - ``dt`` was taken modulo 2^32, so a symbol quiet for more than 2^32 ticks got a small ``dt`` and almost no decay.
+     - ``dt`` was taken modulo 2^32, so a symbol quiet for more than 2^32 ticks got a small ``dt`` and almost no decay. A replay row holds only tick bits 31:0, and completing it from the last tick of its symbol gave too low a tick for a replayed message after a quiet spell of 2^32 ticks or more, so the next message of the symbol decayed fully where the specification blends.
      - wrong fair value
-     - Planned: 64-bit ticks and last ticks. It is not in this RTL.
-     - open: ``tick_wrap`` (not yet in the suite)
+     - The tick and the last tick are 64 bits in ``sfh_fv``, and ``dt`` is taken in two 32-bit halves. Every replayed row is completed as the tick nearest the newest whole tick issued, within ``2^31`` either side, whatever the last tick of its symbol. The interface specification (section "Decay") makes a message replayed within ``2^31`` ticks of the newest tick an operating condition and gives it as a bound on ``TS_SHIFT``. The venue's default idle steps are at most 2^22 ns, and the longer quiet spells of the top-level tests come only from the ``time_jump`` knob while no gap is open.
+     - ``make unit-fv`` (every replayed row completed from the newest whole tick, with rows exact after more than 2^32 quiet ticks), ``tick_wrap`` and ``lineb_loss`` (no replay), and the replayed cases ``dr08_walk_live``, ``multi_gap``, ``walk_then_new_gap``, ``random_skew``, ``busy_symbol_walk``, ``dr02_reverse_fill``, ``dr10_restore_in_gap``, ``replay_rate``, ``timeout_retry``, ``corruption_campaign`` and ``undo_after_scan_pop``, which pass in ``make test-top-default``. ``backpressure_replay`` and ``fifth_gap_dropped`` show no fair-value error but still fail for the reasons listed as known failures. No top-level test has a symbol quiet for more than 2^32 ticks whose next message is replayed.
    * - DR-34
      - The request register always served the lowest pending gap entry, so the upper part of a split gap waited behind the retries of lower entries.
      - missed bound
@@ -191,12 +191,12 @@ The plan was reviewed before design work by reviewers who had only the requireme
    * - DR-36
      - ``pready`` was high while the block was in reset, so an APB write in reset completed on the bus and was lost.
      - lost register write
-     - Planned: ``pready`` low in reset and in the first cycle after it, and no register or table write taken before then. It is not in this RTL.
-     - open: ``apb_in_reset`` (not yet in the suite)
+     - ``pready`` is low in reset and in the first cycle after it, and no register or table write is taken before the second cycle. A transfer held over the release is decoded again in the first cycle and completes in the second.
+     - ``apb_in_reset`` and ``reset_first_cycle`` (pass), and the output checker's ``apb_wait_in_reset`` and ``apb_wait_after_reset`` in every top-level test
    * - DR-37
      - The pending walk of ``sfh_out`` picked, decoded and cleared over 4,096 bits in the cycle of the gate decision.
      - missed clock
-     - Planned: set, clear and group clear registered a cycle later, with forwarding. It is not in this RTL.
+     - Set, clear and group clear of the pending walk are registered and land a cycle later, with the pending bits forwarded to the pick.
      - open: buffered timing has not been run
    * - DR-38
      - Without speculation, the scan that applies logged messages after a fill could chase ``expected`` for as long as steady traffic lasted.

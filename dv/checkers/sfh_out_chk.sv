@@ -121,9 +121,26 @@ module sfh_out_chk (
   apb_error_only_when_ready :
   assert property (psel && penable && pslverr |-> pready);
 
-  // only a table write may wait, so a read always completes at once
+  // only a table write may wait, so a read completes at once except in the first cycle out of reset
   apb_read_no_wait :
-  assert property (psel && penable && !pwrite |-> pready);
+  assert property (psel && penable && !pwrite && $past(rst_n) |-> pready);
+
+  apb_wait_after_reset :
+  assert property (!$past(rst_n) |-> !pready);
+
+  // a reset already low at time zero has no falling edge, and the flops are only cleared by the
+  // first clock edge that samples it, so the check starts at a falling edge or the clock after
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n && reset_seen) begin
+      apb_wait_in_reset : assert (!pready);
+    end
+  end
 
   // record stream
   rec_hold_while_stalled :

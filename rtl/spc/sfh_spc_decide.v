@@ -71,6 +71,7 @@ module sfh_spc_decide (
     i_price,
     i_size,
     i_tick,
+    i_tick_low,
     i_ask_price,
     i_ask_size,
     i_kind,
@@ -163,6 +164,7 @@ module sfh_spc_decide (
   output reg [SFH_PRICE_W-1:0] i_price;
   output reg [SFH_QTY_W-1:0] i_size;
   output reg [SFH_TICK_W-1:0] i_tick;
+  output reg i_tick_low;
   output reg [SFH_PRICE_W-1:0] i_ask_price;
   output reg [SFH_QTY_W-1:0] i_ask_size;
   output reg [SFH_RK_W-1:0] i_kind;
@@ -192,7 +194,9 @@ module sfh_spc_decide (
   wire [SFH_SEQ_W-1:0] s1_seq = s1_q[SFH_ITEM_SEQ_LSB+:SFH_SEQ_W];
   wire [SFH_PRICE_W-1:0] s1_price = s1_q[SFH_ITEM_PRICE_LSB+:SFH_PRICE_W];
   wire [SFH_QTY_W-1:0] s1_size = s1_q[SFH_ITEM_SIZE_LSB+:SFH_QTY_W];
-  wire [SFH_TICK_W-1:0] s1_tick = s1_q[SFH_ITEM_TICK_LSB+:SFH_TICK_W];
+  wire [SFH_TICK_W-1:0] s1_tick = {
+    s1_q[SFH_ITEM_TICK_HIGH_LSB+:SFH_TICK_W-SFH_ROW_TICK_W], s1_q[SFH_ITEM_TICK_LSB+:SFH_ROW_TICK_W]
+  };
   wire [SFH_MARKER_W-1:0] s1_mk = s1_q[SFH_ITEM_MARKER_LSB+:SFH_MARKER_W];
   wire [SFH_MK_KIND_W-1:0] mk_kind = s1_mk[SFH_MK_KIND_LSB+:SFH_MK_KIND_W];
   wire mk_good = s1_mk[SFH_MK_GOOD_BIT];
@@ -253,6 +257,7 @@ module sfh_spc_decide (
     i_price = s1_price;
     i_size = s1_size;
     i_tick = s1_tick;
+    i_tick_low = 1'b0;
     i_ask_price = s1_q[SFH_ITEM_ASK_PRICE_LSB+:SFH_PRICE_W];
     i_ask_size = s1_q[SFH_ITEM_ASK_SIZE_LSB+:SFH_QTY_W];
     i_kind = SFH_RK_MSG_COMMITTED;
@@ -499,7 +504,8 @@ module sfh_spc_decide (
       i_action = rp_row[SFH_ROW_ACTION_LSB+:SFH_ACTION_W];
       i_price = rp_row[SFH_ROW_PRICE_LSB+:SFH_PRICE_W];
       i_size = rp_row[SFH_ROW_SIZE_LSB+:SFH_QTY_W];
-      i_tick = rp_row[SFH_ROW_TICK_LSB+:SFH_TICK_W];
+      i_tick = {{(SFH_TICK_W - SFH_ROW_TICK_W) {1'b0}}, rp_row[SFH_ROW_TICK_LSB+:SFH_ROW_TICK_W]};
+      i_tick_low = 1'b1;
       i_ask_price = {SFH_PRICE_W{1'b0}};
       i_ask_size = {SFH_QTY_W{1'b0}};
       i_rd = r_ver;
