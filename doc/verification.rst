@@ -413,7 +413,7 @@ These knobs are off by default and can be changed while traffic runs.
    * - ``time_jump``
      - Added once to the timestamp of the next message built.
    * - ``long_idle``
-     - The idle steps, 2% of the timestamp steps, reach 2^33 ns instead of 2^22 ns. Only the accuracy run sets it, because it has no replay.
+     - The idle steps, 2% of the timestamp steps, reach 2^33 ns instead of 2^22 ns. Only the ``accuracy_long_idle`` run of ``make accuracy`` sets it, because it has no replay.
    * - ``resume``
      - After the lines have paused at a frame limit, the next frame starts at the next cycle driven instead of at its place in the old schedule.
 

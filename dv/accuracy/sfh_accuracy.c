@@ -41,7 +41,7 @@ static const char *const price_names[PRICE_CLASSES] = {"low", "middle", "high"};
 typedef struct {
   uint32_t bid, ask, bid_size, ask_size;
   double fv;
-  uint32_t last_tick;
+  uint64_t last_tick;
   int valid;
 } exact_t;
 
@@ -59,7 +59,7 @@ typedef struct {
   const char *run;
   unsigned symbol;
   uint64_t update;
-  uint32_t dt;
+  uint64_t dt;
   int action;
 } worst_t;
 
@@ -74,13 +74,14 @@ static worst_t overall[TAUS];
 static double micro_worst, alpha_worst, cutoff_worst;
 static uint64_t total_updates;
 static uint64_t updates_per_symbol = 1000000;
+static int long_idle;
 static double lowest_price = 1e300, highest_price;
 
 static double exact_micro(uint32_t bid, uint32_t ask, uint32_t bid_size, uint32_t ask_size) {
   return ((double)bid * ask_size + (double)ask * bid_size) / ((double)bid_size + (double)ask_size);
 }
 
-static int dt_class(int tick_valid, uint32_t dt) {
+static int dt_class(int tick_valid, uint64_t dt) {
   if (!tick_valid) return 0;
   if (dt < 4) return 1;
   if (dt < (1u << 10)) return 2;
@@ -96,7 +97,7 @@ static void keep_worst(double *worst, double error) {
 /* both models, every tau */
 static void step(const sfh_exp_t *const tables[TAUS], symbol_t *y, const sfh_msg_t *msg, const char *run, unsigned symbol) {
   int t, observed = 0, dt_index = 0;
-  uint32_t dt = 0;
+  uint64_t dt = 0;
 
   for (t = 0; t < TAUS; t++) {
     exact_t *d = &y->exact[t];
@@ -232,7 +233,7 @@ static int run_one(const run_t *run) {
   cfg.loss_a_ppm = 0;
   cfg.idle_ppm = 0;
   cfg.max_msgs = 32;
-  cfg.long_idle = 1;
+  cfg.long_idle = long_idle;
 
   /* exp tables from the venue's apb writes */
   for (t = 0; t < TAUS; t++) {
@@ -311,14 +312,22 @@ int main(int argc, char **argv) {
   double worst = 0;
   unsigned r, t, c;
   int status = 0;
+  const char *name = "accuracy";
   char reason[256] = "";
   struct timespec start, end;
 
   timespec_get(&start, TIME_UTC);
 
-  if (argc > 1) updates_per_symbol = strtoull(argv[1], NULL, 0);
+  for (r = 1; r < (unsigned)argc; r++) {
+    if (!strcmp(argv[r], "--long-idle")) {
+      long_idle = 1;
+      name = "accuracy_long_idle";
+    } else {
+      updates_per_symbol = strtoull(argv[r], NULL, 0);
+    }
+  }
   if (!updates_per_symbol) {
-    printf("FAIL accuracy: no updates asked for\n");
+    printf("FAIL %s: no updates asked for\n", name);
     return 1;
   }
 
@@ -346,9 +355,9 @@ int main(int argc, char **argv) {
   printf("price range %.0f to %.0f\n", lowest_price, highest_price);
   printf("table entries indexed: E0 %u, E1 %u, E2 %u of 1024\n", hits(e0_hit), hits(e1_hit), hits(e2_hit));
   for (t = 0; t < TAUS; t++) {
-    printf("tau %u: worst error %.3e price units (%s symbol %u, update %llu, dt %u, action %d)\n", taus[t],
+    printf("tau %u: worst error %.3e price units (%s symbol %u, update %llu, dt %llu, action %d)\n", taus[t],
            overall[t].error, overall[t].run ? overall[t].run : "-", overall[t].symbol,
-           (unsigned long long)overall[t].update, overall[t].dt, overall[t].action);
+           (unsigned long long)overall[t].update, (unsigned long long)overall[t].dt, overall[t].action);
     keep_worst(&worst, overall[t].error);
   }
 
@@ -356,22 +365,26 @@ int main(int argc, char **argv) {
   printf("run time %.1f s\n", (double)(end.tv_sec - start.tv_sec) + 1e-9 * (end.tv_nsec - start.tv_nsec));
 
   /* stimulus coverage */
-  if (!reason[0] && (hits(e0_hit) < 1024 || hits(e1_hit) < 1024 || hits(e2_hit) < 1024))
-    snprintf(reason, sizeof reason, "exp table entries not all indexed");
-  if (!reason[0] && (!dt_count[1] || !dt_count[5]))
-    snprintf(reason, sizeof reason, "no back-to-back or no dt of 2^30 and beyond");
+  if (!reason[0] && (hits(e0_hit) < 1024 || hits(e1_hit) < 1024))
+    snprintf(reason, sizeof reason, "E0 or E1 entries not all indexed");
+  if (!reason[0] && !dt_count[1]) snprintf(reason, sizeof reason, "no back-to-back update");
+
+  /* only idle steps of up to 2^33 ns reach the top table and the cut at 2^30 */
+  if (!reason[0] && long_idle && hits(e2_hit) < 1024) snprintf(reason, sizeof reason, "E2 entries not all indexed");
+  if (!reason[0] && long_idle && !dt_count[5]) snprintf(reason, sizeof reason, "no dt of 2^30 and beyond");
   if (!reason[0] && (!class_symbols[0] || !class_symbols[2]))
     snprintf(reason, sizeof reason, "no symbol at a low or at a high price level");
   if (!reason[0] && (!tight_count || !wide_count || !small_count || !large_count))
     snprintf(reason, sizeof reason, "a spread or size class has no update");
   if (!reason[0] && worst > limit)
-    snprintf(reason, sizeof reason, "worst error %.3e price units over 2^-8 (%s symbol %u)", worst,
-             overall[worst == overall[0].error ? 0 : 1].run, overall[worst == overall[0].error ? 0 : 1].symbol);
+    snprintf(reason, sizeof reason, "over 2^-8 (%s symbol %u)", overall[worst == overall[0].error ? 0 : 1].run,
+             overall[worst == overall[0].error ? 0 : 1].symbol);
 
   if (reason[0]) {
-    printf("FAIL accuracy: %s\n", reason);
+    printf("FAIL %s: %s, worst error %.3e price units over %llu updates\n", name, reason, worst,
+           (unsigned long long)total_updates);
     return 1;
   }
-  printf("PASS accuracy: worst error %.3e price units over %llu updates\n", worst, (unsigned long long)total_updates);
+  printf("PASS %s: worst error %.3e price units over %llu updates\n", name, worst, (unsigned long long)total_updates);
   return 0;
 }
