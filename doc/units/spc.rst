@@ -48,6 +48,8 @@ Storage
 
 A message of sequence ``n`` occupies slot ``n mod 8192``, in the even bank when ``n`` is even. The fill bit of a row is set for every message of class ``FILL``. One copy of the chain pointers is read for the input item and the other for the replay candidate, so both are exact in the cycle they are decided. Both reads are made in the read-ahead stage (see `Read-ahead stage`_). The first copy of the link store is read the same way for the replay candidate, and the second copy is read by the walk contexts as they chase their chains. Whether a slot holds a delivered message is decided from the sequence mirror: a slot is valid when ``C <= n < expected`` and ``n`` lies in no open gap. Every message, including a no-op, writes its row, so a valid slot never holds an older message.
 
+A row keeps bits 31:0 of the message tick. An item applied from a row goes out with those bits, zeros above them and ``fvi_tick_low`` set, and ``sfh_fv`` completes the upper half from the newest whole tick (see the fair-value unit document, section Tick). Every other item carries the whole 64-bit tick, which the item holds in two halves at ``SFH_ITEM_TICK_LSB`` and ``SFH_ITEM_TICK_HIGH_LSB``.
+
 Decision stage
 --------------
 

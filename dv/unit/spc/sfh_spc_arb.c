@@ -7,7 +7,7 @@
 #include "sfh_venue.h"
 #include "svdpi.h"
 
-#define ITEM_WORDS 9
+#define ITEM_WORDS 10
 #define MAX_EPOCHS 8
 #define NUM_GAPS 4
 #define EXP_WRITES 3072
@@ -36,6 +36,7 @@ enum {
   IT_TICK = 187,
   IT_ASK_PRICE = 219,
   IT_ASK_SIZE = 251,
+  IT_TICK_HIGH = 283,
   IT_MARKER = 27
 };
 
@@ -236,6 +237,7 @@ static void msg_item(const sfh_msg_t *m, int cls, int gap, int line, int first, 
   put(it->w, IT_PRICE, 32, m->price);
   put(it->w, IT_SIZE, 32, m->size);
   put(it->w, IT_TICK, 32, m->tick);
+  put(it->w, IT_TICK_HIGH, 32, m->tick >> 32);
   put(it->w, IT_ASK_PRICE, 32, m->ask_price);
   put(it->w, IT_ASK_SIZE, 32, m->ask_size);
   if (pace >= 0) it->idle = pace;

@@ -9,7 +9,7 @@ package sfh_spc_arb_pkg;
   import "DPI-C" function int spc_arb_item_count();
   import "DPI-C" function void spc_arb_item(
     input int index,
-    output bit [282:0] data,
+    output bit [314:0] data,
     output int idle,
     output int tag
   );

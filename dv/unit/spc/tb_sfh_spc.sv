@@ -770,7 +770,7 @@ module tb_sfh_spc;
   // item driver
 
   task automatic drive_items();
-    bit [282:0] d;
+    bit [SFH_ITEM_W-1:0] d;
     int idle;
     int tag;
     int unsigned seen;
