@@ -11,6 +11,8 @@ Clock and reset
 
 The block has one clock, ``clk``, at 390.625 MHz, and one active-low asynchronous reset, ``rst_n``. The reset is released through a two-stage synchronizer, so the block leaves reset two rising edges after ``rst_n`` rises. There is one clock domain, so a reset always resets the whole block. No port accepts a transfer while the block is in reset or while the reset sweep runs (see `Reset and sweep`_).
 
+The APB port holds ``pready`` low while the block is in reset and in the first cycle after it leaves reset, and nothing is read or written in that time. From the second cycle on, ``pready`` follows the rules under `Registers`_. A transfer whose access phase starts in reset or in the first cycle waits and completes in the second cycle, with the read data, the error response and the write effect of that cycle. A transfer whose setup phase is in the first cycle completes in the second cycle without a wait state. Counting the rising edges of ``clk`` at which ``rst_n`` is high from 1, the block leaves reset at edge 2, ``pready`` is first high after edge 3, and the earliest transfer completes at edge 4.
+
 Ports
 =====
 
@@ -336,7 +338,7 @@ A field descriptor gives an enable bit, a byte offset in the body (0 to 63) and 
      - Size, or the bid size of a snapshot record. Low 32 bits, unsigned.
    * - 3
      - time
-     - Exchange timestamp. The tick is bits ``TS_SHIFT + 31`` to ``TS_SHIFT`` of the 64-bit value.
+     - Exchange timestamp, 64 bits. The tick is this value shifted right by ``TS_SHIFT``, with zeros shifted in.
    * - 4
      - side
      - For action ``SIDE``, a value (zero-extended) equal to the bid-side code means a bid update, anything else an ask update.
@@ -383,7 +385,7 @@ After the type table and the locator lookup every message is carried as the norm
      - 32
      - size, or bid size of a snapshot record
    * - tick
-     - 32
+     - 64
      - timestamp tick
    * - ask price, ask size
      - 32 each
@@ -403,7 +405,7 @@ A message logged in the replay buffer is stored at slot ``sequence mod 8192`` as
      - Meaning
    * - 31:0
      - tick
-     - timestamp tick
+     - timestamp tick bits 31:0
    * - 63:32
      - size
      - size
@@ -439,7 +441,7 @@ The host places each locator and may move entries between their candidate places
 Fair value
 ==========
 
-Each symbol has a state of bid price, bid size, ask price, ask size (32 bits each, unsigned), a fair value ``fv`` (48 bits, unsigned, 16 fraction bits), the last tick, the applied point (the sequence number of the last message applied) and valid bits for ``fv`` and the tick. After the reset sweep every field is zero and both valid bits are clear.
+Each symbol has a state of bid price, bid size, ask price, ask size (32 bits each, unsigned), a fair value ``fv`` (48 bits, unsigned, 16 fraction bits), the last tick (64 bits), the applied point (the sequence number of the last message applied) and valid bits for ``fv`` and the tick. After the reset sweep every field is zero and both valid bits are clear.
 
 The arithmetic below is exact. ``>>`` truncates toward minus infinity, and all products are exact.
 
@@ -462,12 +464,20 @@ With bid ``b``, ask ``a``, bid size ``qb`` and ask size ``qa``:
 Decay
 -----
 
-If the tick is valid, ``dt = (tick - last_tick) mod 2^32``. The decay factor is zero if the tick is not valid or ``dt >= 2^30``, and otherwise
+If the tick is valid, ``dt = (tick - last_tick) mod 2^64``. The decay factor is zero if the tick is not valid or ``dt >= 2^30``, and otherwise
 
 * ``a01 = (E0[dt[9:0]] * E1[dt[19:10]] + 2^23) >> 24``,
 * ``alpha = (a01 * E2[dt[29:20]] + 2^23) >> 24``,
 
 where ``E0``, ``E1`` and ``E2`` are the host-loaded exp tables of 25-bit entries (value ``2^24`` is 1.0). A host computes ``Ej[n] = round(2^24 * exp(-n * 2^(10j) / tau))``. Entries above ``2^24`` are out of range, and a decay factor above ``2^24`` is taken as ``2^24``.
+
+The tick and the last tick are 64 bits wide, so a symbol that has been quiet for ``2^30`` ticks or more always gets a decay factor of zero, however long the quiet spell.
+
+A replay row keeps only bits 31:0 of the tick (see `Replay row`_). When a message is applied from its replay row, the block restores the upper 32 bits from the newest whole tick it has seen, which is the tick of the last message or snapshot record it handled from a frame rather than from a replay row. The restored tick is the one with the row's low bits that lies within ``2^31`` ticks either side of that tick. It is therefore the message's own tick as long as every message is replayed within ``2^31`` ticks of the newest tick on the feed, and this is an operating condition. It holds when
+
+``2^(31 + TS_SHIFT) > T_gap + T_buf``,
+
+where ``T_gap`` is the longest life of a gap, ``REQ_TIMEOUT`` x (``RETRY_LIMIT`` + 1) + 64 cycles of 2.56 ns, and ``T_buf`` is the longest span of the timestamps of 8,192 consecutive messages (the depth of the replay buffer), both expressed in timestamp units. With nanosecond timestamps, ``TS_SHIFT`` 0 and the reset values of ``REQ_TIMEOUT`` and ``RETRY_LIMIT``, ``T_gap`` is about 153,800 ns, so the condition holds while 8,192 messages span less than about 2.1 s. A longer pause of the whole feed does no harm as long as no message from before the pause is replayed after it. Outside the condition the restored tick can be wrong by a multiple of ``2^32``, and the decay of that message and of the next message of its symbol can differ from the rule above.
 
 Update
 ------
@@ -710,7 +720,7 @@ Let K be the longest run of cycles in which ``m_gap_tvalid`` is high and ``m_gap
 Registers
 =========
 
-Registers are 32 bits wide. Reads of undefined bits return zero, writes to read-only registers are ignored, and an access to an unmapped address completes with ``pslverr``. Register accesses complete without wait states. A table write is taken into a one-entry buffer and completes within 64 cycles, because exp table and band writes wait for an empty slot to cross the fair-value pipeline. A second table write while one is pending waits with ``pready`` low.
+Registers are 32 bits wide. Reads of undefined bits return zero, writes to read-only registers are ignored, and an access to an unmapped address completes with ``pslverr``. Register accesses complete without wait states, except around reset (see `Clock and reset`_). A table write is taken into a one-entry buffer and completes within 64 cycles, because exp table and band writes wait for an empty slot to cross the fair-value pipeline. A second table write while one is pending waits with ``pready`` low.
 
 .. list-table::
    :header-rows: 1
@@ -785,7 +795,7 @@ Registers are 32 bits wide. Reads of undefined bits return zero, writes to read-
      - ``TS_SHIFT``
      - RW
      - 0
-     - Timestamp shift for the tick, 0 to 32.
+     - Timestamp shift for the tick, 0 to 63.
    * - 0x0054
      - ``TYPE_OFF``
      - RW

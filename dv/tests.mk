@@ -67,7 +67,14 @@ TOP_TESTS_LOAD := \
   pending_hedge_load:45
 
 # operation tests: corruption campaign, table loading, statistics, resets and backpressure
-TOP_TESTS_OPERATION :=
+TOP_TESTS_OPERATION := \
+  corruption_campaign:40 \
+  undo_after_scan_pop:41 \
+  locators_under_traffic:42 \
+  reset_first_cycle:43 \
+  backpressure_replay:44 \
+  apb_in_reset:46 \
+  tick_wrap:47
 
 # speculation tests: drains with table writes, walk closes, far snapshots, walk-finish bound
 TOP_TESTS_SPC := \
@@ -108,7 +115,13 @@ TOP_TESTS_no_spec := \
   retrans_mid_snapshot:42 \
   snapshot_before_loss:43 \
   fill_below_snapshot:44 \
-  give_up_cleanly:45
+  give_up_cleanly:45 \
+  corruption_campaign:40 \
+  undo_after_scan_pop:41 \
+  locators_under_traffic:42 \
+  reset_first_cycle:43 \
+  apb_in_reset:46 \
+  tick_wrap:47
 
 # single line: tests on line A and the recovery stream only
 TOP_TESTS_no_lineb := \
@@ -136,6 +149,11 @@ TOP_TESTS_no_lineb := \
   retrans_mid_snapshot:42 \
   snapshot_before_loss:43 \
   fill_below_snapshot:44 \
+  undo_after_scan_pop:41 \
+  locators_under_traffic:42 \
+  backpressure_replay:44 \
+  apb_in_reset:46 \
+  tick_wrap:47 \
   $(TOP_TESTS_SPC)
 
 # builds with a top-level run, each with its own testbench binary

@@ -14,6 +14,7 @@ module sfh_spc (
     fvi_price,
     fvi_size,
     fvi_tick,
+    fvi_tick_low,
     fvi_ask_price,
     fvi_ask_size,
     fvi_kind,
@@ -47,6 +48,7 @@ module sfh_spc (
   output reg [SFH_PRICE_W-1:0] fvi_price, fvi_ask_price;
   output reg [SFH_QTY_W-1:0] fvi_size, fvi_ask_size;
   output reg [SFH_TICK_W-1:0] fvi_tick;
+  output reg fvi_tick_low;
   output reg [SFH_RK_W-1:0] fvi_kind;
   output reg [1:0] fvi_hedge;
   input wire out_accept, fv_host_slot_req, out_host_slot_req, cfg_init_stale, sweep_active;
@@ -250,7 +252,7 @@ module sfh_spc (
     s1_noop ? SFH_ACT_NOOP : s1_action,
     s1_q[SFH_ITEM_PRICE_LSB+:SFH_PRICE_W],
     s1_q[SFH_ITEM_SIZE_LSB+:SFH_QTY_W],
-    s1_q[SFH_ITEM_TICK_LSB+:SFH_TICK_W]
+    s1_q[SFH_ITEM_TICK_LSB+:SFH_ROW_TICK_W]
   };
 
   sfh_spc_replay u_replay (
@@ -361,6 +363,7 @@ module sfh_spc (
   wire [SFH_PRICE_W-1:0] i_price;
   wire [SFH_QTY_W-1:0] i_size;
   wire [SFH_TICK_W-1:0] i_tick;
+  wire i_tick_low;
   wire [SFH_PRICE_W-1:0] i_ask_price;
   wire [SFH_QTY_W-1:0] i_ask_size;
   wire [SFH_RK_W-1:0] i_kind;
@@ -447,6 +450,7 @@ module sfh_spc (
       .i_price       (i_price),
       .i_size        (i_size),
       .i_tick        (i_tick),
+      .i_tick_low    (i_tick_low),
       .i_ask_price   (i_ask_price),
       .i_ask_size    (i_ask_size),
       .i_kind        (i_kind),
@@ -589,6 +593,7 @@ module sfh_spc (
       fvi_price <= i_price;
       fvi_size <= i_size;
       fvi_tick <= i_tick;
+      fvi_tick_low <= i_tick_low;
       fvi_ask_price <= i_ask_price;
       fvi_ask_size <= i_ask_size;
       fvi_kind <= i_kind;
