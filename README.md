@@ -78,7 +78,6 @@ Not measured: timing after buffering of any build, synthesis of the `SFH_NO_LINE
 Each line names what does not work or was not done, and why. Tests listed in `dv/tests/known_failures.txt` stay in the suite and do not fail CI.
 
 - `fifth_gap_dropped` fails in all three builds (DR-40): a `COMMIT` record goes out before `expected` has passed the range dropped for want of a fifth gap entry. The test passed before snapshot restores, walk chases and round-robin requests were merged, and the cause is not found.
-- `fill_below_snapshot` and `snapshot_before_loss` pass in the default and `SFH_NO_SPEC` builds since the testbench fix of DR-39, but have not been run in the `SFH_NO_LINEB` build since then, so they stay listed for that build.
 - `bwait_hold_min_frames` fails: its planned loss of a line A frame opened no gap, so the hold of the largest `BWAIT` is never exercised and the line FIFO sizing (DR-32) has no passing test. Whether the test drops a frame that carries no message or the block misses the gap is not found.
 - No build has been timed after buffering. Two runs of the default build's flow synthesis were stopped, one by the host's out-of-memory killer after 40 minutes and one before its technology mapping finished, while other jobs shared the machine. No path has been fixed against buffered figures. `sfh_arb` alone, mapped by Yosys and ABC on the slow-corner library without wires, has a longest path of about 2,560 ps with no margin (not a make target).
 - The decision stage of `sfh_spc` still reads the 4,096-way state multiplexer and the pointer RAM, makes 64-bit sequence compares and writes back in one cycle (DR-31). A read-ahead design with narrow compares against registered offsets exists, but its RTL has not passed a test and is not in this block.
