@@ -125,7 +125,7 @@ Results
 Unit-bench rows
 ---------------
 
-The rows of the unit benches were run on the RTL of commit cc993a7 with the benches and runner of commit 958b915, on a build machine shared with other jobs (a load average near 30 on 8 cores, with all memory in use). ``make mutants-ci MUTANTS_CI_JOBS=2 MUTANTS_CI_BUILD_JOBS=2`` ran the unmutated benches and every row. On the unmutated tree it passed ``fv/random:101``, ``spc/gap_in_order:2`` and ``spc/walk_live:4``, and reported ``spc/random_a:101`` as not run at the wall-clock limit of 300 s, so that m10, m13 and m25 were not run by the target. These three rows were then run from the same tree with ``dv/mutants/run.sh m10 m13 m25`` and ``MUTANT_UNIT_LIMIT=900``, after the unmutated bench had passed ``random_a:101`` with the same binary in 892 s.
+The rows of the unit benches were run on the RTL of commit cc993a7 with the benches and runner of commit 958b915, on a build machine shared with other jobs (a load average near 30 on 8 cores, with all memory in use). ``make mutants-ci MUTANTS_CI_JOBS=2 MUTANTS_CI_BUILD_JOBS=2`` ran the unmutated benches and every row. On the unmutated tree it passed ``fv/random:101``, ``spc/gap_in_order:2`` and ``spc/walk_live:4``, and reported ``spc/random_a:101`` as not run at the wall-clock limit of 300 s, so that m10, m13 and m25 were not run by the target. These three rows were then run from the same tree with ``dv/mutants/run.sh m10 m13 m25`` and ``MUTANT_UNIT_LIMIT=900``, and the unmutated bench passed ``random_a:101`` with the binary of the target in 892 s. That run took 2,470 s.
 
 .. list-table::
    :header-rows: 1
@@ -157,8 +157,8 @@ The rows of the unit benches were run on the RTL of commit cc993a7 with the benc
      - Open. ``random_a:101`` passes with the same 9,009 records and 61 walks as the unmutated tree. No reason why the changed clear value of ``clast_seq_q`` could never be read has been worked out, and no ``eqy`` proof was tried.
    * - m25
      - spc
-     - NOT-RUN
-     - Run with ``MUTANT_UNIT_LIMIT=900``, it had not finished when this table was written.
+     - SURVIVED
+     - Open. Run with ``MUTANT_UNIT_LIMIT=900``, ``random_a:101`` passes with 8,279 records and 35 walks instead of 9,009 and 61, so the fault changes how messages are handled but every final value still matches the model. No check of the bench ties the number of walks or the kind of each record to the interface closely enough to catch it.
    * - m27
      - fv
      - KILLED
@@ -168,7 +168,7 @@ The rows of the unit benches were run on the RTL of commit cc993a7 with the benc
      - SURVIVED
      - Waived (see `Waivers`_).
 
-With m12 gone, the unit-bench rows stand at 2 killed, 3 survived (m28 waived) and 2 not run, so ``make mutants-ci`` fails.
+With m12 gone, the unit-bench rows stand at 2 killed, 4 survived (m28 waived) and 1 not run, so ``make mutants-ci`` fails.
 
 Build and run times
 -------------------
@@ -194,7 +194,7 @@ The times below were measured on the same loaded machine, so they show the order
    * - One ``unit-spc`` mutant build with the unmutated objects in ``ccache``, five builds at once
      - about 24 minutes, nearly all in Verilator
    * - Runs of the changed ``unit-spc`` bench (commit 958b915, ``-O0`` binary of ``make mutants-ci``)
-     - cut_through, gap_in_order, gap_reverse_partial, walk_live, dr02_reverse_fill, dr06_bad_append, dr08_gap_in_walk, lost_gap and random_a passed with the record counts of the runs before the change. The other runs had not finished when this table was written.
+     - cut_through, gap_in_order, gap_reverse_partial, walk_live, dr02_reverse_fill, dr06_bad_append, dr08_gap_in_walk, lost_gap, session_change, replay_rate and random_a passed with the record counts of the runs before the change. random_b, random_c, replay_chain and busy_finish were not run on the changed bench, because the runs were stopped or had not finished when this table was written.
    * - ``make mutants-ci MUTANTS_CI_JOBS=2 MUTANTS_CI_BUILD_JOBS=2``
      - 3,427 s
 
@@ -338,7 +338,7 @@ The survivors below are open. None of them has a new test or an ``eqy`` proof ye
    * - m21
      - A recovery answer that fills only the middle of a real gap held in entry 1, 2 or 3, so that the gap is split and the upper part keeps the parent's request state and order.
 
-The unit-bench survivors of commit cc993a7 are open as well.
+The unit-bench survivors m09, m13 and m25 on the RTL of commit cc993a7 are open as well.
 
 .. list-table::
    :header-rows: 1
@@ -350,6 +350,8 @@ The unit-bench survivors of commit cc993a7 are open as well.
      - A ``unit-spc`` scenario in which the fault now on line 756 of ``sfh_spc.v`` changes a record. Which part of the interface that line serves has not been worked out.
    * - m13
      - A ``unit-spc`` scenario in which the cleared last sequence number of a chain is read before it is written again, or an ``eqy`` proof that it never is.
+   * - m25
+     - A check in the ``unit-spc`` bench that derives from the interface which symbols must walk after each scan, and so which messages must produce ``REPLAY`` rather than ``COMMITTED`` records, and compares the walks with it.
 m22 needs no new test, because ``late_fill`` compares the lost interval that the count sets. Its table entry names ``gap_fill`` and is left for the architect to change.
 
 Waivers
