@@ -115,7 +115,7 @@ Make targets
 
 ``make mutants-ci`` runs every row whose test is on a unit bench (``fv/`` or ``spc/``). It fails when a row survives without a waiver, does not run, or survives after ``eqy`` failed to prove it equivalent, so a row that was killed and survives after a change of the RTL or the test fails CI. It builds the unmutated ``unit-fv`` and ``unit-spc`` benches and one bench per row, four rows at a time with two compile jobs each (``MUTANTS_CI_JOBS``, ``MUTANTS_CI_BUILD_JOBS``), under ``build/mutants_ci``.
 
-``make mutants-ci`` is not part of ``make test``. On the shared build machine a ``unit-spc`` build at ``-O0`` takes 10 to 25 minutes, most of it in Verilator itself, and ``random_a:101`` at ``-O0`` ran for 892 s of wall-clock time (126 s of CPU time) on the unmutated tree, past the unit-test limit of 300 s. The target therefore reports m10, m13 and m25 as not run there and takes more than an hour, against the ten minutes that ``make test`` aims at. It joins ``make test`` once every ``spc`` row runs within the limit and the whole target fits the time of ``make test``.
+``make mutants-ci`` is not part of ``make test``. On the shared build machine a ``unit-spc`` build at ``-O0`` takes 10 to 25 minutes, most of it in Verilator itself, and ``random_a:101`` at ``-O0`` ran for 892 s of wall-clock time (126 s of CPU time) on the unmutated tree, past the unit-test limit of 300 s. The target therefore reports m10, m13 and m25 as not run there, and it took 57 minutes against the ten minutes that ``make test`` aims at. Even with every row run, m09, m13 and m25 survive without a waiver (see `Unit-bench rows`_), so the target fails. It joins ``make test`` once these rows are killed, proved equivalent or waived, every ``spc`` row runs within the limit and the whole target fits the time of ``make test``.
 
 The rows whose test is on the top-level testbench stay out of CI. Each of them needs a full build of the top-level testbench, which takes several minutes, and a run of up to 900 s. ``make mutants`` runs the rows of the units in ``MUTANTS_UNITS``, the top-level rows included, outside CI, and fails like ``mutants-ci``. A unit is added to ``MUTANTS_UNITS`` once its own tests pass.
 
