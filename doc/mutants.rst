@@ -194,7 +194,7 @@ The times below were measured on the same loaded machine, so they show the order
    * - One ``unit-spc`` mutant build with the unmutated objects in ``ccache``, five builds at once
      - about 24 minutes, nearly all in Verilator
    * - Runs of the changed ``unit-spc`` bench (commit 958b915, ``-O0`` binary of ``make mutants-ci``)
-     - 13 of the 15 runs passed with the record counts of the runs before the change, each within 500 s. ``random_b:102`` and ``random_c:103`` were started and stopped unfinished to free the machine for the mutant runs, so they have not been run on the changed bench.
+     - 13 of the 15 runs passed with the record counts of the runs before the change. ``random_b:102`` and ``random_c:103`` were started and stopped unfinished to free the machine for the mutant runs, so they have not been run on the changed bench.
    * - ``make mutants-ci MUTANTS_CI_JOBS=2 MUTANTS_CI_BUILD_JOBS=2``
      - 3,427 s
 
