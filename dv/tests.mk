@@ -175,9 +175,10 @@ $(foreach b,$(BUILDS),$(eval $(call TB_RULES,$(b))))
 
 tb-build: tb-build-default
 
-# the testbenches build side by side, then each build's tests run in parallel
+# The testbenches build side by side, then each build's tests run in parallel. Verilator leaves
+# the job count of its C++ build to the calling make, so every core is given here.
 test-top:
-	@$(MAKE) --no-print-directory -k -j $(words $(TOP_BUILDS)) $(addprefix tb-build-,$(TOP_BUILDS)) \
+	@$(MAKE) --no-print-directory -k -j $(TB_BUILD_JOBS) $(addprefix tb-build-,$(TOP_BUILDS)) \
 	  TB_BUILD_JOBS=$(TB_BUILD_JOBS) >/dev/null 2>&1 || true
 	@status=0; for b in $(TOP_BUILDS); do \
 	  $(MAKE) --no-print-directory test-top-$$b || status=1; done; \
