@@ -153,7 +153,7 @@ The seeds are those of the test list in ``dv/tests.mk``. ``make test-top`` build
      - Line A only, 80 frames with idle gaps, every message known. Measures the latency target.
    * - ``gap_fill``
      - 14
-     - Line A only, frame 10 dropped on both lines, line B idle, so the gap becomes real after B-wait. Here and in the other tests with line B idle, ``BWAIT`` is set to 150 cycles, because a 470-cycle hold of short frames fills the 16 descriptors of the line FIFO. Full answer after 300 cycles. The run must produce ``SPECULATIVE``, ``COMMIT``, ``REPLAY`` and ``SYM_COMMIT`` records.
+     - Line A only, frame 10 dropped on both lines, line B idle, so the gap becomes real after B-wait. The tests with line B idle run with the reset ``BWAIT`` of 470 cycles, which the line FIFO of 256 descriptors holds. Full answer after 300 cycles. The run must produce ``SPECULATIVE``, ``COMMIT``, ``REPLAY`` and ``SYM_COMMIT`` records.
    * - ``replay_live``
      - 15
      - As ``gap_fill`` with two symbols and a split answer after 500 cycles, so live messages arrive for symbols being replayed. ``REPLAY`` and ``SYM_COMMIT`` records are required.
@@ -222,7 +222,7 @@ The seeds are those of the test list in ``dv/tests.mk``. ``make test-top`` build
      - DR-19. Lines A and B, line B lagging 390 cycles, frame 30 (the old session's last) on line B only and frame 31 the first of a new session starting at 1. One ``SESSION`` record and no message record after it are required, and line B ``RETIRED`` must be nonzero.
    * - ``fifth_gap_dropped``
      - 37
-     - DR-21. Line A only, frames 10, 13, 16, 19 and 22 dropped. The agent holds the first four requests and answers them 1,200 cycles after the fourth, so the frame after frame 22 has no gap entry. ``NO_ENTRY`` must be nonzero, a request must cover the range from frame 22 to the end of the next line A frame, no ``COMMIT`` record may lie at or below that end, and no hedge may fire from the first request to the first ``COMMIT`` record beyond it.
+     - DR-21. Line A only, frames 10, 13, 16, 19 and 22 dropped. The agent holds the first four requests and answers them 1,200 cycles after the fourth, so the frame after frame 22 has no gap entry. ``NO_ENTRY`` must be nonzero, a request must cover the range from frame 22 to the end of the next line A frame, no ``COMMIT`` record may lie above the first number of that range and at or below its end, no message of the range may be recorded after the first ``COMMIT`` record beyond it, and no hedge may fire from the first request to that record. A ``COMMIT`` record at the first number of the range commits only what lies below it.
    * - ``dr07_corrupt_sequence``
      - 38
      - DR-07. Lines A and B, line B lagging 100 cycles, frame 10 dropped on both and answered 2,500 cycles after its request. Frames 14, 20, 26 and 32 have a bad FCS on line A and a sequence field moved by 2^20, by 8,192 and more (with the count one higher) or back by 5,000 (with count 65,535). At least two of them must arrive while the gap is open, there must be one gap request and no ``LOST`` record, ``WINDOW`` must read zero, and ``GAPS`` may exceed one only by the corrupted frames, each of which can reveal one gap that line B fills in B-wait.

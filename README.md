@@ -77,10 +77,9 @@ Not measured: timing after buffering of any build, synthesis of the `SFH_NO_LINE
 
 Each line names what does not work or was not done, and why. Tests listed in `dv/tests/known_failures.txt` stay in the suite and do not fail CI.
 
-- `fifth_gap_dropped` fails in all three builds (DR-40): a `COMMIT` record goes out before `expected` has passed the range dropped for want of a fifth gap entry. The test passed before snapshot restores, walk chases and round-robin requests were merged, and the cause is not found.
-- `bwait_hold_min_frames` fails: its planned loss of a line A frame opened no gap, so the hold of the largest `BWAIT` is never exercised and the line FIFO sizing (DR-32) has no passing test. Whether the test drops a frame that carries no message or the block misses the gap is not found.
-- No build has been timed after buffering. Two runs of the default build's flow synthesis were stopped, one by the host's out-of-memory killer after 40 minutes and one before its technology mapping finished, while other jobs shared the machine. No path has been fixed against buffered figures. `sfh_arb` alone, mapped by Yosys and ABC on the slow-corner library without wires, has a longest path of about 2,560 ps with no margin (not a make target).
-- The decision stage of `sfh_spc` still reads the 4,096-way state multiplexer and the pointer RAM, makes 64-bit sequence compares and writes back in one cycle (DR-31). A read-ahead design with narrow compares against registered offsets exists, but its RTL has not passed a test and is not in this block.
+- `fifth_gap_dropped` fails in the `SFH_NO_SPEC` build (DR-40): a hedge of symbol 2 is missing at the end of the run, although the committed records equal those of the default build, where the test passes. The cause is not found.
+- Buffered timing was attempted twice and is incomplete. Six units (`sfh_ing`, `sfh_arb`, `sfh_sym`, `sfh_msx`, `sfh_fv`, `sfh_out`) were synthesized out of context, buffered and sized, and meet the clock with 537 ps or more of slack (`make syn-units-default`, see `doc/synthesis.rst`). `sfh_spc` has no buffered figure, because its synthesis had not finished when the runs were stopped, and the whole block (`make synth`) did not finish in either attempt on a machine shared with other builds. Paths between units are checked only against the port budgets, and the `SFH_NO_LINEB` and `SFH_NO_SPEC` builds were not synthesized.
+- The decision stage of `sfh_spc` still reads the 4,096-way state multiplexer and the pointer RAM, makes 64-bit sequence compares and writes back in one cycle (DR-31), which is not expected to meet the clock. A read-ahead design with narrow compares against registered offsets has RTL that lints in all three builds and passed 36 default top-level tests before it was split into files, but its unit tests and the `SFH_NO_SPEC` build have not run on it, so it is not in this block.
 - `sfh_spc.v` (1,210 lines) and `sfh_spc_replay.v` (806 lines) are over the 600-line guide.
 - A symbol quiet for more than 2^32 ticks gets a small `dt` and almost no decay, because `dt` is taken modulo 2^32 (DR-33). A fix with 64-bit ticks has not passed the top-level tests and is not in this block.
 - `pready` is high while the block is in reset, so an APB write in reset completes on the bus and is lost (DR-36). The fix has not passed the top-level tests and is not in this block.
@@ -95,7 +94,7 @@ Each line names what does not work or was not done, and why. Tests listed in `dv
 - The retry of the upper part of a split gap is bounded from the split rather than from its parent's last accepted request, so its wait can add to its parent's. The gap life limit still applies.
 - Without speculation, a poisoned symbol that becomes clean at the scan end produces no record, so its pending hedge decision waits for the next `COMMIT`, `SYM_COMMIT` or `RESTORE` record or the next walk of pending bits.
 - The `progress` bounded proof of the arbiter had not finished at depth 40 after 1,500 s (no failure through step 33), so `make formal` fails on it, and the `lost` and `dup` proofs exceed the 540 s guard of `make formal` on a loaded machine.
-- Mutants: `make mutants-ci` (the rows of the unit benches) is not in CI, because m10 survives with no test and m11, m13 and m25 have not run on the current RTL; m28 is waived (bit 0 of the sum is unused). The top-level rows were last run on commit f3e2b4f, where 10 survived; they and their missing tests are listed in `doc/mutants.rst`, and none is proved equivalent.
+- Mutants: `make mutants-ci` (the rows of the unit benches) is not in CI. On the RTL of this block m10, m27 are killed and m28 is waived, while m09, m13 and m25 survive with their missing tests named in `doc/mutants.rst`, and m11 has no result because its run passed the wall-clock limit. The target took 57 minutes on a loaded machine. The top-level rows were last run on commit f3e2b4f, where 10 survived, and none is proved equivalent.
 - A clean run of `.ci/run` takes far longer than the 10-minute aim. Verilator inlines every test task of the top-level testbench into one coroutine of about 240,000 generated lines, which compiles for over half an hour, once per build. `.ci/run` caches the compiled objects with ccache, so a second run on the same machine is faster.
 - B-wait expiry and the closing of a held gap are acted on between frames only, so B-wait can end up to one frame late.
 - A frame that triggers the window limit is dropped and its range requested again, rather than delivered once it fits.
