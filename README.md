@@ -47,8 +47,9 @@ The test command is `make lint test elab`, which is what `.ci/run` runs. It need
 | `make formal` | SymbiYosys proofs of the arbiter and its request scheduler (outside CI) |
 | `make mutants`, `make mutants-ci` | Planted one-line faults (deliberate test bugs) applied to copies of the tree: all rows, or the rows of the unit benches (outside CI, see the known issues) |
 | `make synth` | ASAP7 synthesis of the three builds, buffering and sizing by the OpenROAD resizer before placement, slow-corner setup slack per unit and the ten worst paths (outside CI) |
+| `make syn-units` | The same flow for each unit as a design of its own, in every build that changes it (outside CI) |
 
-A clean run of `.ci/run` with an empty object cache took about 47 minutes on this 8-core machine (lint and the top-level runs 34 minutes, the rest 13), against an aim of 10 minutes. Most of it is the C++ compile of the top-level testbench, whose largest generated file alone compiles for about 38 minutes, the three builds side by side.
+A run of `.ci/run` on a clean clone of this block took 31 minutes on this 8-core machine: lint 6 minutes, the three top-level testbenches built side by side and their runs 14 minutes, the unit testbenches 6, the model self-test and the accuracy run 2, and elaboration 3.5. About 40% of the C++ objects came from the ccache of an earlier build of the same sources on this machine. A build of the three top-level testbenches with an empty cache took 15 minutes on the same machine shared with other builds. This is still above the aim of 10 minutes.
 
 ## Measured results
 
@@ -60,18 +61,21 @@ Each figure was measured on this repository by the make target named beside it. 
 | Replay rate under full-rate 32-byte live traffic, four symbols walked | at least 0.6 messages per cycle | 0.686 (687 `REPLAY` records over 1,001 cycles) | `make test` (`replay_rate`) |
 | Replay rate, one symbol with a chain of over 2,000 rows, full-rate live traffic | at least 0.6 messages per cycle | 0.761 (2,135 `REPLAY` records over 2,804 cycles, one chain of 2,100 rows) | `make test` (`replay_rate_one_chain`) |
 | Walk finish of a symbol present in every frame at full rate | `SYM_COMMIT` within 2n + 40 cycles of the `VERDICT` at which it caught up | 24 cycles from the `VERDICT` to the `SYM_COMMIT` (limit 116), first hedge 26 cycles later | `make test` (`busy_symbol_walk`) |
+| Latency of a frame that starts with a message held behind its symbol's closing walk, and of the frame after it | at most 48 cycles | worst 47 and 46 over two held frames | `make test` (`walk_close_latency`) |
+| Walk finish with the record stream stalled at random | `SYM_COMMIT` within 2n + 40 counted cycles of the catching-up `VERDICT`, stalls and 40 cycles after each not counted | 10 walks, worst margin 80 cycles | `make test` (`walk_finish_after_stall`) |
 | Untouched symbols resume after the last fill | within 16 cycles | 2 cycles from the last fill record to the `COMMIT` record, 12 to the first hedge (measured at the ports, see `doc/verification.rst`) | `make test` (`fill_commit_latency`) |
 | Pending hedge after a fill, full-rate live traffic on other symbols | within the bound of the pending walk (4,224 cycles) | 17 cycles after the `COMMIT` record | `make test` (`pending_hedge_load`) |
 | Hedge suppression per gap, 1% independent loss per line, line B lagging | at most lag + 32 cycles | worst 366 at lag 338 (limit 370); 129, 279 and 419 at lags 100, 250 and 390 | `make test` (`lineb_loss`, `lineb_lag_sweep`) |
 | Gap closed or declared lost after its first request | within timeout x (retries + 1) + 64 cycles | worst margin 26 cycles under the limit of 6,064; in a split gap the silent lower part is declared lost after 8,044 cycles and the upper part closes after 2,356 (limit 8,064) | `make test` (`timeout_retry`, `split_gap_lower_silent`) |
+| B-wait hold of the largest `BWAIT` with minimum-size frames on line A at line rate, line B idle | no frame dropped for FIFO overflow | `BWAIT` 1,024, request 1,042 cycles after the frame that revealed the gap, 76 line A frames held, `FIFO_OVF` 0 | `make test` (`bwait_hold_min_frames`) |
 | Fair value against a double-precision model, 10^6 updates per symbol, 32 symbols, two time constants | within 2^-8 price units | worst 2.7e-4 price units (C model; the RTL equals the C model bit for bit in `unit-fv`) | `make accuracy` |
 | Gap protocol model | no error, under 5 minutes | 1,594,391 states, 35 s | `make model` |
 | Speculation pipeline model with the walk chase, two configurations | no error, under 5 minutes each | 212,019 states in 8 s and 4,698,282 states in 184 s (on a loaded machine) | `make model` |
 | Arbiter ordering, nothing lost, nothing duplicated | proved at small sizes | bounded proofs at depths 20, 17 and 18 pass (the last two run directly with a guard of 1,500 s, see `doc/formal.rst`) | `make formal` |
 | Request wait of every gap entry | bounded whatever the other entries do | proved by k-induction at timeout 1 to 7 and 0 to 3 retries | `make formal` (`sched`) |
-| Synthesis of the default build (RTL of commit f3e2b4f, before buffering) | 390.625 MHz at the slow corner | 783,487 cells, 294,887 um2, 565 macros; timing before buffering, not meaningful | `make synth` (`syn-default`) |
+| Setup slack after buffering and sizing, units out of context at the slow corner (RTL of commit 56b9a1b) | at least 0 ps at 2,560 ps | `sfh_ing` +580, `sfh_arb` +537, `sfh_sym` +854, `sfh_msx` +599, `sfh_fv` +772, `sfh_out` +664 ps; `sfh_spc` did not finish | `make syn-units-default` |
 
-Not measured: timing after buffering of any build, synthesis of the `SFH_NO_LINEB` and `SFH_NO_SPEC` builds, layout, coverage, and the netlist test from X.
+Not measured: buffered timing of `sfh_spc` and of the whole block of any build, synthesis of the `SFH_NO_LINEB` and `SFH_NO_SPEC` builds, layout, coverage, and the netlist test from X.
 
 ## Known issues
 
@@ -81,13 +85,12 @@ Each line names what does not work or was not done, and why. Tests listed in `dv
 - Buffered timing was attempted twice and is incomplete. Six units (`sfh_ing`, `sfh_arb`, `sfh_sym`, `sfh_msx`, `sfh_fv`, `sfh_out`) were synthesized out of context, buffered and sized, and meet the clock with 537 ps or more of slack (`make syn-units-default`, see `doc/synthesis.rst`). `sfh_spc` has no buffered figure, because its synthesis had not finished when the runs were stopped, and the whole block (`make synth`) did not finish in either attempt on a machine shared with other builds. Paths between units are checked only against the port budgets, and the `SFH_NO_LINEB` and `SFH_NO_SPEC` builds were not synthesized.
 - The decision stage of `sfh_spc` still reads the 4,096-way state multiplexer and the pointer RAM, makes 64-bit sequence compares and writes back in one cycle (DR-31), which is not expected to meet the clock. A read-ahead design with narrow compares against registered offsets has RTL that lints in all three builds and passed 36 default top-level tests before it was split into files, but its unit tests and the `SFH_NO_SPEC` build have not run on it, so it is not in this block.
 - `sfh_spc.v` (1,210 lines) and `sfh_spc_replay.v` (806 lines) are over the 600-line guide.
-- A symbol quiet for more than 2^32 ticks gets a small `dt` and almost no decay, because `dt` is taken modulo 2^32 (DR-33). A fix with 64-bit ticks has not passed the top-level tests and is not in this block.
-- `pready` is high while the block is in reset, so an APB write in reset completes on the bus and is lost (DR-36). The fix has not passed the top-level tests and is not in this block.
+- A symbol quiet for more than 2^32 ticks gets a small `dt` and almost no decay, because `dt` is taken modulo 2^32 (DR-33). A fix with 64-bit ticks passes the top-level tests outside this block, but with it `make accuracy` fails: the specification gives a decay factor of zero once `dt` reaches 2^30 ticks, while the accuracy run's double-precision reference computes exp(-dt/tau), and at tau = 10^8 ns the two differ by up to 9.93 price units against the 2^-8 limit. The rule and the accuracy requirement must be reconciled first, so the fix is not in this block.
+- `pready` is high while the block is in reset, so an APB write in reset completes on the bus and is lost (DR-36). The fix passes `apb_in_reset` outside this block, but it is held back with the 64-bit tick change above.
 - The pending walk of `sfh_out` picks, decodes and clears over 4,096 bits in one cycle (DR-37), which is expected to fail the clock once buffered.
 - While a caught-up walk closes, the held message of its symbol blocks every item behind it, so a B-wait fill behind it can stretch suppression past the lag plus 32 cycles (DR-26). No test measures suppression behind a held item. The latency of the frame that starts with the held message and of the frame behind it is measured by `walk_close_latency`, which passes, at 20 to 40 messages per frame only.
 - `spc_hold_during_close` (DR-42) makes the walk of the leading symbol reach the end of its rows below a real gap while post-gap frames append rows of it, and checks the flip at the gap. Whether the walk starts to close at a post-gap frame's end cannot be seen at the ports, so that part of the case is not shown to occur.
 - A snapshot as of 2^64 - 1 is not tested (DR-43). Its `N + 1` wraps in 64 bits, the specification does not say whether the third late rule then rejects it, and the reference model treats it as late.
-- The tests for the read-ahead review cases (DR-41 to DR-43) and for the walk-finish bound after record stalls (DR-27) have run in the default build only, not in the `SFH_NO_LINEB` build whose list holds them.
 - A snapshot that moves the scan pointer back while a walk is closing restarts the walk and drops its hold, so the walk-finish bound can be missed (DR-29, found by the speculation model).
 - A frame dispatched just after a restore as of `N` near `C - 8,191` can overwrite replay rows that the rescan still needs, because the arbiter checks the window before the restore reaches `sfh_spc` (DR-30, found by a design review; no test).
 - The specification says that a walking symbol hit by the window limit becomes stale, while the arbiter drops the frame and recovers its range as a gap (DR-28).
@@ -95,7 +98,7 @@ Each line names what does not work or was not done, and why. Tests listed in `dv
 - Without speculation, a poisoned symbol that becomes clean at the scan end produces no record, so its pending hedge decision waits for the next `COMMIT`, `SYM_COMMIT` or `RESTORE` record or the next walk of pending bits.
 - The `progress` bounded proof of the arbiter had not finished at depth 40 after 1,500 s (no failure through step 33), so `make formal` fails on it, and the `lost` and `dup` proofs exceed the 540 s guard of `make formal` on a loaded machine.
 - Mutants: `make mutants-ci` (the rows of the unit benches) is not in CI. On the RTL of this block m10, m27 are killed and m28 is waived, while m09, m13 and m25 survive with their missing tests named in `doc/mutants.rst`, and m11 has no result because its run passed the wall-clock limit. The target took 57 minutes on a loaded machine. The top-level rows were last run on commit f3e2b4f, where 10 survived, and none is proved equivalent.
-- A clean run of `.ci/run` takes far longer than the 10-minute aim. Verilator inlines every test task of the top-level testbench into one coroutine of about 240,000 generated lines, which compiles for over half an hour, once per build. `.ci/run` caches the compiled objects with ccache, so a second run on the same machine is faster.
+- A run of `.ci/run` takes about 31 minutes against the 10-minute aim. The top-level testbench now runs each test in its own process, so no generated function holds every test, but the three testbenches and the unit testbench of `sfh_spc` still compile for several minutes each, lint takes 6 minutes and elaboration 3.5.
 - B-wait expiry and the closing of a held gap are acted on between frames only, so B-wait can end up to one frame late.
 - A frame that triggers the window limit is dropped and its range requested again, rather than delivered once it fits.
 - The splitter's path that closes a cut-through frame cut short at its `FRAME_END` is not reached by any test, because the arbiter reads every word a bad frame has written.
