@@ -236,23 +236,30 @@ def slack_text(value):
     return "-" if value is None else f"{value:.1f}"
 
 
+def checked_totals(label, folder, modules, areas, top, timing, cache):
+    """Cells, area and macros below top, agreeing with the Yosys totals and OpenROAD's read."""
+    cells, area, macros = totals(modules, areas, top, cache)
+    if cells == 0 or area <= 0.0:
+        raise SummaryError(f"{label}: empty netlist")
+    design = design_totals(folder / "stat.json")
+    if design["num_cells"] != cells or abs(design["area"] - area) > 1e-3 * area:
+        raise SummaryError(f"{label}: {cells} cells, {area:.1f} um2 disagree with Yosys "
+                           f"({design['num_cells']} cells, {design['area']:.1f} um2)")
+    or_cells, or_area, or_wns = timing["synthesized"]
+    if or_cells != cells or abs(or_area - area) > 1e-3 * area:
+        raise SummaryError(f"{label}: OpenROAD reads {or_cells} cells, {or_area:.1f} um2, "
+                           f"Yosys counts {cells} cells, {area:.1f} um2")
+    return cells, area, macros, or_wns
+
+
 def summarize(build, folder):
     modules = load_stat(folder / "stat.json")
     children = netlist_modules(folder / "sfh_top.v", modules)
     timing = load_timing(folder / "timing.txt")
     areas = cell_areas(folder / "libs.txt")
     cache = {}
-    cells, area, macros = totals(modules, areas, "sfh_top", cache)
-    if cells == 0 or area <= 0.0:
-        raise SummaryError(f"{build}: empty netlist")
-    design = design_totals(folder / "stat.json")
-    if design["num_cells"] != cells or abs(design["area"] - area) > 1e-3 * area:
-        raise SummaryError(f"{build}: {cells} cells, {area:.1f} um2 disagree with Yosys "
-                           f"({design['num_cells']} cells, {design['area']:.1f} um2)")
-    or_cells, or_area, or_wns = timing["synthesized"]
-    if or_cells != cells or abs(or_area - area) > 1e-3 * area:
-        raise SummaryError(f"{build}: OpenROAD reads {or_cells} cells, {or_area:.1f} um2, "
-                           f"Yosys counts {cells} cells, {area:.1f} um2")
+    cells, area, macros, or_wns = checked_totals(build, folder, modules, areas, "sfh_top", timing,
+                                                 cache)
 
     # synthesized cells of each top-level instance
     def new_entry():
@@ -365,17 +372,7 @@ def summarize_unit(name, folder):
     modules = load_stat(folder / "stat.json", top)
     timing = load_timing(folder / "timing.txt", loop=unit == "fv")
     areas = cell_areas(folder / "libs.txt")
-    cells, area, macros = totals(modules, areas, top, {})
-    if cells == 0 or area <= 0.0:
-        raise SummaryError(f"{name}: empty netlist")
-    design = design_totals(folder / "stat.json")
-    if design["num_cells"] != cells or abs(design["area"] - area) > 1e-3 * area:
-        raise SummaryError(f"{name}: {cells} cells, {area:.1f} um2 disagree with Yosys "
-                           f"({design['num_cells']} cells, {design['area']:.1f} um2)")
-    or_cells, or_area, or_wns = timing["synthesized"]
-    if or_cells != cells or abs(or_area - area) > 1e-3 * area:
-        raise SummaryError(f"{name}: OpenROAD reads {or_cells} cells, {or_area:.1f} um2, "
-                           f"Yosys counts {cells} cells, {area:.1f} um2")
+    cells, area, macros, or_wns = checked_totals(name, folder, modules, areas, top, timing, {})
     repaired_cells, repaired_area = timing["repaired"]
     if sum(v[0] for v in timing["cells"].values()) != repaired_cells:
         raise SummaryError(f"{name}: module cells do not add up to {repaired_cells}")
