@@ -207,7 +207,7 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - A gap is filled from the recovery stream while a later gap is open, and the later gap is then declared lost. Only the last gap to close sends a ``COMMIT`` record, so the scoreboard kept the filled gap open and flagged the hedges of restored symbols after the ``LOST`` record, as hedges during a gap (``fill_below_snapshot``) or, once the entry was reused, inside a gate window opened by the filled gap (``snapshot_before_loss``). The block had no gap open then. In ``snapshot_before_loss``, ``REQ_TIMEOUT`` is lowered from 12,000 to 1,500 after a request was accepted, and ``a_progress_life`` applied the new value to a life the arbiter had correctly loaded with the old one.
      - false failure in the testbench
      - No RTL change. At a ``LOST`` record the scoreboard also ends every gap whose whole range came in good frames after its first request. ``a_progress_life`` takes the highest ``REQ_TIMEOUT`` since the first acceptance, and the interface states that a request is timed with the value at its acceptance.
-     - ``fill_below_snapshot`` and ``snapshot_before_loss`` (pass in the default and ``SFH_NO_SPEC`` builds, not yet run in the ``SFH_NO_LINEB`` build)
+     - ``fill_below_snapshot`` and ``snapshot_before_loss`` (pass in all three builds)
    * - DR-40
      - With a range dropped for want of a fifth gap entry, ``fifth_gap_dropped`` saw a ``COMMIT`` record at 89, the first sequence number of the dropped range (89 to 103), and took it for a commit before ``expected`` had passed the range. The range was held in B-wait when the last of the four gaps closed, so the speculation controller saw no gap open. The test passed while its ``BWAIT`` was 150 cycles, which made the range real before the last fill. It has failed since it runs with the reset ``BWAIT`` of 470 cycles, before the arbiter changes that were suspected. Without speculation a second fault remained. With seed 37 the last gap closed at cycle 20,302 (``COMMIT`` record at 512) and the pending walk started 32 cycles later, while the scan still applied the logged messages of symbol 2, which was poisoned. The walk found the symbol not clean and dropped it. The scan ended later and made symbol 2 clean without a record, and no later record or gap started another walk, so its pending decision was never evaluated and the run ended with symbol 2 further from its last hedge than its band.
      - none (test error)
