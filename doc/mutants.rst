@@ -190,8 +190,8 @@ The rows of the unit benches were run on the RTL of commit cc993a7 with the benc
      - ``random_a:101`` passes with the same 9,009 records and 61 walks as the unmutated tree. On the split controller ``clast_seq_q`` of a context is read only while its ``cbuilt_q`` bit is set (``rp_last_seq`` for a ``SYM_COMMIT`` of a built walk, and the low bound of running walks), and the write that sets ``cbuilt_q`` also loads ``clast_seq_q``, so the reset value is never read. ``eqy`` on ``sfh_spc_walk`` does not prove it, because it matches ``clast_seq_q`` in both trees and finds the four partitions of that register different. The row is listed in ``dv/mutants/known_survivors.txt``.
    * - m25
      - spc
-     - NOT-RUN
-     - Run with ``MUTANT_UNIT_LIMIT=900``, it had not finished when this table was written.
+     - SURVIVED
+     - Open. Run with ``MUTANT_UNIT_LIMIT=900``, ``random_a:101`` passes with 8,279 records and 35 walks instead of 9,009 and 61, so the fault changes how messages are handled but every final value still matches the model. No check of the bench ties the number of walks or the kind of each record to the interface closely enough to catch it.
    * - m27
      - fv
      - KILLED
@@ -201,7 +201,7 @@ The rows of the unit benches were run on the RTL of commit cc993a7 with the benc
      - SURVIVED
      - Waived (see `Waivers`_).
 
-With m12 gone, the unit-bench rows stand at 2 killed, 3 survived (m28 waived) and 2 not run, so ``make mutants-ci`` fails.
+With m12 gone, the unit-bench rows stand at 2 killed, 4 survived (m28 waived) and 1 not run, so ``make mutants-ci`` fails.
 
 Build and run times
 -------------------
@@ -227,7 +227,7 @@ The times below were measured on the same loaded machine, so they show the order
    * - One ``unit-spc`` mutant build with the unmutated objects in ``ccache``, five builds at once
      - about 24 minutes, nearly all in Verilator
    * - Runs of the changed ``unit-spc`` bench (commit 958b915, ``-O0`` binary of ``make mutants-ci``)
-     - cut_through, gap_in_order, gap_reverse_partial, walk_live, dr02_reverse_fill, dr06_bad_append, dr08_gap_in_walk, lost_gap and random_a passed with the record counts of the runs before the change. The other runs had not finished when this table was written.
+     - 13 of the 15 runs passed with the record counts of the runs before the change. ``random_b:102`` and ``random_c:103`` were started and stopped unfinished to free the machine for the mutant runs, so they have not been run on the changed bench.
    * - ``make mutants-ci MUTANTS_CI_JOBS=2 MUTANTS_CI_BUILD_JOBS=2``
      - 3,427 s
    * - Unmutated ``unit-spc`` build of ``make mutants-ci`` with the ordinary optimisation (commit 79060f6), empty cache, load average near 30 with all memory in use
@@ -373,7 +373,7 @@ The survivors below are open. None of them has a new test or an ``eqy`` proof ye
    * - m21
      - A recovery answer that fills only the middle of a real gap held in entry 1, 2 or 3, so that the gap is split and the upper part keeps the parent's request state and order.
 
-The unit-bench survivors of commit cc993a7 are open as well.
+The unit-bench survivors m09, m13 and m25 on the RTL of commit cc993a7 are open as well.
 
 .. list-table::
    :header-rows: 1

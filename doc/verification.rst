@@ -297,6 +297,218 @@ Each target is measured by its test and a miss fails the test. The limits are th
      - ``BWAIT`` + 64 cycles
      - ``walk_then_new_gap``: from the first beat of the line A frame that reveals a loss on both lines to the first request for it. The 64 cycles cover the header and the path to the request port. In ``make test-top`` the request came 505 cycles after that beat (limit 534).
 
+Load tests
+==========
+
+The load tests drive the block with traffic that keeps some symbols busy, builds long chains, fills the line FIFOs or makes gap requests compete. They are listed in ``TOP_TESTS_LOAD`` of ``dv/tests.mk`` and run with the rest of ``make test-top``. Every one of them also checks the three invariants and the registers at the end.
+
+Venue knobs
+-----------
+
+The venue generator has five knobs for these tests. Each is off by default, so the other tests keep their stimulus bit for bit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Knob
+     - Effect
+   * - ``hot_symbols``
+     - Symbols 0 to ``hot_symbols`` - 1 form a hot set. Zero keeps the built-in pick of 30% of messages on four symbols.
+   * - ``hot_share_ppm``
+     - Share of messages that go to the hot set. The other messages are spread over the remaining symbols, so a share of zero leaves the hot set silent.
+   * - ``mute_symbol``
+     - Symbol index plus one that gets no message, zero for none.
+   * - ``min_msgs``
+     - Smallest message count of a frame that is not a heartbeat.
+   * - ``side_only``
+     - Every message is a bid or ask in the 32-byte ``0x55`` encoding.
+
+The traffic knobs can be changed while traffic runs, and take effect from the next frame built. The tests use this to keep a symbol out of one frame or out of the traffic after some point.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - Test
+     - Seed
+     - Stimulus and checks beyond the invariants
+   * - ``random_skew``
+     - 40
+     - Lines A and B, 256 symbols, four hot symbols taking 60% of the messages, 4 to 24 messages per frame, line B lagging 200 cycles, 1% loss per line and 1% on both lines, 600 frames. Agent in mix mode with delays of 100 to 1,500 cycles, ``REQ_TIMEOUT`` 6,000 and ``RETRY_LIMIT`` 2, ``m_gap_tready`` high 90% of cycles. FIFO overflow is not allowed and the strict lost check is on. The hot set must carry at least half of the final message records, and ``COMMIT`` and ``REPLAY`` records are required.
+   * - ``replay_rate_one_chain``
+     - 41
+     - Line A only at full rate, frames of 40 messages in the 32-byte encoding, eight symbols with symbol 0 taking half of the messages. The lost frame 10 carries symbol 0 only, and the gap stays open until symbol 0 has 2,100 post-gap messages. Symbol 0 then leaves the traffic and the fill is sent, so its walk is the only one and runs while the other seven symbols keep the line full. The replay rate is measured as in ``replay_rate`` and at least 2,000 ``REPLAY`` records are required.
+   * - ``busy_symbol_walk``
+     - 42
+     - Line A only at full rate, 20 to 40 messages per frame, symbol 0 taking half of them, band zero. Frame 10 is lost and answered after 1,500 cycles, so symbol 0 walks while every frame brings it new messages. The first good ``VERDICT`` record after the ``COMMIT`` record whose frame symbol 0 has caught up with (the ``REPLAY`` record of its last message below the frame came first) starts the walk-finish bound of the interface specification (section Walk finish), and the ``SYM_COMMIT`` record of symbol 0 must follow within it and before the traffic ends. The hedge of symbol 0 is then checked as in ``pending_hedge_load``, counted from its ``SYM_COMMIT`` record.
+   * - ``bwait_hold_min_frames``
+     - 43
+     - Line A only at full rate in frames of one message or none (20% heartbeats), no 802.1Q tags, line B idle, ``BWAIT`` 1,024 (its largest value). Frame 10 is lost, so the gap holds line A for the whole B-wait. ``FIFO_OVF`` must read zero on every line, the request must come between ``BWAIT`` and ``BWAIT`` + 64 cycles after the first beat of the frame that reveals the gap, and every message must commit once and in order.
+   * - ``split_gap_lower_silent``
+     - 44
+     - Line A only, frames 10 to 12 lost, ``REQ_TIMEOUT`` 2,000, ``RETRY_LIMIT`` 3, ``m_gap_tready`` high 70% of cycles. The agent answers the first request with its middle third after 700 cycles, so the gap splits, answers the upper part when it is requested again and never answers the lower part. One ``LOST`` record for exactly the lower part is required. Both parts must close or be declared lost within ``REQ_TIMEOUT`` x (``RETRY_LIMIT`` + 1) + 64 cycles of the acceptance of the gap's first request. The upper part is taken as closed when ``STATUS`` (open gaps, polled over APB) falls, because its fill produces no record while the lower part is open. The upper part must continue the gap's attempt numbers, and every retry must be accepted between ``REQ_TIMEOUT`` and ``REQ_TIMEOUT`` + 5 x (K + 2) cycles after the acceptance of the attempt before it, as the interface specification states (section Gap requests), with K the longest stall of ``m_gap_tready`` in the run.
+   * - ``pending_hedge_load``
+     - 45
+     - Line A only at full rate, 20 to 40 messages per frame, eight symbols, band zero. Symbol 7 is kept out of the lost frame 10, gets three or more post-gap messages, and then no message until the end. The fill is sent 3,000 cycles after the request, so the other symbols walk long chains under full-rate traffic while the gate of symbol 7 opens at the flip. The model's hedge rule runs over the final records of symbol 7 below the gap, which must give the hedges seen before the gap, and then over its last value. The first hedge of symbol 7 after the gap must be the predicted one, within 16 x N + 4,096 cycles (interface specification, section Pending decisions, with N taken as the symbol count) of the later of the ``COMMIT`` record and the last fill record.
+
+Operation tests
+===============
+
+The operation tests cover the corruption campaign, table loading under traffic, resets, APB accesses in reset, record backpressure, the tick range and the statistics counters. They are listed in ``TOP_TESTS_OPERATION`` of ``dv/tests.mk`` and run with the rest of ``make test-top``. Every invariant and end-of-run check above applies to them as well.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - Test
+     - Seed
+     - Stimulus and checks beyond the invariants
+   * - ``corruption_campaign``
+     - 40
+     - Use case 4 acceptance. Lines A and B, line B lagging 100 cycles, 1% loss per line and 6% of the frames corrupted per line, drawn from every corruption kind of the venue (table below), 800 frames. Every 60th frame from frame 30 on is dropped or corrupted on both lines, so real gaps are requested and answered after 200 to 600 cycles. At most every other recovery answer has its first frame corrupted, drawn from the same kinds, so a retry always gets a clean copy (``REQ_TIMEOUT`` 4,000, ``RETRY_LIMIT`` 3, ``BWAIT`` 300). The campaign ends with 40 frames on line B alone and 40 on line A alone. Checks: no FIFO overflow, no ``LOST`` record, ``LATE_FILLS`` and ``NO_ENTRY`` zero, every kind reached line A or B, at least four corrupted recovery answers, ``s_r_tready`` never low for more than 2,048 cycles while a beat is offered, no gap request inside the frames sent on one line alone, and the counters below.
+   * - ``undo_after_scan_pop``
+     - 41
+     - The second case of the protocol models document (section Test cases from the counterexamples). Symbols X and Y, line A only, full rate. Gap G1 (a Y frame) and gap G2 (an X frame) are dropped with 4, 8, 14, 20 or 28 X frames between them and Y frames after G2. The agent answers G2 first and G1 300 cycles later. The second line A frame after the last beat of the G1 answer carries up to 48 X messages and has a bad FCS, so it is forwarded cut-through while the scan works through X's logged rows, and it must end with a bad ``VERDICT``. Its range is requested and filled from the recovery stream. Five runs with reset between them, because the point where the scan pops the saved tail is not visible at the ports. Each run also needs a ``COMMIT`` record and a third gap request.
+   * - ``locators_under_traffic``
+     - 42
+     - DR-16. 4,096 symbols, line A only at full rate, up to 16 messages per frame, every counter exact, bands left at zero to save 4,096 table writes, watchdog at 2,000,000 cycles. The venue's placement (two-choice with relocation and the stash) is checked against the candidate sets of the specification, and the 4,096 locator writes are held back from the configuration. Traffic starts with unknown locators only. The locators are then written in batches of 256 under traffic, and a batch gets messages 128 cycles after its last write. Once all are loaded, 256 moves (first the four hot symbols, then random locators into a free way of their other set or a free stash entry, each written at its new place before its old place is cleared) and 64 rewrites of live entries run under traffic. The non-hot messages visit the symbols in turn, timestamps move by at most 3 ns a message so that no symbol is quiet for 2^30 ticks, and the run goes on until every one of the 4,096 symbols has a final record, for at most 80,000 cycles.
+   * - ``reset_first_cycle``
+     - 43
+     - Lines A and B with 1% loss and the agent answering, then ``rst_n`` alone in mid-traffic, asserted at a recovery frame boundary. From the release on, both lines present a beat every cycle, the recovery stream holds a beat valid, and ``m_rec_tready`` and ``m_gap_tready`` are high. In the first cycles out of reset ``BWAIT`` and ``REQ_TIMEOUT`` are written, ``ID`` is read and one locator is written through ``LOC_CMD``. Checks: no transfer on any port until 4,096 cycles after the release and ``pready`` never high while ``rst_n`` is low, both register writes read back, ``STATUS`` shows the sweep running and the table write pending, the sweep ends no earlier than 4,096 cycles after the release, the recovery beat is taken within 64 cycles of the sweep's end with ``ENABLE`` clear, the table write is done, and every counter of the three lines reads zero. A second run of 150 frames on a fresh venue then gets every check, and the symbol whose locator was written in the first cycles must have records.
+   * - ``backpressure_replay``
+     - 44
+     - Line A only, 8 symbols, up to 16 messages per frame, 400 frames, frames 70, 130 and so on every 60 dropped and answered after 1,500 cycles, frames 40, 100 and so on every 60 with a bad FCS on line A. Once ``REPLAY`` records flow, ``m_rec_tready`` is held low for 200 to 2,000 cycles and then toggled at random for 100 to 500 cycles, and high 70% of cycles between spells. FIFO overflow is allowed and the strict lost check is off. At least three spells must fall while replay is running. Counters below.
+   * - ``apb_in_reset``
+     - 46
+     - Line A only, 8 symbols. After the configuration ``BWAIT`` is written, then ``rst_n`` is asserted and writes of ``BWAIT`` and ``TS_SHIFT`` and a read of ``ID`` are attempted, each with ``penable`` held for 8 to 16 cycles and then abandoned before the release, as a master reset with the block would. ``pready`` must read low in every one of those cycles. After the sweep both registers must read their reset values, and a run of 30 frames then gets every check.
+   * - ``tick_wrap``
+     - 47
+     - Line A only, four symbols, ``TS_SHIFT`` 2, decay constant 0.5 s, timestamps moving by at most 3 ns a message. After every symbol has a valid tick, the timestamp jumps by 2^32 + 2^20 ticks, and symbols 0 and 1 get one frame each. The timestamp then jumps by 2^30 - 2^21 ticks and symbol 1 gets one frame, while symbols 2 and 3 carry the rest and symbol 0 stays quiet. The model's last tick must show symbol 0 waking 2^32 + 2^20 ticks (plus at most 2^12) after its last one and symbol 1 waking at least 2^30 - 2^21 and less than 2^30 ticks after its last one. Hedges are exact. Every fair value is checked against the model, which takes ``dt`` modulo 2^64 on 64-bit ticks, so the symbols woken after more than 2^32 ticks get full decay.
+
+Use case 3 acceptance is ``give_up_cleanly`` above. Its invariants fail any hedge of a stale symbol (from its ``STALE``, ``LOST`` or ``SESSION`` record to its ``RESTORE``) and any hedge during a gap, any record of a late fill (a second record for a final sequence number or a record inside a ``LOST`` interval), and it requires ``LATE_FILLS`` to equal the late answer's frames. The gate windows carry the skew allowance described under `Limits of the checks`_.
+
+The three cases of the protocol models document (section Test cases from the counterexamples) are run by ``snapshot_before_loss``, ``undo_after_scan_pop`` and ``fill_below_snapshot``. In ``fill_below_snapshot`` the scan reaching two skipped rows of one symbol in consecutive cycles is not visible at the ports, so the test checks the outcome only.
+
+Venue knobs of the operation tests
+----------------------------------
+
+These knobs are off by default and can be changed while traffic runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Knob
+     - Effect
+   * - ``symbol_walk``
+     - Messages outside the four built-in hot symbols visit the symbols in turn.
+   * - ``live_symbols``
+     - Only symbols 0 to ``live_symbols`` - 1 get messages, zero for all.
+   * - ``calm_time``
+     - The timestamp moves by 0 to 3 ns a message, with none of the long idle steps.
+   * - ``time_jump``
+     - Added once to the timestamp of the next message built.
+   * - ``long_idle``
+     - The idle steps, 2% of the timestamp steps, reach 2^33 ns instead of 2^22 ns. Only the ``accuracy_long_idle`` run of ``make accuracy`` sets it, because it has no replay.
+   * - ``resume``
+     - After the lines have paused at a frame limit, the next frame starts at the next cycle driven instead of at its place in the old schedule.
+
+A directed frame can also be given to one symbol, so that every message of that source frame is for it.
+
+Corruption kinds
+----------------
+
+The venue draws these kinds at random when ``corrupt_mask`` has a bit above kind 8. With no such bit it draws from kinds 0 to 8 as before, so the stimulus of the other tests is unchanged. The counter is the first failing check of the drop rules of the interface specification (section Drop rules).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 40 52
+
+   * - Kind
+     - Corruption
+     - Counter
+   * - 0
+     - bad FCS flag
+     - ``BAD_FCS``
+   * - 1
+     - one bit flipped anywhere in the frame, bad FCS flag
+     - ``BAD_FCS``, ``IP_HDR``, ``IP_CSUM``, ``UDP_LEN`` or ``GROUP_MISS``, by the bit
+   * - 2
+     - cut short after the UDP header
+     - ``TRUNC``
+   * - 3, 9, 10, 11, 12
+     - IPv4 protocol, ethertype, IPv4 version, IHL, fragment flag or offset (checksum kept right)
+     - ``IP_HDR``
+   * - 4
+     - IPv4 checksum
+     - ``IP_CSUM``
+   * - 5, 13
+     - UDP length off, or UDP payload shorter than ``HDR_LEN`` with consistent lengths
+     - ``UDP_LEN``
+   * - 6
+     - a message length past the payload (a heartbeat gets a count of one instead)
+     - ``OVERRUN``, or ``COUNT`` for a heartbeat
+   * - 7
+     - header count off by one
+     - ``COUNT``
+   * - 8
+     - destination port missing the group filter
+     - ``GROUP_MISS`` on lines A and B, none on the recovery stream (not filtered)
+   * - 14
+     - padded past 1,522 bytes
+     - ``TRUNC``
+   * - 16
+     - sequence and count fields rewritten, bad FCS flag
+     - ``BAD_FCS``
+
+Counters of the operation tests
+-------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Counter
+     - Expected value
+   * - line ``BAD_FCS`` to ``COUNT``, per line (``corruption_campaign``)
+     - the model's verdicts of the frames seen (end-of-run check), and also the corruptions injected on that line: exact where every kind that can reach the counter has only that counter, otherwise between the kinds that can only reach it and those that can reach it too. The drop counters of a line sum to the corrupted frames injected on it.
+   * - line ``UNKNOWN_TYPE``, ``UNKNOWN_LOC`` (``corruption_campaign``)
+     - at most those of the good frames of that line plus the header counts of its bad frames
+   * - line ``DUPLICATE`` (``corruption_campaign``)
+     - at most the frames seen on that line
+   * - line ``RETIRED``, ``DROPPED`` (``corruption_campaign``)
+     - zero
+   * - ``MESSAGES`` summed over the three lines (``corruption_campaign``)
+     - at least the sequence numbers delivered, at most the messages of every good frame plus the header counts of the bad ones
+   * - ``GAPS`` (``backpressure_replay``)
+     - the first requests, because with line B idle every gap is requested
+   * - ``REPLAYED`` (``backpressure_replay``)
+     - at most the ``REPLAY`` plus ``COMMITTED`` records, because the scan's messages leave as ``COMMITTED`` records
+   * - ``SUPPRESSED`` (``backpressure_replay``)
+     - at most the message records plus one decision per symbol at every ``COMMIT``, ``SYM_COMMIT`` or ``LOST`` record
+   * - ``LATE_FILLS`` (``corruption_campaign``, ``backpressure_replay``)
+     - zero without a ``LOST`` record, otherwise at most the good recovery frames
+
+``RECORDS``, ``HEDGES``, ``REQUESTS``, ``RETRIES``, ``LOST``, ``CORRECTIONS``, ``FLIPS``, ``WALKS``, ``WINDOW``, ``SESSIONS`` and ``LATE_SNAPS`` are compared by the end-of-run check of every test.
+
+Readings of the operation tests
+-------------------------------
+
+* Line beats presented while ``ENABLE`` is clear after the sweep are not counted, as the recovery stream's are not.
+* An APB access attempted while ``rst_n`` is low is never completed, and a master that drops it before the release leaves every register at its reset value.
+* A table write issued during the sweep completes on the APB at once, sets ``STATUS`` bit 6, and takes effect after the sweep, so the sweep does not clear it.
+
+Not run
+-------
+
+A locator rewritten to another symbol while lookups of that same locator are in flight is not run. The specification defines the outcome by the lookup's issue time, which is not visible at the ports, and the model resolves every message of a frame when the frame ends, so it cannot follow a changeover inside a frame. The moves and rewrites above keep the symbol, so their outcome does not depend on that time.
+
+In ``undo_after_scan_pop`` the pop of the saved tail before the bad verdict is inside the block. The test sweeps the scan length and checks the outcome of every run, but it cannot show which runs reached the pop.
+
 Cover points
 ============
 
