@@ -238,3 +238,9 @@ close $out
 
 report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 \
   -fields {slew cap fanout} -digits 1 > $::env(SFH_PATHS)
+
+# buffered netlist, stitched under sfh_top by syn/top.tcl
+if {[info exists ::env(SFH_NETLIST)]} {
+  write_verilog $::env(SFH_NETLIST)
+}
+

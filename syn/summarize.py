@@ -16,6 +16,7 @@ UNITS = ["u_ing_a", "u_ing_b", "u_ing_r", "u_arb", "u_msx", "u_sym", "u_spc", "u
 OPTIONAL_UNITS = {"no_lineb": {"u_ing_b"}}
 FLOW_STEPS = ["1_1_yosys_canonicalize", "1_2_yosys", "1_synth"]
 MACRO_PATTERN = re.compile(r"^fake(ram7?|regfile)_\d+x\d+$")
+UNIT_MODULES = {"ing_r": "sfh_ing"}
 
 
 class SummaryError(Exception):
@@ -361,7 +362,7 @@ def summarize(build, folder):
 def summarize_unit(name, folder):
     """Figures of one unit synthesized as its own design, and its row of the unit table."""
     variant, unit = name.split(":", 1)
-    top = f"sfh_{unit}"
+    top = UNIT_MODULES.get(unit, f"sfh_{unit}")
     modules = load_stat(folder / "stat.json", top)
     timing = load_timing(folder / "timing.txt", loop=unit == "fv")
     areas = cell_areas(folder / "libs.txt")
@@ -415,16 +416,115 @@ def summarize_unit(name, folder):
     return out, row
 
 
+def load_top(path):
+    """Figures of the hierarchical block, written by syn/top.tcl."""
+    if not path.is_file():
+        raise SummaryError(f"missing timing report {path}")
+    report = {"cells": {}, "slack": {}, "crossing": [], "paths": []}
+    for line in path.read_text().splitlines():
+        fields = line.split()
+        if not fields:
+            continue
+        key = fields[0]
+        try:
+            if key == "cells" and len(fields) == 5:
+                report["cells"][fields[1]] = (int(fields[2]), float(fields[3]), int(fields[4]))
+            elif key == "design" and len(fields) == 3:
+                report["design"] = (float(fields[1]), float(fields[2]))
+            elif key == "slack" and len(fields) == 4:
+                report["slack"][fields[1]] = (float(fields[2]), int(fields[3]))
+            elif key == "crossing" and len(fields) == 5 and fields[4] == "none":
+                report["crossing"].append((fields[1], fields[2], int(fields[3]), None))
+            elif key == "crossing" and len(fields) == 8:
+                report["crossing"].append((fields[1], fields[2], int(fields[3]),
+                                           (float(fields[4]), int(fields[5]), fields[6], fields[7])))
+            elif key == "path" and len(fields) == 6:
+                if int(fields[1]) != len(report["paths"]) + 1:
+                    raise ValueError
+                report["paths"].append((float(fields[2]), int(fields[3]), fields[4], fields[5]))
+            elif key == "violations" and len(fields) == 3:
+                report["violations"] = tuple(int(f) for f in fields[1:])
+            else:
+                raise ValueError
+        except ValueError:
+            raise SummaryError(f"{path}: unparsed line: {line}") from None
+    for section in ("design", "violations"):
+        if section not in report:
+            raise SummaryError(f"{path}: section {section} missing")
+    for section in ("cells", "slack", "crossing"):
+        if not report[section]:
+            raise SummaryError(f"{path}: section {section} missing")
+    if len(report["paths"]) != 10:
+        raise SummaryError(f"{path}: {len(report['paths'])} worst paths, not 10")
+    return report
+
+
+def summarize_top(build, folder, units):
+    """Figures of sfh_top stitched from the buffered unit netlists, checked against each unit's own run."""
+    report = load_top(folder / "timing.txt")
+    top_time, top_memory = load_time(folder / "top.time")
+    for instance, unit_folder in units.items():
+        if instance not in report["cells"]:
+            raise SummaryError(f"{build}: no cells of {instance} in the block")
+        cells, area, _ = report["cells"][instance]
+        repaired_cells, repaired_area = load_timing(unit_folder / "timing.txt", loop=False)["repaired"]
+        if cells != repaired_cells or abs(area - repaired_area) > 1e-3 * repaired_area:
+            raise SummaryError(f"{build}: {instance} holds {cells} cells, {area:.1f} um2, its unit run "
+                               f"{repaired_cells} cells, {repaired_area:.1f} um2")
+    extra = set(report["cells"]) - set(units) - {".", "u_rst_sync"}
+    if extra:
+        raise SummaryError(f"{build}: cells outside the units: {' '.join(sorted(extra))}")
+
+    out = [f"block {build}, buffered unit netlists", ""]
+    out.append(f"timing {top_time / 60:.1f} min, peak memory {top_memory:.1f} GB")
+    out.append(f"worst setup slack {report['design'][0]:.1f} ps (total negative slack {report['design'][1]:.1f} ps)")
+    slew, capacitance = report["violations"]
+    out.append(f"max slew violations {slew}, max capacitance violations {capacitance}")
+    out.append("")
+    rows = []
+    for instance in sorted(report["cells"]):
+        cells, area, macros = report["cells"][instance]
+        slack, failing = report["slack"].get(instance, (None, 0))
+        rows.append([instance, cells, f"{area:.1f}", macros, slack_text(slack), failing])
+    total = [sum(v[i] for v in report["cells"].values()) for i in range(3)]
+    rows.append(["total", total[0], f"{total[1]:.1f}", total[2], f"{report['design'][0]:.1f}",
+                 sum(v[1] for v in report["slack"].values())])
+    out += table(rows, ["instance", "cells", "area um2", "macros", "wns ps", "failing"])
+    if "port" in report["slack"]:
+        out.append(f"output ports: worst slack {report['slack']['port'][0]:.1f} ps")
+    out.append("")
+    out.append("worst path from one instance into another")
+    rows = []
+    for source, target, nets, path in sorted(report["crossing"], key=lambda c: 1e30 if c[3] is None else c[3][0]):
+        if path is None:
+            rows.append([source, target, nets, "-", "-", "-", "-"])
+        else:
+            rows.append([source, target, nets, f"{path[0]:.1f}", path[1], path[2], path[3]])
+    out += table(rows, ["from", "to", "nets", "slack ps", "depth", "startpoint", "endpoint"])
+    out.append("")
+    out.append("ten worst paths")
+    rows = [[i + 1, f"{p[0]:.1f}", p[1], p[2], p[3]] for i, p in enumerate(report["paths"])]
+    out += table(rows, ["rank", "slack ps", "depth", "startpoint", "endpoint"])
+    out.append("")
+    return out
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--units", action="store_true", help="folders hold units, named build:unit")
+    parser.add_argument("--top", action="store_true",
+                        help="the first folder holds the stitched block, the others instance=unit folder")
     parser.add_argument("output", type=pathlib.Path)
     parser.add_argument("builds", nargs="+", help="name=folder")
     args = parser.parse_args()
 
     lines = []
     try:
-        if args.units:
+        if args.top:
+            build, folder = args.builds[0].split("=", 1)
+            units = {i: pathlib.Path(f) for i, f in (spec.split("=", 1) for spec in args.builds[1:])}
+            lines = summarize_top(build, pathlib.Path(folder), units)
+        elif args.units:
             rows = []
             details = []
             for spec in args.builds:
