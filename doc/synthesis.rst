@@ -2,7 +2,7 @@
 Scheelite-FH synthesis
 =============================
 
-``sfh_top`` is synthesized for ASAP7 with the stock OpenROAD flow scripts. The netlist is then buffered and sized by the flow's resizer, as the flow would do before placement, and timed at the slow corner. Synthesis is hierarchical, so cells, area and failing paths can be assigned to the units. Layout is not part of this step.
+``sfh_top`` is synthesized for ASAP7 with the stock OpenROAD flow scripts. The netlist is then buffered and sized by the flow's resizer, as the flow would do before placement, and timed at the slow corner. Synthesis is hierarchical, so cells, area and failing paths can be assigned to the units. Each of the seven units can also be synthesized and timed as a design of its own, with the same settings, which takes a fraction of the memory and time of the whole block. Layout is not part of this step.
 
 Running
 =======
@@ -22,6 +22,8 @@ Running
    * - summary
      - ``build/syn/summary.txt``, written by ``syn/summarize.py``
 
+``make syn-units`` synthesizes and times the units out of context (see `Out-of-context units`_).
+
 ``FLOW_HOME`` must point to the flow scripts. Each build runs in ``build/syn/BUILD`` with ``NUM_CORES`` set from ``SYN_CORES`` (2 unless given), and builds run one after another. A missing tool, a failing flow step, an error in the OpenROAD log, an unparsed report line or a missing report section stops ``make synth`` with an error. One build can be run on its own with ``make syn-BUILD``.
 
 .. list-table::
@@ -39,6 +41,33 @@ Running
    * - ``no_spec``
      - ``SFH_NO_SPEC``
      - Speculation is removed from ``u_spc``
+
+Out-of-context units
+====================
+
+``make syn-units`` runs each unit as a design of its own, in every build that changes it, one build after another.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Units
+   * - ``syn-units-default``
+     - ``sfh_ing``, ``sfh_arb``, ``sfh_sym``, ``sfh_msx``, ``sfh_fv``, ``sfh_out``, ``sfh_spc``
+   * - ``syn-units-no_lineb``
+     - ``sfh_ing``, ``sfh_arb``
+   * - ``syn-units-no_spec``
+     - ``sfh_spc``
+
+A unit takes its own file list and ``rtl/common/common.f``, with the same RAM mappings, flow settings, SDC and ``syn/repair.tcl`` as the whole block, in ``build/syn/units/BUILD/UNIT``. ``sfh_ing`` is built with its default ``LINE`` of 0, which is the logic of ``u_ing_a`` and ``u_ing_b``. ``u_ing_r`` (``LINE`` of 2) adds the recovery checks and is not run on its own. Yosys runs under a lock (``build/syn/units/yosys.lock``), so unit runs never hold more than one Yosys between them, while the buffering of one unit overlaps the synthesis of the next. ``SYN_UNIT_CORES`` (1 unless given) sets the OpenROAD threads of each run.
+
+The flow's own make is called with ``-j1``. Its netlist and SDC are two targets of one recipe, so under a parallel make it would start Yosys twice on the same files.
+
+Only ``sfh_spc`` contains ``SFH_NO_SPEC`` and ``SFH_NO_LINEB`` appears only in ``sfh_top``. The ``no_lineb`` runs of ``sfh_ing`` and ``sfh_arb`` therefore synthesize the same RTL as ``default``. In ``sfh_top`` the line B inputs of ``u_arb`` are tied to zero, but hierarchical synthesis keeps ``u_arb`` as one module and does not propagate those constants into it, so its netlist is the same in both builds.
+
+``make syn-units-tagged SYN_UNIT_SOURCE=DIR SYN_UNIT_TAG=NAME`` times ``sfh_spc`` of another copy of the RTL (the folder ``DIR`` holds its ``rtl/``) in the ``default`` and ``no_spec`` builds, in ``build/syn/units/NAME-BUILD/spc``.
+
+``syn/summarize.py --units`` writes ``summary.txt`` beside each unit and a table per build in ``build/syn/units/BUILD/summary.txt``. It stops with an error on a missing file or report section, an unparsed line, a Yosys and OpenROAD cell count or area that disagree, module cells that do not add up to the unit's, or a worst endpoint slack that differs from the design's.
 
 Flow settings
 =============
@@ -87,7 +116,9 @@ Constraints
    * - ``rst_n``
      - False path
 
-``rst_n`` is asynchronous to ``clk`` and only reaches ``u_rst_sync``, so it has no timing relationship to check. The synchronized reset tree is only built at placement, so ``syn/repair.tcl`` disables recovery and removal checks and times data pins only.
+A unit synthesized on its own gets the same SDC, so every input of the unit except ``clk`` and ``rst_n`` has an input delay of 768 ps and every output an output delay of 768 ps. A path from a unit input to a flop has 1,792 ps less the setup time, a path from a flop to a unit output has 1,792 ps, and a path from an input straight to an output has 1,024 ps. These budgets are the block's port budgets, applied at every unit boundary. They are not derived from the driving or receiving unit, so a path that crosses two units is only checked against the two budgets, and the whole block must be timed to check it in full. Configuration inputs, which come from registers of ``u_out``, get the same 768 ps.
+
+``rst_n`` is asynchronous to ``clk`` and only reaches ``u_rst_sync``, so it has no timing relationship to check. Out of context, ``rst_n`` is the unit's port and has the same false path. The synchronized reset tree is only built at placement, so ``syn/repair.tcl`` disables recovery and removal checks and times data pins only.
 
 Buffered timing
 ===============
@@ -107,7 +138,7 @@ Buffered timing
    * - ``repair_timing -setup``
      - The setup repair of the flow's floorplan step, with the moves ``unbuffer``, ``sizeup``, ``swap`` and ``vt_swap`` and no last-gasp pass
 
-The worst setup slack and the number of failing endpoints of every hierarchy path, the ten worst paths (one per endpoint) and the worst path of the fair-value update loop (through ``fv_prev_s17`` of ``u_fv``) are reported after each of the two steps. An endpoint belongs to the unit of its pin. A cell added by the resizer belongs to the unit of the cell that drives it, or, behind an input port or a tie cell, of the cells it drives. Logic depth is the number of cells on a path after the launching flop or port, buffers included.
+The worst setup slack and the number of failing endpoints of every hierarchy path, the ten worst paths (one per endpoint) and the worst path of the fair-value update loop (through ``fv_prev_s17`` of ``u_fv``) are reported after each of the two steps. Out of context, the loop is reported for ``sfh_fv`` only, through its own ``fv_prev_s17``. An endpoint belongs to the unit of its pin. A cell added by the resizer belongs to the unit of the cell that drives it, or, behind an input port or a tie cell, of the cells it drives. Logic depth is the number of cells on a path after the launching flop or port, buffers included.
 
 ``syn/summarize.py`` writes the figures of a build to ``build/syn/BUILD/summary.txt``, and ``make synth`` collects every build in ``build/syn/summary.txt``. Per unit it gives the cells after synthesis and after repair, area, macros, worst setup slack after each step and failing endpoints, followed by the slack of every RAM wrapper and the ten worst paths. It stops with an error when the Yosys and OpenROAD cell counts or areas disagree, or when the cells and macros of the units do not add up to the design's.
 
@@ -134,9 +165,15 @@ The wrappers do not rely on a macro holding its output. A fakeram output changes
    * - ``u_fv`` exp tables (3)
      - 1,024 x 25
      - 4 x ``fakeram7_256x32`` each
-   * - ``u_ing_*`` frame FIFO banks (2 per line)
+   * - ``u_ing_a`` and ``u_ing_b`` frame FIFO banks (2 per line)
+     - 1,024 x 64
+     - 8 x ``fakeregfile_128x64`` each
+   * - ``u_ing_r`` frame FIFO banks (2)
      - 512 x 64
      - 4 x ``fakeregfile_128x64`` each
+   * - ``u_ing_a`` and ``u_ing_b`` descriptor entries
+     - over 4,096 bits
+     - 6 x ``fakeregfile_128x64`` (2 rows, 3 columns)
    * - ``u_out`` hysteresis table
      - 4,096 x 129
      - 96 x ``fakeregfile_128x64``
@@ -162,17 +199,187 @@ The wrappers do not rely on a macro holding its output. A fakeram output changes
      - 512 x 180
      - 6 x ``fakeram_256x64`` each
 
-The default build holds 565 macros.
+The ``default`` build of an earlier RTL commit held 565 macros (see `Synthesis before buffering`_). The macros of each unit on the current RTL are given in `Units after buffering`_.
 
 ``syn/asap7/sim/run_ram_check.sh`` (``make syn-ram-check``) simulates both wrappers in Icarus against the generic ones for twelve sizes, covering every branch (flops, single and multiple rows and columns, folded words, a depth that is not a power of two, each register-file type). The first ``DEPTH`` cycles write every word, and 6,000 random cycles follow, with same-address reads and writes forced on a quarter of the register-file reads. The read data of every cycle must match, at least 4,000 cycles must return defined data, and the macro type and count must equal the expected ones in the script. The macro models are written by ``syn/asap7/sim/gen_macro_models.py`` from the platform's macro list, because the platform's own Verilog views have a different pin list and write by OR. The models drive X wherever the macro output is not defined. Three deliberate test bugs applied to copies of the wrappers (no output hold, wrong write-lane mask, hold select on writes) each made the check fail. ``make syn-ram-check`` passes on the RTL of commit 439b0ac.
 
 Results
 =======
 
-After buffering
----------------
+The target is a setup slack of at least 0 ps on every path at the slow corner, with the 2,560 ps clock and the port budgets above. Unless stated otherwise, the figures below were measured on the RTL of commit 56b9a1b.
 
-No build has been timed after buffering yet. ``make syn-default`` was started twice on the RTL of commit 439b0ac, on a host shared with other builds. The first run was stopped by the host running out of memory after 40 minutes, in technology mapping, with Yosys at 3.2 GB. The second run had reached the same step after 44 minutes when it was stopped, again before the buffering step. ``make syn-no_lineb`` was started and stopped for lack of memory, and ``make syn-no_spec`` was not started. There are therefore no figures for cells after repair, worst setup slack per unit or the ten worst paths of any build, and the difference between the ``no_spec`` and ``default`` netlists has not been measured.
+Units after buffering
+---------------------
+
+The table gives each unit's figures after ``repair_design`` and ``repair_timing``. Slack and total negative slack are for the unit as a design of its own. Depth is the number of cells on the unit's worst path after the launching flop or port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Build
+     - Cells after synthesis
+     - Cells after repair
+     - Area (um2)
+     - Macros
+     - Worst slack (ps)
+     - TNS (ps)
+     - Failing endpoints
+     - Depth
+     - Make target
+   * - ``sfh_ing``
+     - ``default``
+     - 20,698
+     - 24,104
+     - 8,924.2
+     - 22
+     - 580.5
+     - 0.0
+     - 0
+     - 31
+     - ``syn-units-default``
+   * - ``sfh_arb``
+     - ``default``
+     - 43,821
+     - 48,792
+     - 6,229.7
+     - 0
+     - 537.4
+     - 0.0
+     - 0
+     - 15
+     - ``syn-units-default``
+   * - ``sfh_sym``
+     - ``default``
+     - 39,871
+     - 44,257
+     - 14,788.0
+     - 12
+     - 853.6
+     - 0.0
+     - 0
+     - 7
+     - ``syn-units-default``
+   * - ``sfh_msx``
+     - ``default``
+     - 85,239
+     - 93,009
+     - 10,447.9
+     - 0
+     - 599.4
+     - 0.0
+     - 0
+     - 30
+     - ``syn-units-default``
+   * - ``sfh_fv``
+     - ``default``
+     - 90,641
+     - 108,765
+     - 106,588.2
+     - 332
+     - 772.1
+     - 0.0
+     - 0
+     - 41
+     - ``syn-units-default``
+   * - ``sfh_out``
+     - ``default``
+     - 90,203
+     - 106,218
+     - 45,741.9
+     - 114
+     - 663.7
+     - 0.0
+     - 0
+     - 11
+     - ``syn-units-default``
+
+Every unit that finished meets the target, the closest being ``sfh_arb`` with 537.4 ps of slack. ``sfh_spc`` has no figure yet (see `Not run`_). Before buffering, ``sfh_fv`` (-8,586.9 ps) and ``sfh_out`` (-2,070.2 ps) failed through unbuffered nets only, and ``repair_design`` alone brings both above 0 ps. ``repair_timing`` then finds no violation to repair in any unit.
+
+The worst path of most units starts at an input port, where the 768 ps input budget applies, and several of those inputs are configuration registers of ``u_out`` (``cfg_hdr_len``, ``cfg_type_off``). The worst path of ``sfh_arb`` runs from the line A head (``a_hd_avail``) through the word compare of ``u_xfer`` to the FIFO read enables (``a_rd_en``, ``b_rd_en``, ``r_rd_en``), 15 cells and 486.6 ps with no flop in the unit. In the block this path adds to the ingress logic that drives ``a_hd_avail`` and to the read-enable setup of the frame FIFO macros in ``u_ing_*``, which only the whole-block run can check.
+
+The update loop of ``sfh_fv`` (from the ``fv_prev_s17`` select, ``fv_ready_q``, through the multiply-add to ``fv_s18``) has 893.6 ps of slack at a depth of 37 cells.
+
+Worst paths
+-----------
+
+Every unit's worst path after ``repair_timing`` is listed below. ``summary.txt`` of each unit lists its ten worst paths.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Build
+     - Slack (ps)
+     - Depth
+     - Start point
+     - End point
+   * - ``sfh_ing``
+     - ``default``
+     - 580.5
+     - 31
+     - ``cfg_hdr_len[1]``
+     - ``u_desc/free_words[9]$_DFF_PN0_/D``
+   * - ``sfh_arb``
+     - ``default``
+     - 537.4
+     - 15
+     - ``a_hd_avail[1]``
+     - ``r_rd_en``
+   * - ``sfh_sym``
+     - ``default``
+     - 853.6
+     - 7
+     - ``sweep_active``
+     - ``in_ready``
+   * - ``sfh_msx``
+     - ``default``
+     - 599.4
+     - 30
+     - ``cfg_type_off[0]``
+     - ``u_ext/type_cond_s2[1]$_DFFE_PP_/D``
+   * - ``sfh_fv``
+     - ``default``
+     - 772.1
+     - 41
+     - ``u_mprice/weight_s12[19]$_SDFF_PP0_/Q``
+     - ``u_mprice/dprod_high_s13[42]$_DFF_P_/D``
+   * - ``sfh_out``
+     - ``default``
+     - 663.7
+     - 11
+     - ``paddr[7]``
+     - ``pready``
+
+Speculation controller with read-ahead
+--------------------------------------
+
+The read-ahead version of the speculation controller (``sfh_spc`` at commit 72fe361, which adds ``sfh_spc_ahead``, ``sfh_spc_decide``, ``sfh_spc_mirror`` and ``sfh_spc_walk`` and changes ``sfh_params.vh``) was exported read-only and queued for ``make syn-units-tagged`` in the ``default`` and ``no_spec`` builds, behind the current ``sfh_spc``. Its synthesis had not started when the runs were stopped, so it has no figure to set against the current ``sfh_spc``.
+
+Whole block
+-----------
+
+No figure of the whole block after buffering exists. ``make syn-default`` was started twice on the RTL of commit 56b9a1b and stopped both times inside the flow's Yosys step, long before buffering.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Stopped after
+     - Last step reached
+     - Peak memory
+   * - First
+     - 47 minutes
+     - Coarse optimization after resource sharing (step 3.14 of the flow's synthesis script)
+     - 1.0 GB
+   * - Second
+     - 21 minutes
+     - Start of coarse synthesis (step 6)
+     - 1.0 GB
+
+Other builds on the host took all of its memory during the first run (no memory available and a load average near 38 for about 25 minutes), so Yosys made almost no progress and was stopped to let the unit runs finish. The second run was stopped when synthesis and buffering could no longer finish in the time left. The peak memory is that of the canonicalization step and of the whole process tree of the synthesis step as sampled every 20 s. ``make syn-no_lineb`` and ``make syn-no_spec`` were not started.
+
+The paths between units are therefore checked only against the port budgets of each unit (see `Constraints`_), and the sweep address of ``u_out``, which drives the state-bank macros of ``u_fv``, has not been timed across the two units.
 
 Synthesis before buffering
 --------------------------
@@ -236,11 +443,58 @@ That run timed the netlist before any buffering and found a worst setup slack of
 Run time
 --------
 
-The flow step of the default build took 52 minutes 45 seconds. Reading and elaborating the design took 37 s, the coarse synthesis up to the memory check 7 minutes, and technology mapping started after 14 minutes. The flow's ABC mapping runs per module, one module at a time. Most modules map in seconds, ``sfh_out_regs`` took about 4 minutes, and ``sfh_spc_state`` (4,096 per-symbol state flops with three 4,096-way read ports and three per-symbol address compares) took about 20 minutes. A build therefore exceeds the 20-minute target.
+The unit runs of ``make syn-units-default`` shared the host with other builds, so their times are upper bounds. Memory is the peak of the flow's synthesis steps and of the buffering step.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Build
+     - Synthesis (min)
+     - Buffering and timing (min)
+     - Peak memory (GB)
+   * - ``sfh_ing``
+     - ``default``
+     - 4.4
+     - 2.7
+     - 0.4
+   * - ``sfh_arb``
+     - ``default``
+     - 4.4
+     - 2.5
+     - 0.5
+   * - ``sfh_sym``
+     - ``default``
+     - 3.1
+     - 1.9
+     - 0.5
+   * - ``sfh_msx``
+     - ``default``
+     - 5.4
+     - 6.6
+     - 0.7
+   * - ``sfh_fv``
+     - ``default``
+     - 15.8
+     - 7.6
+     - 0.9
+   * - ``sfh_out``
+     - ``default``
+     - 14.2
+     - 7.4
+     - 1.5
+
+The flow step of the whole ``default`` build of an earlier RTL commit took 52 minutes 45 seconds. Reading and elaborating the design took 37 s, the coarse synthesis up to the memory check 7 minutes, and technology mapping started after 14 minutes. The flow's ABC mapping runs per module, one module at a time. Most modules map in seconds, ``sfh_out_regs`` took about 4 minutes, and ``sfh_spc_state`` (4,096 per-symbol state flops with three 4,096-way read ports and three per-symbol address compares) took about 20 minutes. A build therefore exceeds the 20-minute target.
 
 Not run
 =======
 
 Floorplan, placement, routing, hold timing after clock tree synthesis and the fast corner are not part of ``make synth`` and were not run.
 
-``make synth`` has not been run end to end. No build has completed flow synthesis with ``SYNTH_MINIMUM_KEEP_SIZE = 0``, and no build has been timed after buffering.
+``make synth`` has not been run end to end, and no build of the whole block has completed flow synthesis with ``SYNTH_MINIMUM_KEEP_SIZE = 0`` or been timed after buffering (see `Whole block`_).
+
+``sfh_spc`` has no figure in either build. Its flow synthesis in ``make syn-units-default`` was stopped after 29 minutes, during the ABC mapping of ``sfh_spc_state``, the last of its 13 modules, so it was never buffered or timed. Its peak memory by then was 1.5 GB. ``make syn-units-no_spec`` and the read-ahead ``sfh_spc`` (see `Speculation controller with read-ahead`_) were queued behind it and never started. In an earlier run of the whole block, the technology mapping of ``sfh_spc_state`` alone took about 20 minutes (see `Run time`_).
+
+``make syn-units-no_lineb`` was not run. Its units synthesize the same RTL as in ``default`` (see `Out-of-context units`_), so the ``default`` figures of ``sfh_ing`` and ``sfh_arb`` stand for it. ``u_ing_r`` (``LINE`` of 2) was not synthesized on its own.
+
+``make syn-units`` has therefore not completed, and no summary across builds (``build/syn/units/summary.txt``) exists.
