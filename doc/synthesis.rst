@@ -53,13 +53,13 @@ Out-of-context units
    * - Target
      - Units
    * - ``syn-units-default``
-     - ``sfh_ing``, ``sfh_arb``, ``sfh_sym``, ``sfh_msx``, ``sfh_fv``, ``sfh_out``, ``sfh_spc``
+     - ``sfh_ing``, ``sfh_arb``, ``sfh_sym``, ``sfh_msx``, ``sfh_fv``, ``sfh_out``, ``sfh_spc``, ``sfh_ing`` with ``LINE`` of 2 (``ing_r``)
    * - ``syn-units-no_lineb``
      - ``sfh_ing``, ``sfh_arb``
    * - ``syn-units-no_spec``
      - ``sfh_spc``
 
-A unit takes its own file list and ``rtl/common/common.f``, with the same RAM mappings, flow settings, SDC and ``syn/repair.tcl`` as the whole block, in ``build/syn/units/BUILD/UNIT``. ``sfh_ing`` is built with its default ``LINE`` of 0, which is the logic of ``u_ing_a`` and ``u_ing_b``. ``u_ing_r`` (``LINE`` of 2) adds the recovery checks and is not run on its own. Yosys runs under a lock (``build/syn/units/yosys.lock``), so unit runs never hold more than one Yosys between them, while the buffering of one unit overlaps the synthesis of the next. ``SYN_UNIT_CORES`` (1 unless given) sets the OpenROAD threads of each run.
+A unit takes its own file list and ``rtl/common/common.f``, with the same RAM mappings, flow settings, SDC and ``syn/repair.tcl`` as the whole block, in ``build/syn/units/BUILD/UNIT``. ``sfh_ing`` is built with its default ``LINE`` of 0, which is the logic of ``u_ing_a`` and ``u_ing_b``. ``u_ing_r`` has a ``LINE`` of 2, which adds the recovery checks and halves the frame FIFO, so it is built as the unit ``ing_r`` from the same RTL with the flow's ``VERILOG_TOP_PARAMS`` set to ``LINE 2``. Its module keeps the name ``sfh_ing``. Yosys runs under a lock (``build/syn/units/yosys.lock``), so unit runs never hold more than one Yosys between them, while the buffering of one unit overlaps the synthesis of the next. ``SYN_UNIT_CORES`` (1 unless given) sets the OpenROAD threads of each run.
 
 The flow's own make is called with ``-j1``. Its netlist and SDC are two targets of one recipe, so under a parallel make it would start Yosys twice on the same files.
 
@@ -67,7 +67,37 @@ Only ``sfh_spc`` contains ``SFH_NO_SPEC`` and ``SFH_NO_LINEB`` appears only in `
 
 ``make syn-units-tagged SYN_UNIT_SOURCE=DIR SYN_UNIT_TAG=NAME`` times ``sfh_spc`` of another copy of the RTL (the folder ``DIR`` holds its ``rtl/``) in the ``default`` and ``no_spec`` builds, in ``build/syn/units/NAME-BUILD/spc``.
 
+Besides its reports, ``syn/repair.tcl`` writes the unit's netlist after ``repair_timing`` to ``buffered.v``, which `Stitched block`_ reads. The unit's ``timing.done`` depends on ``syn/repair.tcl`` and its ``summary.txt`` on ``syn/summarize.py``, so a change to the summary does not run the resizer again.
+
 ``syn/summarize.py --units`` writes ``summary.txt`` beside each unit and a table per build in ``build/syn/units/BUILD/summary.txt``. It stops with an error on a missing file or report section, an unparsed line, a Yosys and OpenROAD cell count or area that disagree, module cells that do not add up to the unit's, or a worst endpoint slack that differs from the design's.
+
+Stitched block
+==============
+
+``make syn-top-BUILD`` times ``sfh_top`` built from the buffered unit netlists, so that the paths between units are checked against the clock and not only against the port budgets. It runs in ``build/syn/top/BUILD``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Step
+     - Contents
+   * - Units
+     - ``summary.txt`` of every unit the build needs (see below), which synthesizes and buffers any unit that is out of date
+   * - ``sfh_top``
+     - The flow's Yosys step on ``sfh_top`` with ``SYNTH_BLACKBOXES`` set to the seven unit modules, so only ``u_rst_sync``, tie cells and wiring are mapped
+   * - ``syn/stitch.py``
+     - Points each unit instance at its buffered netlist and drops the instance parameters, which OpenSTA does not read. The netlist of ``u_ing_r`` is renamed ``sfh_ing_ing_r`` because ``u_ing_a`` and ``u_ing_b`` already use ``sfh_ing``.
+   * - ``syn/top.tcl``
+     - Reads the Liberty files of both corners, the LEFs and the netlists, links ``sfh_top`` flat and times it with ``syn/constraint.sdc``. Nothing is resized or buffered.
+   * - summary
+     - ``syn/summarize.py --top`` writes ``build/syn/top/BUILD/summary.txt``
+
+A build takes the units that it changes from its own folder and every other unit from ``build/syn/units/default``. The ``no_lineb`` block has no ``u_ing_b``.
+
+``syn/top.tcl`` reports the cells, area and macros of each top-level instance, the worst setup slack and failing endpoints of each instance (an endpoint belongs to the instance of its pin, and an output port to ``port``), the ten worst paths, and the count of maximum slew and capacitance violations. For every pair of instances joined by a net of ``sfh_top``, it reports the worst path that passes through one of those nets and ends in the receiving instance. A top-level input port counts as the instance ``port``. ``syn/summarize.py --top`` stops with an error on a missing or unparsed line, or when the cells or area of an instance differ from those after ``repair_timing`` in the unit's own run.
+
+Each unit was buffered with its ports open, so a unit output that drives a large load in another unit has a driver sized for no load, and a unit input had an ideal driver. These nets show up as slew and capacitance violations and as delay on the paths through them, and the figures are pessimistic there until the block is buffered as a whole.
 
 Flow settings
 =============
@@ -206,7 +236,7 @@ The ``default`` build of an earlier RTL commit held 565 macros (see `Synthesis b
 Results
 =======
 
-The target is a setup slack of at least 0 ps on every path at the slow corner, with the 2,560 ps clock and the port budgets above. Unless stated otherwise, the figures below were measured on the RTL of commit 56b9a1b.
+The target is a setup slack of at least 0 ps on every path at the slow corner, with the 2,560 ps clock and the port budgets above. Unless stated otherwise, the figures below were measured on the RTL of commit 56b9a1b. Apart from ``sfh_spc`` and constants added to ``sfh_params.vh``, that RTL is the same as that of commit 752d4bb, which holds the read-ahead decision stage of ``sfh_spc``.
 
 Units after buffering
 ---------------------
@@ -294,7 +324,7 @@ The table gives each unit's figures after ``repair_design`` and ``repair_timing`
      - 11
      - ``syn-units-default``
 
-Every unit that finished meets the target, the closest being ``sfh_arb`` with 537.4 ps of slack. ``sfh_spc`` has no figure yet (see `Not run`_). Before buffering, ``sfh_fv`` (-8,586.9 ps) and ``sfh_out`` (-2,070.2 ps) failed through unbuffered nets only, and ``repair_design`` alone brings both above 0 ps. ``repair_timing`` then finds no violation to repair in any unit.
+Every unit that finished meets the target, the closest being ``sfh_arb`` with 537.4 ps of slack. ``sfh_spc`` is given in `Speculation controller`_. The buffering and timing step of the six units was run a second time with ``syn/repair.tcl`` writing ``buffered.v``, from the same synthesized netlists, and gave the same figures. Before buffering, ``sfh_fv`` (-8,586.9 ps) and ``sfh_out`` (-2,070.2 ps) failed through unbuffered nets only, and ``repair_design`` alone brings both above 0 ps. ``repair_timing`` then finds no violation to repair in any unit.
 
 The worst path of most units starts at an input port, where the 768 ps input budget applies, and several of those inputs are configuration registers of ``u_out`` (``cfg_hdr_len``, ``cfg_type_off``). The worst path of ``sfh_arb`` runs from the line A head (``a_hd_avail``) through the word compare of ``u_xfer`` to the FIFO read enables (``a_rd_en``, ``b_rd_en``, ``r_rd_en``), 15 cells and 486.6 ps with no flop in the unit. In the block this path adds to the ingress logic that drives ``a_hd_avail`` and to the read-enable setup of the frame FIFO macros in ``u_ing_*``, which only the whole-block run can check.
 
@@ -351,13 +381,117 @@ Every unit's worst path after ``repair_timing`` is listed below. ``summary.txt``
      - ``paddr[7]``
      - ``pready``
 
-Speculation controller with read-ahead
---------------------------------------
+Speculation controller
+----------------------
 
-The read-ahead version of the speculation controller (``sfh_spc`` at commit 72fe361, which adds ``sfh_spc_ahead``, ``sfh_spc_decide``, ``sfh_spc_mirror`` and ``sfh_spc_walk`` and changes ``sfh_params.vh``) was exported read-only and queued for ``make syn-units-tagged`` in the ``default`` and ``no_spec`` builds, behind the current ``sfh_spc``. Its synthesis had not started when the runs were stopped, so it has no figure to set against the current ``sfh_spc``.
+Two versions of ``sfh_spc`` were run out of context in the ``default`` build: the read-ahead decision stage of commit 752d4bb (``make syn-units-default``) and the single-cycle decision of commit 56b9a1b (``make syn-units-tagged SYN_UNIT_TAG=single`` with ``SYN_UNIT_SOURCE`` holding an export of that commit). Both reused the netlists of earlier flow synthesis runs on the same RTL and settings.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Read-ahead (752d4bb)
+     - Single-cycle (56b9a1b)
+   * - Cells after synthesis
+     - 365,101
+     - 348,790
+   * - Area after synthesis (um2)
+     - 105,649.3
+     - 104,142.8
+   * - Macros
+     - 99
+     - 99
+   * - Flow synthesis (min)
+     - 60.9
+     - 68.5
+   * - Worst setup slack before buffering (ps)
+     - -118,861.8
+     - not reached
+   * - Buffers added by ``repair_design``
+     - 61,212 in 58,923 nets (area +6.6 %)
+     - 58,706 in 55,474 nets (area +6.4 %), from an unfinished run
+   * - Worst setup slack after ``repair_design`` (ps)
+     - -62.7
+     - not reached
+   * - Failing endpoints after ``repair_design``
+     - 1
+     - not reached
+   * - After ``repair_timing``
+     - not reached
+     - not reached
+
+The read-ahead stage adds 16,311 cells (4.7 %) and 1,506.5 um2 (1.4 %) before buffering and no macro. Its effect on timing cannot be given, because the single-cycle version was never timed after buffering.
+
+After ``repair_design``, the worst setup slack of each part of the read-ahead ``sfh_spc`` is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Worst slack (ps)
+     - Failing endpoints
+   * - ``u_ahead``
+     - -62.7
+     - 1
+   * - ``u_replay``
+     - 90.6
+     - 0
+   * - ``u_replay/u_walk``
+     - 119.5
+     - 0
+   * - ``u_replay/u_bank_odd``, ``u_replay/u_bank_even``
+     - 175.6, 177.8
+     - 0
+   * - ``u_replay/u_walk/u_chase``
+     - 285.7
+     - 0
+   * - ``sfh_spc`` own cells
+     - 356.3
+     - 0
+   * - ``u_state``
+     - 424.3
+     - 0
+   * - ``u_mirror``
+     - 469.8
+     - 0
+   * - ``u_ahead/u_ptr_r``, ``u_ahead/u_ptr_l``, ``u_replay/u_link``
+     - 713.5, 861.3, 719.1
+     - 0
+   * - ``u_frame`` and its RAMs, ``u_pick``
+     - 1,054.5 or more
+     - 0
+
+The one failing path (-62.7 ps, 64 cells) starts at ``u_mirror/gap_first_q[253]`` (bit 61 of the first sequence of gap 3) and ends at ``u_ahead/beyond_q``. It passes through ``oldest_c`` of ``sfh_spc_mirror``, which walks the four gaps in turn and keeps the lower of each 64-bit compare, and then through the 64-bit compare of ``cand_seq`` or ``rp_seq`` against ``oldest_c`` in ``sfh_spc_ahead``. The suggested fix is to compare the candidate against the first sequence of every open gap in parallel and OR the results, together with the case of no open gap, in which ``oldest_c`` is all ones. The result is the same, and four chained compare and select stages become one compare and an OR. The next nine paths run from the row register of ``u_replay/u_walk/u_chase`` to ``p1_seq_q`` of ``u_replay`` and ``crow_seq_q`` of ``u_walk``, with 90.6 to 121.2 ps of slack at 54 to 57 cells, so they are the next to watch.
+
+``repair_timing``, which might have recovered the 62.7 ps by sizing, was stopped by the host, which ran out of memory and ended the process after 13 minutes of that step, at a peak of 2.4 GB. A second run was started and had not finished when this was written.
+
+The resizer is slow on this unit because of its size rather than the read-ahead stage. ``repair_design`` took 1,418 s, about 15 minutes of it before its first net was reported. Stack samples in that time were in the resizer's early sizing round, in full updates of the required times and in invalidating the arrival times below each resized driver. The unit has three nets far above the rest, and the single-cycle version has the same three with almost the same loads:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Net
+     - Loads, read-ahead
+     - Loads, single-cycle
+   * - ``clk``
+     - 34,200
+     - 34,146
+   * - ``rst_n``
+     - 31,379
+     - 31,331
+   * - Tie-high net in ``u_state``
+     - 28,711
+     - 28,675
+   * - Largest other net
+     - 1,490
+     - 1,687
+
+The tie-high net drives the unused asynchronous set of every flop with a reset in ``u_state``. ASAP7's only flop with an asynchronous reset (``DFFASRHQNx1``) also has an asynchronous set, and Yosys ties that set high. The flow's floorplan step splits such nets with ``repair_tie_fanout``, which ``syn/repair.tcl`` does not run. ``clk`` is not buffered here because the clock is ideal. The single-cycle version got through the early sizing round in an earlier run and was still reporting nets after 14 minutes when it was stopped.
 
 Whole block
 -----------
+
+``make syn-top-default`` has not completed, because the buffered netlist of ``sfh_spc`` does not exist yet. The other units' buffered netlists exist (``ing_r`` was still in synthesis when this was written). The synthesis of ``sfh_top`` with the seven units as black boxes took 25 s and 0.2 GB and maps 2 flops, 2 inverters, one tie-high and one tie-low cell. ``syn/top.tcl`` and ``syn/summarize.py --top`` were tried on a test top of two ``sfh_sym`` instances joined by one net, where the cells, slacks and crossing paths came out as in the unit's own run. That test ended in a crash of OpenROAD's count of maximum fanout violations, which the script no longer asks for, and the script was not run again after that change.
 
 No figure of the whole block after buffering exists. ``make syn-default`` was started twice on the RTL of commit 56b9a1b and stopped both times inside the flow's Yosys step, long before buffering.
 
@@ -483,6 +617,16 @@ The unit runs of ``make syn-units-default`` shared the host with other builds, s
      - 14.2
      - 7.4
      - 1.5
+   * - ``sfh_spc``, read-ahead
+     - ``default``
+     - 60.9
+     - stopped after 37.4
+     - 2.4
+   * - ``sfh_spc``, single-cycle
+     - ``default``
+     - 68.5
+     - not run to the end
+     - 1.4
 
 The flow step of the whole ``default`` build of an earlier RTL commit took 52 minutes 45 seconds. Reading and elaborating the design took 37 s, the coarse synthesis up to the memory check 7 minutes, and technology mapping started after 14 minutes. The flow's ABC mapping runs per module, one module at a time. Most modules map in seconds, ``sfh_out_regs`` took about 4 minutes, and ``sfh_spc_state`` (4,096 per-symbol state flops with three 4,096-way read ports and three per-symbol address compares) took about 20 minutes. A build therefore exceeds the 20-minute target.
 
@@ -493,8 +637,10 @@ Floorplan, placement, routing, hold timing after clock tree synthesis and the fa
 
 ``make synth`` has not been run end to end, and no build of the whole block has completed flow synthesis with ``SYNTH_MINIMUM_KEEP_SIZE = 0`` or been timed after buffering (see `Whole block`_).
 
-``sfh_spc`` has no figure in either build. Its flow synthesis in ``make syn-units-default`` was stopped after 29 minutes, during the ABC mapping of ``sfh_spc_state``, the last of its 13 modules, so it was never buffered or timed. Its peak memory by then was 1.5 GB. ``make syn-units-no_spec`` and the read-ahead ``sfh_spc`` (see `Speculation controller with read-ahead`_) were queued behind it and never started. In an earlier run of the whole block, the technology mapping of ``sfh_spc_state`` alone took about 20 minutes (see `Run time`_).
+``sfh_spc`` has no figure after ``repair_timing`` in any build (see `Speculation controller`_). ``make syn-units-no_spec`` was not started, because its flow synthesis alone takes about an hour and the host had no memory to spare. An earlier run of that build on the RTL of commit 752d4bb was stopped when the ABC mapping had reached ``sfh_spc_state``, its last module.
 
-``make syn-units-no_lineb`` was not run. Its units synthesize the same RTL as in ``default`` (see `Out-of-context units`_), so the ``default`` figures of ``sfh_ing`` and ``sfh_arb`` stand for it. ``u_ing_r`` (``LINE`` of 2) was not synthesized on its own.
+``make syn-top-default``, ``make syn-top-no_lineb`` and ``make syn-top-no_spec`` have not completed (see `Whole block`_).
+
+``make syn-units-no_lineb`` was not run. Its units synthesize the same RTL as in ``default`` (see `Out-of-context units`_), so the ``default`` figures of ``sfh_ing`` and ``sfh_arb`` stand for it.
 
 ``make syn-units`` has therefore not completed, and no summary across builds (``build/syn/units/summary.txt``) exists.
