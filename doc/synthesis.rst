@@ -22,7 +22,7 @@ Running
    * - summary
      - ``build/syn/summary.txt``, written by ``syn/summarize.py``
 
-``make syn-units`` synthesizes and times the units out of context (see `Out-of-context units`_).
+``make syn-units`` synthesizes and times the units out of context (see `Out-of-context units`_), and ``make syn-top-BUILD`` times the block built from their buffered netlists (see `Stitched block`_).
 
 ``FLOW_HOME`` must point to the flow scripts. Each build runs in ``build/syn/BUILD`` with ``NUM_CORES`` set from ``SYN_CORES`` (2 unless given), and builds run one after another. A missing tool, a failing flow step, an error in the OpenROAD log, an unparsed report line or a missing report section stops ``make synth`` with an error. One build can be run on its own with ``make syn-BUILD``.
 
