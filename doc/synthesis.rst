@@ -323,8 +323,19 @@ The table gives each unit's figures after ``repair_design`` and ``repair_timing`
      - 0
      - 11
      - ``syn-units-default``
+   * - ``sfh_ing`` (``ing_r``, ``LINE`` of 2)
+     - ``default``
+     - 32,618
+     - 36,389
+     - 6,869.7
+     - 8
+     - 356.3
+     - 0.0
+     - 0
+     - 17
+     - ``syn-units-default``
 
-Every unit that finished meets the target, the closest being ``sfh_arb`` with 537.4 ps of slack. ``sfh_spc`` is given in `Speculation controller`_. The buffering and timing step of the six units was run a second time with ``syn/repair.tcl`` writing ``buffered.v``, from the same synthesized netlists, and gave the same figures. Before buffering, ``sfh_fv`` (-8,586.9 ps) and ``sfh_out`` (-2,070.2 ps) failed through unbuffered nets only, and ``repair_design`` alone brings both above 0 ps. ``repair_timing`` then finds no violation to repair in any unit.
+Every unit that finished meets the target, the closest being ``ing_r`` with 356.3 ps of slack. ``ing_r`` was synthesized on the RTL of commit 752d4bb, whose ``sfh_ing`` is the same as that of 56b9a1b. It keeps its descriptor entries in flops, which is why it has more cells and fewer macros than ``sfh_ing`` with a ``LINE`` of 0. ``sfh_spc`` is given in `Speculation controller`_. The buffering and timing step of the six units was run a second time with ``syn/repair.tcl`` writing ``buffered.v``, from the same synthesized netlists, and gave the same figures. Before buffering, ``sfh_fv`` (-8,586.9 ps) and ``sfh_out`` (-2,070.2 ps) failed through unbuffered nets only, and ``repair_design`` alone brings both above 0 ps. ``repair_timing`` then finds no violation to repair in any unit.
 
 The worst path of most units starts at an input port, where the 768 ps input budget applies, and several of those inputs are configuration registers of ``u_out`` (``cfg_hdr_len``, ``cfg_type_off``). The worst path of ``sfh_arb`` runs from the line A head (``a_hd_avail``) through the word compare of ``u_xfer`` to the FIFO read enables (``a_rd_en``, ``b_rd_en``, ``r_rd_en``), 15 cells and 486.6 ps with no flop in the unit. In the block this path adds to the ingress logic that drives ``a_hd_avail`` and to the read-enable setup of the frame FIFO macros in ``u_ing_*``, which only the whole-block run can check.
 
@@ -380,6 +391,12 @@ Every unit's worst path after ``repair_timing`` is listed below. ``summary.txt``
      - 11
      - ``paddr[7]``
      - ``pready``
+   * - ``sfh_ing`` (``ing_r``)
+     - ``default``
+     - 356.3
+     - 17
+     - ``cfg_hdr_len[1]``
+     - ``s_tready``
 
 Speculation controller
 ----------------------
@@ -491,7 +508,7 @@ The tie-high net drives the unused asynchronous set of every flop with a reset i
 Whole block
 -----------
 
-``make syn-top-default`` has not completed, because the buffered netlist of ``sfh_spc`` does not exist yet. The other units' buffered netlists exist (``ing_r`` was still in synthesis when this was written). The synthesis of ``sfh_top`` with the seven units as black boxes took 25 s and 0.2 GB and maps 2 flops, 2 inverters, one tie-high and one tie-low cell. ``syn/top.tcl`` and ``syn/summarize.py --top`` were tried on a test top of two ``sfh_sym`` instances joined by one net, where the cells, slacks and crossing paths came out as in the unit's own run. That test ended in a crash of OpenROAD's count of maximum fanout violations, which the script no longer asks for, and the script was not run again after that change.
+``make syn-top-default`` has not completed, because the buffered netlist of ``sfh_spc`` does not exist yet. The buffered netlists of the other units, ``ing_r`` included, exist. The synthesis of ``sfh_top`` with the seven units as black boxes took 25 s and 0.2 GB and maps 2 flops, 2 inverters, one tie-high and one tie-low cell. ``syn/top.tcl`` and ``syn/summarize.py --top`` were tried on a test top of two ``sfh_sym`` instances joined by one net, where the cells, slacks and crossing paths came out as in the unit's own run. That test ended in a crash of OpenROAD's count of maximum fanout violations, which the script no longer asks for, and the script was not run again after that change.
 
 No figure of the whole block after buffering exists. ``make syn-default`` was started twice on the RTL of commit 56b9a1b and stopped both times inside the flow's Yosys step, long before buffering.
 
@@ -617,6 +634,11 @@ The unit runs of ``make syn-units-default`` shared the host with other builds, s
      - 14.2
      - 7.4
      - 1.5
+   * - ``sfh_ing`` (``ing_r``)
+     - ``default``
+     - 26.1
+     - 0.9
+     - 0.5
    * - ``sfh_spc``, read-ahead
      - ``default``
      - 60.9
