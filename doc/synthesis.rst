@@ -335,7 +335,7 @@ The table gives each unit's figures after ``repair_design`` and ``repair_timing`
      - 17
      - ``syn-units-default``
 
-Every unit that finished meets the target, the closest being ``ing_r`` with 356.3 ps of slack. ``ing_r`` was synthesized on the RTL of commit 752d4bb, whose ``sfh_ing`` is the same as that of 56b9a1b. It keeps its descriptor entries in flops, which is why it has more cells and fewer macros than ``sfh_ing`` with a ``LINE`` of 0. ``sfh_spc`` is given in `Speculation controller`_. The buffering and timing step of the six units was run a second time with ``syn/repair.tcl`` writing ``buffered.v``, from the same synthesized netlists, and gave the same figures. Before buffering, ``sfh_fv`` (-8,586.9 ps) and ``sfh_out`` (-2,070.2 ps) failed through unbuffered nets only, and ``repair_design`` alone brings both above 0 ps. ``repair_timing`` then finds no violation to repair in any unit.
+Every unit that finished meets the target. The closest are ``sfh_spc`` with 2.7 ps (see `Speculation controller`_) and ``ing_r`` with 356.3 ps. ``ing_r`` was synthesized on the RTL of commit 752d4bb, whose ``sfh_ing`` is the same as that of 56b9a1b. It keeps its descriptor entries in flops, which is why it has more cells and fewer macros than ``sfh_ing`` with a ``LINE`` of 0. The buffering and timing step of the six units was run a second time with ``syn/repair.tcl`` writing ``buffered.v``, from the same synthesized netlists, and gave the same figures. Before buffering, ``sfh_fv`` (-8,586.9 ps) and ``sfh_out`` (-2,070.2 ps) failed through unbuffered nets only, and ``repair_design`` alone brings both above 0 ps. ``repair_timing`` finds no violation to repair in any unit but ``sfh_spc``.
 
 The worst path of most units starts at an input port, where the 768 ps input budget applies, and several of those inputs are configuration registers of ``u_out`` (``cfg_hdr_len``, ``cfg_type_off``). The worst path of ``sfh_arb`` runs from the line A head (``a_hd_avail``) through the word compare of ``u_xfer`` to the FIFO read enables (``a_rd_en``, ``b_rd_en``, ``r_rd_en``), 15 cells and 486.6 ps with no flop in the unit. In the block this path adds to the ingress logic that drives ``a_hd_avail`` and to the read-enable setup of the frame FIFO macros in ``u_ing_*``, which only the whole-block run can check.
 
@@ -418,9 +418,6 @@ Two versions of ``sfh_spc`` were run out of context in the ``default`` build: th
    * - Macros
      - 99
      - 99
-   * - Flow synthesis (min)
-     - 60.9
-     - 68.5
    * - Worst setup slack before buffering (ps)
      - -118,861.8
      - not reached
@@ -428,61 +425,51 @@ Two versions of ``sfh_spc`` were run out of context in the ``default`` build: th
      - 61,212 in 58,923 nets (area +6.6 %)
      - 58,706 in 55,474 nets (area +6.4 %), from an unfinished run
    * - Worst setup slack after ``repair_design`` (ps)
-     - -62.7
+     - -62.7 (1 failing endpoint)
      - not reached
-   * - Failing endpoints after ``repair_design``
-     - 1
+   * - Cells after ``repair_timing``
+     - 422,228
      - not reached
-   * - After ``repair_timing``
+   * - Area after ``repair_timing`` (um2)
+     - 112,189.9
      - not reached
+   * - Worst setup slack after ``repair_timing`` (ps)
+     - 2.7 (no failing endpoint, depth 62)
      - not reached
 
-The read-ahead stage adds 16,311 cells (4.7 %) and 1,506.5 um2 (1.4 %) before buffering and no macro. Its effect on timing cannot be given, because the single-cycle version was never timed after buffering.
+The read-ahead ``sfh_spc`` meets the target by 2.7 ps. The read-ahead stage adds 16,311 cells (4.7 %) and 1,506.5 um2 (1.4 %) before buffering and no macro. Its effect on timing cannot be given, because the single-cycle version was never timed after buffering. ``u_state`` holds 339,784 of the 422,228 cells.
 
-After ``repair_design``, the worst setup slack of each part of the read-ahead ``sfh_spc`` is:
+After ``repair_timing``, the worst setup slack of each part of the read-ahead ``sfh_spc`` is:
 
 .. list-table::
    :header-rows: 1
 
    * - Instance
      - Worst slack (ps)
-     - Failing endpoints
    * - ``u_ahead``
-     - -62.7
-     - 1
+     - 2.7
    * - ``u_replay``
      - 90.6
-     - 0
    * - ``u_replay/u_walk``
      - 119.5
-     - 0
    * - ``u_replay/u_bank_odd``, ``u_replay/u_bank_even``
      - 175.6, 177.8
-     - 0
    * - ``u_replay/u_walk/u_chase``
      - 285.7
-     - 0
    * - ``sfh_spc`` own cells
      - 356.3
-     - 0
    * - ``u_state``
      - 424.3
-     - 0
    * - ``u_mirror``
      - 469.8
-     - 0
-   * - ``u_ahead/u_ptr_r``, ``u_ahead/u_ptr_l``, ``u_replay/u_link``
-     - 713.5, 861.3, 719.1
-     - 0
+   * - ``u_ahead/u_ptr_r``, ``u_replay/u_link``, ``u_ahead/u_ptr_l``
+     - 713.5, 719.1, 861.3
    * - ``u_frame`` and its RAMs, ``u_pick``
      - 1,054.5 or more
-     - 0
 
-The one failing path (-62.7 ps, 64 cells) starts at ``u_mirror/gap_first_q[253]`` (bit 61 of the first sequence of gap 3) and ends at ``u_ahead/beyond_q``. It passes through ``oldest_c`` of ``sfh_spc_mirror``, which walks the four gaps in turn and keeps the lower of each 64-bit compare, and then through the 64-bit compare of ``cand_seq`` or ``rp_seq`` against ``oldest_c`` in ``sfh_spc_ahead``. The suggested fix is to compare the candidate against the first sequence of every open gap in parallel and OR the results, together with the case of no open gap, in which ``oldest_c`` is all ones. The result is the same, and four chained compare and select stages become one compare and an OR. The next nine paths run from the row register of ``u_replay/u_walk/u_chase`` to ``p1_seq_q`` of ``u_replay`` and ``crow_seq_q`` of ``u_walk``, with 90.6 to 121.2 ps of slack at 54 to 57 cells, so they are the next to watch.
+The worst path starts at the first sequence of a gap in ``u_mirror`` (``gap_first_q``) and ends at ``u_ahead/beyond_q``. After ``repair_design`` it failed by 62.7 ps at 64 cells (from bit 61 of gap 3), and ``repair_timing`` sized up 12 cells and swapped the pins of 7 to leave 2.7 ps at 62 cells (from bit 3 of gap 3). The path passes through ``oldest_c`` of ``sfh_spc_mirror``, which walks the four gaps in turn and keeps the lower of each 64-bit compare, and then through the 64-bit compare of ``cand_seq`` or ``rp_seq`` against ``oldest_c`` in ``sfh_spc_ahead``. With no wire delay in these figures, this path is expected to fail after placement. The suggested fix is to compare the candidate against the first sequence of every open gap in parallel and OR the results, together with the case of no open gap, in which ``oldest_c`` is all ones. The result is the same, and four chained compare and select stages become one compare and an OR. The next nine paths run from the row register of ``u_replay/u_walk/u_chase`` to ``p1_seq_q`` of ``u_replay`` and ``crow_seq_q`` of ``u_walk``, with 90.6 to 121.2 ps of slack at 54 to 57 cells, so they are the next to watch.
 
-``repair_timing``, which might have recovered the 62.7 ps by sizing, was stopped by the host, which ran out of memory and ended the process after 13 minutes of that step, at a peak of 2.4 GB. A second run was started and had not finished when this was written.
-
-The resizer is slow on this unit because of its size rather than the read-ahead stage. ``repair_design`` took 1,418 s, about 15 minutes of it before its first net was reported. Stack samples in that time were in the resizer's early sizing round, in full updates of the required times and in invalidating the arrival times below each resized driver. The unit has three nets far above the rest, and the single-cycle version has the same three with almost the same loads:
+The buffering and timing step took 38.4 minutes at a peak of 2.5 GB, of which ``repair_design`` took 390 s and ``repair_timing`` 45 s. A first run of the same step, while the host had no free memory, took 1,418 s for ``repair_design`` and was ended by the host's out-of-memory handling after 12 minutes in ``repair_timing``. The resizer is therefore slowed mainly by the host, and otherwise by the size of the unit rather than by the read-ahead stage. In the first run, about 15 minutes passed before ``repair_design`` reported its first net. Stack samples in that time were in the resizer's early sizing round, in full updates of the required times and in invalidating the arrival times below each resized driver. The unit has three nets far above the rest, and the single-cycle version has the same three with almost the same loads:
 
 .. list-table::
    :header-rows: 1
@@ -503,12 +490,12 @@ The resizer is slow on this unit because of its size rather than the read-ahead 
      - 1,490
      - 1,687
 
-The tie-high net drives the unused asynchronous set of every flop with a reset in ``u_state``. ASAP7's only flop with an asynchronous reset (``DFFASRHQNx1``) also has an asynchronous set, and Yosys ties that set high. The flow's floorplan step splits such nets with ``repair_tie_fanout``, which ``syn/repair.tcl`` does not run. ``clk`` is not buffered here because the clock is ideal. The single-cycle version got through the early sizing round in an earlier run and was still reporting nets after 14 minutes when it was stopped.
+The tie-high net drives the unused asynchronous set of every flop with a reset in ``u_state``. ASAP7's only flop with an asynchronous reset (``DFFASRHQNx1``) also has an asynchronous set, and Yosys ties that set high. The flow's floorplan step splits such nets with ``repair_tie_fanout``, which ``syn/repair.tcl`` does not run. ``clk`` is not buffered here because the clock is ideal. The single-cycle version got through the early sizing round in an earlier run and was still reporting nets after 14 minutes when it was stopped. Its run in ``make syn-units-tagged`` waited for free memory and had not started when this was written.
 
 Whole block
 -----------
 
-``make syn-top-default`` has not completed, because the buffered netlist of ``sfh_spc`` does not exist yet. The buffered netlists of the other units, ``ing_r`` included, exist. The synthesis of ``sfh_top`` with the seven units as black boxes took 25 s and 0.2 GB and maps 2 flops, 2 inverters, one tie-high and one tie-low cell. ``syn/top.tcl`` and ``syn/summarize.py --top`` were tried on a test top of two ``sfh_sym`` instances joined by one net, where the cells, slacks and crossing paths came out as in the unit's own run. That test ended in a crash of OpenROAD's count of maximum fanout violations, which the script no longer asks for, and the script was not run again after that change.
+``make syn-top-default`` has not completed. The buffered netlists of all its units exist, but the run of about a million cells waited for free memory on the host and had not started when this was written. The synthesis of ``sfh_top`` with the seven units as black boxes took 25 s and 0.2 GB and maps 2 flops, 2 inverters, one tie-high and one tie-low cell. ``syn/top.tcl`` and ``syn/summarize.py --top`` were tried on a test top of two ``sfh_sym`` instances joined by one net, where the cells, slacks and crossing paths came out as in the unit's own run. That test ended in a crash of OpenROAD's count of maximum fanout violations, which the script no longer asks for, and the script was not run again after that change.
 
 No figure of the whole block after buffering exists. ``make syn-default`` was started twice on the RTL of commit 56b9a1b and stopped both times inside the flow's Yosys step, long before buffering.
 
@@ -642,8 +629,8 @@ The unit runs of ``make syn-units-default`` shared the host with other builds, s
    * - ``sfh_spc``, read-ahead
      - ``default``
      - 60.9
-     - stopped after 37.4
-     - 2.4
+     - 38.4
+     - 2.5
    * - ``sfh_spc``, single-cycle
      - ``default``
      - 68.5
@@ -659,7 +646,7 @@ Floorplan, placement, routing, hold timing after clock tree synthesis and the fa
 
 ``make synth`` has not been run end to end, and no build of the whole block has completed flow synthesis with ``SYNTH_MINIMUM_KEEP_SIZE = 0`` or been timed after buffering (see `Whole block`_).
 
-``sfh_spc`` has no figure after ``repair_timing`` in any build (see `Speculation controller`_). ``make syn-units-no_spec`` was not started, because its flow synthesis alone takes about an hour and the host had no memory to spare. An earlier run of that build on the RTL of commit 752d4bb was stopped when the ABC mapping had reached ``sfh_spc_state``, its last module.
+The single-cycle ``sfh_spc`` of commit 56b9a1b has no figure after buffering (see `Speculation controller`_). ``make syn-units-no_spec`` was not started, because its flow synthesis alone takes about an hour and the host had no memory to spare. An earlier run of that build on the RTL of commit 752d4bb was stopped when the ABC mapping had reached ``sfh_spc_state``, its last module.
 
 ``make syn-top-default``, ``make syn-top-no_lineb`` and ``make syn-top-no_spec`` have not completed (see `Whole block`_).
 
