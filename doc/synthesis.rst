@@ -323,6 +323,17 @@ The table gives each unit's figures after ``repair_design`` and ``repair_timing`
      - 0
      - 11
      - ``syn-units-default``
+   * - ``sfh_spc`` (read-ahead, 752d4bb)
+     - ``default``
+     - 365,101
+     - 422,228
+     - 112,189.9
+     - 99
+     - 2.7
+     - 0.0
+     - 0
+     - 62
+     - ``syn-units-default``
    * - ``sfh_ing`` (``ing_r``, ``LINE`` of 2)
      - ``default``
      - 32,618
@@ -391,6 +402,12 @@ Every unit's worst path after ``repair_timing`` is listed below. ``summary.txt``
      - 11
      - ``paddr[7]``
      - ``pready``
+   * - ``sfh_spc`` (read-ahead)
+     - ``default``
+     - 2.7
+     - 62
+     - ``u_mirror/gap_first_q[195]$_DFFE_PN0P_/QN``
+     - ``u_ahead/beyond_q$_DFF_PN0_/D``
    * - ``sfh_ing`` (``ing_r``)
      - ``default``
      - 356.3
@@ -652,4 +669,4 @@ The single-cycle ``sfh_spc`` of commit 56b9a1b has no figure after buffering (se
 
 ``make syn-units-no_lineb`` was not run. Its units synthesize the same RTL as in ``default`` (see `Out-of-context units`_), so the ``default`` figures of ``sfh_ing`` and ``sfh_arb`` stand for it.
 
-``make syn-units`` has therefore not completed, and no summary across builds (``build/syn/units/summary.txt``) exists.
+``make syn-units-default`` completes with all eight units and writes ``build/syn/units/default/summary.txt``. ``make syn-units`` has not completed, because the ``no_spec`` build has not run, so no summary across builds (``build/syn/units/summary.txt``) exists.
