@@ -93,11 +93,11 @@ Stitched block
    * - summary
      - ``syn/summarize.py --top`` writes ``build/syn/top/BUILD/summary.txt``
 
-A build takes the units that it changes from its own folder and every other unit from ``build/syn/units/default``. The ``no_lineb`` block has no ``u_ing_b``.
+A build takes the units listed for it in `Out-of-context units`_ from its own folder and every other unit from ``build/syn/units/default``. The ``no_lineb`` block has no ``u_ing_b``.
 
 ``syn/top.tcl`` reports the cells, area and macros of each top-level instance, the worst setup slack and failing endpoints of each instance (an endpoint belongs to the instance of its pin, and an output port to ``port``), the ten worst paths, and the count of maximum slew and capacitance violations. For every pair of instances joined by a net of ``sfh_top``, it reports the worst path that passes through one of those nets and ends in the receiving instance. A top-level input port counts as the instance ``port``. ``syn/summarize.py --top`` stops with an error on a missing or unparsed line, or when the cells or area of an instance differ from those after ``repair_timing`` in the unit's own run.
 
-Each unit was buffered with its ports open, so a unit output that drives a large load in another unit has a driver sized for no load, and a unit input had an ideal driver. These nets show up as slew and capacitance violations and as delay on the paths through them, and the figures are pessimistic there until the block is buffered as a whole.
+Each unit was buffered with open ports. Its outputs were sized for no load and its inputs were taken as ideal drivers, so a net between units that reaches many loads is neither buffered nor sized for them. Such nets show up as slew and capacitance violations and as delay on the paths through them, and the figures are pessimistic there until the block is buffered as a whole.
 
 Flow settings
 =============
