@@ -61,7 +61,7 @@ def main():
 
     args.folder.mkdir(parents=True, exist_ok=True)
     (args.folder / "sfh_top.v").write_text(text)
-    files = [args.folder / "sfh_top.v"]
+    files = [(args.folder / "sfh_top.v").resolve()]
     for module, netlist in taken.items():
         path = pathlib.Path(netlist)
         original = MODULE.search(path.read_text()).group(1)

@@ -143,7 +143,7 @@ $(addprefix syn-top-,$(SYN_BUILDS)): syn-top-%: syn-check-tools
 	rm -f $(SYN_TOP_DIR)/$*/timing.txt $(SYN_TOP_DIR)/$*/paths.txt $(SYN_TOP_DIR)/$*/summary.txt
 	cd $(SYN_TOP_DIR)/$* && SFH_REPORT=timing.txt SFH_PATHS=paths.txt SFH_NETLISTS="$$(cat stitched/netlists.txt)" \
 	  /usr/bin/time -v -o top.time $(SYN_UNIT_ORFS) SFH_BUILD=$* run RUN_SCRIPT=$(abspath syn/top.tcl) \
-	  > top.log 2>&1 || { tail -30 $(SYN_TOP_DIR)/$*/top.log; exit 1; }
+	  > top.log 2>&1 || { tail -30 top.log; exit 1; }
 	@! grep -E "^\[?ERROR|^Error" $(SYN_TOP_DIR)/$*/top.log || { echo "synth: openroad errors in the $* block"; exit 1; }
 	@test -s $(SYN_TOP_DIR)/$*/paths.txt || { echo "synth: no path report for the $* block"; exit 1; }
 	python3 syn/summarize.py --top $(SYN_TOP_DIR)/$*/summary.txt $*=$(SYN_TOP_DIR)/$* $(call syn-top-units,$*)
