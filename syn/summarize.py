@@ -467,7 +467,8 @@ def summarize_top(build, folder, units):
         if instance not in report["cells"]:
             raise SummaryError(f"{build}: no cells of {instance} in the block")
         cells, area, _ = report["cells"][instance]
-        repaired_cells, repaired_area = load_timing(unit_folder / "timing.txt", loop=False)["repaired"]
+        repaired_cells, repaired_area = load_timing(unit_folder / "timing.txt",
+                                                    loop=unit_folder.name == "fv")["repaired"]
         if cells != repaired_cells or abs(area - repaired_area) > 1e-3 * repaired_area:
             raise SummaryError(f"{build}: {instance} holds {cells} cells, {area:.1f} um2, its unit run "
                                f"{repaired_cells} cells, {repaired_area:.1f} um2")
