@@ -512,9 +512,156 @@ The tie-high net drives the unused asynchronous set of every flop with a reset i
 Whole block
 -----------
 
-``make syn-top-default`` has not completed. The buffered netlists of all its units exist, but the run of about a million cells waited for free memory on the host and had not started when this was written. The synthesis of ``sfh_top`` with the seven units as black boxes took 25 s and 0.2 GB and maps 2 flops, 2 inverters, one tie-high and one tie-low cell. ``syn/top.tcl`` and ``syn/summarize.py --top`` were tried on a test top of two ``sfh_sym`` instances joined by one net, where the cells, slacks and crossing paths came out as in the unit's own run. That test ended in a crash of OpenROAD's count of maximum fanout violations, which the script no longer asks for, and the script was not run again after that change.
+``make syn-top-default`` stitched the buffered netlists of `Units after buffering`_ (read-ahead ``sfh_spc`` of commit 752d4bb, every other unit as measured there) under ``sfh_top`` of commit 752d4bb and timed the block. The timing took 8.6 minutes at a peak of 5.9 GB. Its summary step first stopped on the fair-value loop lines of the ``sfh_fv`` report, and was rerun on the same timing report after that was fixed in ``syn/summarize.py``.
 
-No figure of the whole block after buffering exists. ``make syn-default`` was started twice on the RTL of commit 56b9a1b and stopped both times inside the flow's Yosys step, long before buffering.
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Cells
+     - Area (um2)
+     - Macros
+     - Worst slack (ps)
+     - Failing endpoints
+   * - ``u_ing_a``, ``u_ing_b``
+     - 24,104 each
+     - 8,924.2 each
+     - 22 each
+     - 753.8
+     - 0
+   * - ``u_ing_r``
+     - 36,389
+     - 6,869.7
+     - 8
+     - 572.4
+     - 0
+   * - ``u_arb``
+     - 48,792
+     - 6,229.7
+     - 0
+     - 534.3
+     - 0
+   * - ``u_msx``
+     - 93,009
+     - 10,447.9
+     - 0
+     - 1,091.2
+     - 0
+   * - ``u_sym``
+     - 44,257
+     - 14,788.0
+     - 12
+     - 1,484.7
+     - 0
+   * - ``u_spc``
+     - 422,228
+     - 112,189.9
+     - 99
+     - -628.8
+     - 7
+   * - ``u_fv``
+     - 108,765
+     - 106,588.2
+     - 332
+     - -1,542.1
+     - 2,271
+   * - ``u_out``
+     - 106,218
+     - 45,741.9
+     - 114
+     - 683.8
+     - 0
+   * - ``u_rst_sync`` and ``sfh_top``
+     - 6
+     - 0.9
+     - 0
+     - 2,421.3
+     - 0
+   * - Total
+     - 907,872
+     - 320,704.6
+     - 609
+     - -1,542.1
+     - 2,278
+
+The output ports have 659.2 ps of slack. The block fails the target by 1,542.1 ps (total negative slack -409,225.8 ps), and the count of maximum slew violations is 48,182 and of capacitance violations 8.
+
+The failing paths come from one net between units. ``fvi_sym`` leaves a flop of ``u_spc`` (``fvi_sym[1]``, a ``DFFHQx4``) and reaches 323 loads (1,601.5 fF) in ``u_fv``, with a slew of 5,710 ps and 2,674 ps of delay on that net alone. The rest of the worst path, from the first buffer in ``u_fv`` to ``u_fv/far_dist_s1[0]``, takes 1,418 ps through 19 cells. The ten worst paths all start at ``fvi_sym[1]`` and end in ``far_dist_s1``, ``far_sel_s1`` or ``far_hit_s1`` of ``u_fv`` (-1,542.1 to -1,427.9 ps). The 7 failing endpoints in ``u_spc`` are most likely behind the same slow flop output inside ``u_spc``, which has not been checked. Out of context, ``u_fv`` saw ``fvi_sym`` as an ideal input port and ``u_spc`` saw it as an unloaded output, so neither run buffered it. This is a buffering gap of the stitched block rather than a logic path to change in the RTL. A buffer tree on the net, as ``repair_design`` on the whole block would insert, is expected to bring the path within the period, because the remaining 1,418 ps leave about 1,100 ps for it. If the block is instead closed unit by unit, ``sfh_fv`` can register ``fvi_sym`` on entry before it fans out, at the cost of a cycle of latency. The slew violations include the synchronized reset, which runs unbuffered from ``u_rst_sync`` to every flop with a reset.
+
+The worst path from each instance into each other one is listed below, worst first. The ``u_rst_sync`` nets carry only the reset, whose recovery and removal are not checked.
+
+.. list-table::
+   :header-rows: 1
+
+   * - From
+     - To
+     - Nets
+     - Slack (ps)
+     - Depth
+   * - ``u_spc``
+     - ``u_fv``
+     - 251
+     - -1,542.1
+     - 20
+   * - ``u_spc``
+     - ``u_arb``
+     - 128
+     - 534.3
+     - 49
+   * - ``u_ing_r``
+     - output port
+     - 1
+     - 659.2
+     - 27
+   * - ``u_out``
+     - output port
+     - 229
+     - 663.7
+     - 11
+   * - input port
+     - ``u_out``
+     - 54
+     - 683.8
+     - 31
+   * - ``u_sym``
+     - ``u_spc``
+     - 279
+     - 736.4
+     - 40
+   * - ``u_arb``
+     - ``u_ing_r``, ``u_ing_a``, ``u_ing_b``
+     - 11 each
+     - 769.1, 794.1, 807.7
+     - 39 to 42
+   * - ``u_out``
+     - ``u_spc``
+     - 29
+     - 846.1
+     - 46
+   * - ``u_out``
+     - ``u_ing_r``, ``u_ing_a``, ``u_ing_b``
+     - 23, 415, 415
+     - 1,081.7, 1,147.7, 1,147.7
+     - 32 to 37
+   * - ``u_ing_a``, ``u_ing_b``, ``u_ing_r``
+     - ``u_arb``
+     - 303 each
+     - 1,113.5, 1,119.9, 1,177.0
+     - 33 to 34
+   * - ``u_out``
+     - ``u_msx``
+     - 1,754
+     - 1,230.7
+     - 29
+   * - other pairs (22)
+     -
+     -
+     - 1,260.3 or more
+     -
+
+The worst path from ``u_spc`` to ``u_arb`` (534.3 ps, 49 cells) starts at ``walk_low_q`` of ``u_spc/u_mirror`` and ends at ``spc_base_q`` of ``u_arb/u_seq``. The sweep address of ``u_out`` reaches the state-bank macros of ``u_fv`` with 1,913.3 ps of slack.
+
+No figure of the whole block buffered as one design exists. ``make syn-default`` was started twice on the RTL of commit 56b9a1b and stopped both times inside the flow's Yosys step, long before buffering.
 
 .. list-table::
    :header-rows: 1
@@ -534,7 +681,6 @@ No figure of the whole block after buffering exists. ``make syn-default`` was st
 
 Other builds on the host took all of its memory during the first run (no memory available and a load average near 38 for about 25 minutes), so Yosys made almost no progress and was stopped to let the unit runs finish. The second run was stopped when synthesis and buffering could no longer finish in the time left. The peak memory is that of the canonicalization step and of the whole process tree of the synthesis step as sampled every 20 s. ``make syn-no_lineb`` and ``make syn-no_spec`` were not started.
 
-The paths between units are therefore checked only against the port budgets of each unit (see `Constraints`_), and the sweep address of ``u_out``, which drives the state-bank macros of ``u_fv``, has not been timed across the two units.
 
 Synthesis before buffering
 --------------------------
@@ -665,7 +811,7 @@ Floorplan, placement, routing, hold timing after clock tree synthesis and the fa
 
 The single-cycle ``sfh_spc`` of commit 56b9a1b has no figure after buffering (see `Speculation controller`_). ``make syn-units-no_spec`` was not started, because its flow synthesis alone takes about an hour and the host had no memory to spare. An earlier run of that build on the RTL of commit 752d4bb was stopped when the ABC mapping had reached ``sfh_spc_state``, its last module.
 
-``make syn-top-default``, ``make syn-top-no_lineb`` and ``make syn-top-no_spec`` have not completed (see `Whole block`_).
+``make syn-top-no_lineb`` and ``make syn-top-no_spec`` were not run (see `Whole block`_).
 
 ``make syn-units-no_lineb`` was not run. Its units synthesize the same RTL as in ``default`` (see `Out-of-context units`_), so the ``default`` figures of ``sfh_ing`` and ``sfh_arb`` stand for it.
 
