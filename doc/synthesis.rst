@@ -586,7 +586,7 @@ Whole block
 
 The output ports have 659.2 ps of slack. The block fails the target by 1,542.1 ps (total negative slack -409,225.8 ps), and the count of maximum slew violations is 48,182 and of capacitance violations 8.
 
-The failing paths come from one net between units. ``fvi_sym`` leaves a flop of ``u_spc`` (``fvi_sym[1]``, a ``DFFHQx4``) and reaches 323 loads (1,601.5 fF) in ``u_fv``, with a slew of 5,710 ps and 2,674 ps of delay on that net alone. The rest of the worst path, from the first buffer in ``u_fv`` to ``u_fv/far_dist_s1[0]``, takes 1,418 ps through 19 cells. The ten worst paths all start at ``fvi_sym[1]`` and end in ``far_dist_s1``, ``far_sel_s1`` or ``far_hit_s1`` of ``u_fv`` (-1,542.1 to -1,427.9 ps). The 7 failing endpoints in ``u_spc`` are most likely behind the same slow flop output inside ``u_spc``, which has not been checked. Out of context, ``u_fv`` saw ``fvi_sym`` as an ideal input port and ``u_spc`` saw it as an unloaded output, so neither run buffered it. This is a buffering gap of the stitched block rather than a logic path to change in the RTL. A buffer tree on the net, as ``repair_design`` on the whole block would insert, is expected to bring the path within the period, because the remaining 1,418 ps leave about 1,100 ps for it. If the block is instead closed unit by unit, ``sfh_fv`` can register ``fvi_sym`` on entry before it fans out, at the cost of a cycle of latency. The slew violations include the synchronized reset, which runs unbuffered from ``u_rst_sync`` to every flop with a reset.
+The failing paths come from one net between units. ``fvi_sym`` leaves a flop of ``u_spc`` (``fvi_sym[1]``, a ``DFFHQx4``) and reaches 323 loads (1,601.5 fF) in ``u_fv``, with a slew of 5,710 ps and 2,674 ps of delay on that net alone. The rest of the worst path, from the first buffer in ``u_fv`` to ``u_fv/far_dist_s1[0]``, takes 1,418 ps through 19 cells. The ten worst paths all start at ``fvi_sym[1]`` and end in ``far_dist_s1``, ``far_sel_s1`` or ``far_hit_s1`` of ``u_fv`` (-1,542.1 to -1,427.9 ps). The 7 failing endpoints in ``u_spc`` are most likely behind the same slow flop output inside ``u_spc``, which has not been checked. Out of context, ``u_fv`` saw ``fvi_sym`` as an ideal input port and ``u_spc`` saw it as an unloaded output, so neither run buffered it. This is a buffering gap of the stitched block rather than a logic path to change in the RTL. A buffer tree on the net, as ``repair_design`` on the whole block would insert, is expected to bring the path within the period, because the remaining 1,418 ps leave about 1,100 ps for the flop and the buffer tree. If the block is instead closed unit by unit, ``sfh_fv`` can register ``fvi_sym`` on entry before it fans out, at the cost of a cycle of latency. The slew violations include the synchronized reset, which runs unbuffered from ``u_rst_sync`` to every flop with a reset.
 
 The worst path from each instance into each other one is listed below, worst first. The ``u_rst_sync`` nets carry only the reset, whose recovery and removal are not checked.
 
