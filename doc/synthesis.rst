@@ -437,13 +437,13 @@ Two versions of ``sfh_spc`` were run out of context in the ``default`` build: th
      - 99
    * - Worst setup slack before buffering (ps)
      - -118,861.8
-     - not reached
+     - -231,751.1
    * - Buffers added by ``repair_design``
      - 61,212 in 58,923 nets (area +6.6 %)
-     - 58,706 in 55,474 nets (area +6.4 %), from an unfinished run
+     - 58,706 in 55,474 nets (area +6.4 %)
    * - Worst setup slack after ``repair_design`` (ps)
      - -62.7 (1 failing endpoint)
-     - not reached
+     - -290.5 (941 failing endpoints, total -140,693.9)
    * - Cells after ``repair_timing``
      - 422,228
      - not reached
@@ -452,9 +452,9 @@ Two versions of ``sfh_spc`` were run out of context in the ``default`` build: th
      - not reached
    * - Worst setup slack after ``repair_timing`` (ps)
      - 2.7 (no failing endpoint, depth 62)
-     - not reached
+     - not finished
 
-The read-ahead ``sfh_spc`` meets the target by 2.7 ps. The read-ahead stage adds 16,311 cells (4.7 %) and 1,506.5 um2 (1.4 %) before buffering and no macro. Its effect on timing cannot be given, because the single-cycle version was never timed after buffering. ``u_state`` holds 339,784 of the 422,228 cells.
+The read-ahead ``sfh_spc`` meets the target by 2.7 ps. The read-ahead stage adds 16,311 cells (4.7 %) and 1,506.5 um2 (1.4 %) before buffering and no macro. After ``repair_design``, the single-cycle version fails by 290.5 ps at 941 endpoints, in ``u_replay`` and its banks and ``u_chase`` (-213.8 to -290.5 ps) and in its own cells (-6.1 ps). Its worst paths run through 76 to 77 cells from ``u_frame/phase_q[0]`` to the chip enables of the replay bank macros. The read-ahead stage removes all of these, and its own worst path fails by only 62.7 ps at that step. The ``repair_timing`` step of the single-cycle version was still running when this was written, at -195.5 ps after 40 passes. ``u_state`` holds 339,784 of the 422,228 cells.
 
 After ``repair_timing``, the worst setup slack of each part of the read-ahead ``sfh_spc`` is:
 
@@ -507,7 +507,7 @@ The buffering and timing step took 38.4 minutes at a peak of 2.5 GB, of which ``
      - 1,490
      - 1,687
 
-The tie-high net drives the unused asynchronous set of every flop with a reset in ``u_state``. ASAP7's only flop with an asynchronous reset (``DFFASRHQNx1``) also has an asynchronous set, and Yosys ties that set high. The flow's floorplan step splits such nets with ``repair_tie_fanout``, which ``syn/repair.tcl`` does not run. ``clk`` is not buffered here because the clock is ideal. The single-cycle version got through the early sizing round in an earlier run and was still reporting nets after 14 minutes when it was stopped. Its run in ``make syn-units-tagged`` waited for free memory and had not started when this was written.
+The tie-high net drives the unused asynchronous set of every flop with a reset in ``u_state``. ASAP7's only flop with an asynchronous reset (``DFFASRHQNx1``) also has an asynchronous set, and Yosys ties that set high. The flow's floorplan step splits such nets with ``repair_tie_fanout``, which ``syn/repair.tcl`` does not run. ``clk`` is not buffered here because the clock is ideal. In ``make syn-units-tagged``, ``repair_design`` of the single-cycle version took 342 s.
 
 Whole block
 -----------
@@ -809,7 +809,7 @@ Floorplan, placement, routing, hold timing after clock tree synthesis and the fa
 
 ``make synth`` has not been run end to end, and no build of the whole block has completed flow synthesis with ``SYNTH_MINIMUM_KEEP_SIZE = 0`` or been timed after buffering (see `Whole block`_).
 
-The single-cycle ``sfh_spc`` of commit 56b9a1b has no figure after buffering (see `Speculation controller`_). ``make syn-units-no_spec`` was not started, because its flow synthesis alone takes about an hour and the host had no memory to spare. An earlier run of that build on the RTL of commit 752d4bb was stopped when the ABC mapping had reached ``sfh_spc_state``, its last module.
+The single-cycle ``sfh_spc`` of commit 56b9a1b has no figure after ``repair_timing`` (see `Speculation controller`_). ``make syn-units-no_spec`` was not started, because its flow synthesis alone takes about an hour and the host had no memory to spare. An earlier run of that build on the RTL of commit 752d4bb was stopped when the ABC mapping had reached ``sfh_spc_state``, its last module.
 
 ``make syn-top-no_lineb`` and ``make syn-top-no_spec`` were not run (see `Whole block`_).
 
