@@ -418,7 +418,7 @@ Every unit's worst path after ``repair_timing`` is listed below. ``summary.txt``
 Speculation controller
 ----------------------
 
-Two versions of ``sfh_spc`` were run out of context in the ``default`` build: the read-ahead decision stage of commit 752d4bb (``make syn-units-default``) and the single-cycle decision of commit 56b9a1b (``make syn-units-tagged SYN_UNIT_TAG=single`` with ``SYN_UNIT_SOURCE`` holding an export of that commit). Both reused the netlists of earlier flow synthesis runs on the same RTL and settings.
+Two versions of ``sfh_spc`` were run out of context in the ``default`` build: the read-ahead decision stage of commit 752d4bb (``make syn-units-default``) and the single-cycle decision of commit 56b9a1b (the ``default`` target of ``make syn-units-tagged SYN_UNIT_TAG=single``, with ``SYN_UNIT_SOURCE`` holding an export of that commit, run on its own as ``build/syn/units/single-default/spc/summary.txt``). Both reused the netlists of earlier flow synthesis runs on the same RTL and settings.
 
 .. list-table::
    :header-rows: 1
