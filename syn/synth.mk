@@ -43,7 +43,8 @@ SYN_UNIT_CORES ?= 1
 SYN_UNIT_ORFS = $(MAKE) --no-print-directory -j1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
   NUM_CORES=$(SYN_UNIT_CORES)
 SYN_UNITS_default := ing arb sym msx fv out spc ing_r
-SYN_UNITS_no_lineb := ing arb
+# SFH_NO_LINEB only removes u_ing_b in sfh_top, so no unit netlist changes
+SYN_UNITS_no_lineb :=
 SYN_UNITS_no_spec := spc
 
 # the recovery ingress is sfh_ing elaborated with LINE 2, so u_ing_r has its own netlist
@@ -103,9 +104,10 @@ syn-unit-chain = $(if $(3),$(eval $(call syn-unit-rules,$(1),$(2),$(firstword $(
 $(foreach b,$(SYN_BUILDS),$(call syn-unit-chain,$(b),$(b),$(SYN_UNITS_$(b)),,$(CURDIR)))
 
 $(addprefix syn-units-,$(SYN_BUILDS)): syn-units-%:
-	@$(MAKE) --no-print-directory -j2 $(foreach u,$(SYN_UNITS_$*),$(SYN_UNIT_DIR)/$*/$(u)/summary.txt)
-	python3 syn/summarize.py --units $(SYN_UNIT_DIR)/$*/summary.txt \
-	  $(foreach u,$(SYN_UNITS_$*),$*:$(u)=$(SYN_UNIT_DIR)/$*/$(u))
+	@$(if $(SYN_UNITS_$*),$(MAKE) --no-print-directory -j2 $(foreach u,$(SYN_UNITS_$*),$(SYN_UNIT_DIR)/$*/$(u)/summary.txt), \
+	  echo "synth: the $* build changes no unit, its units are those of the default build")
+	$(if $(SYN_UNITS_$*),python3 syn/summarize.py --units $(SYN_UNIT_DIR)/$*/summary.txt \
+	  $(foreach u,$(SYN_UNITS_$*),$*:$(u)=$(SYN_UNIT_DIR)/$*/$(u)))
 
 # the speculation controller of another RTL copy, both builds that change it
 ifneq ($(SYN_UNIT_TAG),)
@@ -118,7 +120,8 @@ syn-units-tagged:
 	python3 syn/summarize.py --units $(SYN_UNIT_DIR)/$(SYN_UNIT_TAG)-summary.txt \
 	  $(foreach b,default no_spec,$(SYN_UNIT_TAG)-$(b):spc=$(SYN_UNIT_DIR)/$(SYN_UNIT_TAG)-$(b)/spc)
 
-# hierarchical block: sfh_top synthesized with every unit a black box, then each unit's buffered netlist
+# hierarchical block: sfh_top synthesized with every unit a black box, then each unit's buffered netlist,
+# buffered and sized again as a whole
 SYN_TOP_DIR := build/syn/top
 SYN_TOP_BLACKBOXES := sfh_ing sfh_arb sfh_msx sfh_sym sfh_spc sfh_fv sfh_out
 SYN_TOP_INSTANCES_default := u_ing_a=ing u_ing_b=ing u_ing_r=ing_r u_arb=arb u_msx=msx u_sym=sym u_spc=spc \
@@ -142,7 +145,7 @@ $(addprefix syn-top-,$(SYN_BUILDS)): syn-top-%: syn-check-tools
 	  $(foreach i,$(call syn-top-units,$*),$(i)/buffered.v)
 	rm -f $(SYN_TOP_DIR)/$*/timing.txt $(SYN_TOP_DIR)/$*/paths.txt $(SYN_TOP_DIR)/$*/summary.txt
 	cd $(SYN_TOP_DIR)/$* && SFH_REPORT=timing.txt SFH_PATHS=paths.txt SFH_NETLISTS="$$(cat stitched/netlists.txt)" \
-	  /usr/bin/time -v -o top.time $(SYN_UNIT_ORFS) SFH_BUILD=$* run RUN_SCRIPT=$(abspath syn/top.tcl) \
+	  /usr/bin/time -v -o top.time $(SYN_ORFS) SFH_BUILD=$* run RUN_SCRIPT=$(abspath syn/top.tcl) \
 	  > top.log 2>&1 || { tail -30 top.log; exit 1; }
 	@! grep -E "^\[?ERROR|^Error" $(SYN_TOP_DIR)/$*/top.log || { echo "synth: openroad errors in the $* block"; exit 1; }
 	@test -s $(SYN_TOP_DIR)/$*/paths.txt || { echo "synth: no path report for the $* block"; exit 1; }
