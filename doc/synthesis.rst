@@ -22,7 +22,7 @@ Running
    * - summary
      - ``build/syn/summary.txt``, written by ``syn/summarize.py``
 
-``make syn-units`` synthesizes and times the units out of context (see `Out-of-context units`_), and ``make syn-top-BUILD`` times the block built from their buffered netlists (see `Stitched block`_).
+``make syn-units`` synthesizes and times the units out of context (see `Out-of-context units`_), and ``make syn-top-BUILD`` builds the block from their buffered netlists, buffers and sizes it as a whole and times it (see `Stitched block`_).
 
 ``FLOW_HOME`` must point to the flow scripts. Each build runs in ``build/syn/BUILD`` with ``NUM_CORES`` set from ``SYN_CORES`` (2 unless given), and builds run one after another. A missing tool, a failing flow step, an error in the OpenROAD log, an unparsed report line or a missing report section stops ``make synth`` with an error. One build can be run on its own with ``make syn-BUILD``.
 
@@ -55,7 +55,7 @@ Out-of-context units
    * - ``syn-units-default``
      - ``sfh_ing``, ``sfh_arb``, ``sfh_sym``, ``sfh_msx``, ``sfh_fv``, ``sfh_out``, ``sfh_spc``, ``sfh_ing`` with ``LINE`` of 2 (``ing_r``)
    * - ``syn-units-no_lineb``
-     - ``sfh_ing``, ``sfh_arb``
+     - none
    * - ``syn-units-no_spec``
      - ``sfh_spc``
 
@@ -63,7 +63,7 @@ A unit takes its own file list and ``rtl/common/common.f``, with the same RAM ma
 
 The flow's own make is called with ``-j1``. Its netlist and SDC are two targets of one recipe, so under a parallel make it would start Yosys twice on the same files.
 
-Only ``sfh_spc`` contains ``SFH_NO_SPEC`` and ``SFH_NO_LINEB`` appears only in ``sfh_top``. The ``no_lineb`` runs of ``sfh_ing`` and ``sfh_arb`` therefore synthesize the same RTL as ``default``. In ``sfh_top`` the line B inputs of ``u_arb`` are tied to zero, but hierarchical synthesis keeps ``u_arb`` as one module and does not propagate those constants into it, so its netlist is the same in both builds.
+Only ``sfh_spc`` contains ``SFH_NO_SPEC``. ``SFH_NO_LINEB`` appears only in ``rtl/top/sfh_top.v``, where it removes ``u_ing_b`` and its ports and ties the line B inputs of ``u_arb`` to zero. No unit file and no include file tests it, so every unit would synthesize the same RTL as in ``default``. The ``no_lineb`` build therefore has no units of its own, and ``make syn-units-no_lineb`` only says so. Hierarchical synthesis keeps ``u_arb`` as one module and does not propagate the tied inputs into it, so its netlist is the same in both builds.
 
 ``make syn-units-tagged SYN_UNIT_SOURCE=DIR SYN_UNIT_TAG=NAME`` times ``sfh_spc`` of another copy of the RTL (the folder ``DIR`` holds its ``rtl/``) in the ``default`` and ``no_spec`` builds, in ``build/syn/units/NAME-BUILD/spc``.
 
@@ -74,7 +74,7 @@ Besides its reports, ``syn/repair.tcl`` writes the unit's netlist after ``repair
 Stitched block
 ==============
 
-``make syn-top-BUILD`` times ``sfh_top`` built from the buffered unit netlists, so that the paths between units are checked against the clock and not only against the port budgets. It runs in ``build/syn/top/BUILD``.
+``make syn-top-BUILD`` builds ``sfh_top`` from the buffered unit netlists, buffers and sizes the block as a whole and times it, so that the paths between units are checked against the clock and not only against the port budgets. It runs in ``build/syn/top/BUILD``.
 
 .. list-table::
    :header-rows: 1
@@ -89,15 +89,15 @@ Stitched block
    * - ``syn/stitch.py``
      - Points each unit instance at its buffered netlist and drops the instance parameters, which OpenSTA does not read. The netlist of ``u_ing_r`` is renamed ``sfh_ing_ing_r`` because ``u_ing_a`` and ``u_ing_b`` already use ``sfh_ing``.
    * - ``syn/top.tcl``
-     - Reads the Liberty files of both corners, the LEFs and the netlists, links ``sfh_top`` flat and times it with ``syn/constraint.sdc``. Nothing is resized or buffered.
+     - Reads the Liberty files of both corners, the LEFs and the netlists, links ``sfh_top`` flat and times it with ``syn/constraint.sdc``. It then runs ``repair_design -pre_placement`` and ``repair_timing -setup`` on the whole block, with the options and cell exclusions of ``syn/repair.tcl``, and times it again.
    * - summary
      - ``syn/summarize.py --top`` writes ``build/syn/top/BUILD/summary.txt``
 
 A build takes the units listed for it in `Out-of-context units`_ from its own folder and every other unit from ``build/syn/units/default``. The ``no_lineb`` block has no ``u_ing_b``.
 
-``syn/top.tcl`` reports the cells, area and macros of each top-level instance, the worst setup slack and failing endpoints of each instance (an endpoint belongs to the instance of its pin, and an output port to ``port``), the ten worst paths, and the count of maximum slew and capacitance violations. For every pair of instances joined by a net of ``sfh_top``, it reports the worst path that passes through one of those nets and ends in the receiving instance. A top-level input port counts as the instance ``port``. ``syn/summarize.py --top`` stops with an error on a missing or unparsed line, or when the cells or area of an instance differ from those after ``repair_timing`` in the unit's own run.
+Each unit was buffered with open ports. Its outputs were sized for no load and its inputs were taken as ideal drivers, so a net between units that reaches many loads is neither buffered nor sized by either unit run. The block repair buffers those nets, among them the synchronized reset from ``u_rst_sync``, and may size any cell of the block. ``eliminate_dead_logic`` is not run on the block, so it keeps every cell of the unit runs.
 
-Each unit was buffered with open ports. Its outputs were sized for no load and its inputs were taken as ideal drivers, so a net between units that reaches many loads is neither buffered nor sized for them. Such nets show up as slew and capacitance violations and as delay on the paths through them, and the figures are pessimistic there until the block is buffered as a whole.
+``syn/top.tcl`` reports the block twice, as stitched and after the block repair. Each time it gives the cells, area and macros of each top-level instance, the worst setup slack and failing endpoints of each instance (an endpoint belongs to the instance of its pin, and an output port to ``port``), the worst and total negative slack of the block and the count of maximum slew and capacitance violations. Cells that the block repair adds are named at the top level and counted under ``.``. After the repair it also reports the ten worst paths and, for every pair of instances joined by a net of ``sfh_top``, the worst path that passes through a driver of one of those nets and ends in the receiving instance. A top-level input port counts as the instance ``port``. The drivers are taken before the repair, because the resizer moves the loads of a buffered net onto new nets. ``syn/summarize.py --top`` stops with an error on a missing or unparsed line, when the stitched cells or area of an instance differ from those after ``repair_timing`` in the unit's own run, or when the worst endpoint slack differs from the block's.
 
 Flow settings
 =============
@@ -345,8 +345,19 @@ The table gives each unit's figures after ``repair_design`` and ``repair_timing`
      - 0
      - 17
      - ``syn-units-default``
+   * - ``sfh_spc`` (read-ahead, 752d4bb)
+     - ``no_spec``
+     - 263,198
+     - 285,131
+     - 78,573.6
+     - 33
+     - 0.3
+     - 0.0
+     - 0
+     - 67
+     - ``syn-units-no_spec``
 
-Every unit that finished meets the target. The closest are ``sfh_spc`` with 2.7 ps (see `Speculation controller`_) and ``ing_r`` with 356.3 ps. ``ing_r`` was synthesized on the RTL of commit 752d4bb, whose ``sfh_ing`` is the same as that of 56b9a1b. It keeps its descriptor entries in flops, which is why it has more cells and fewer macros than ``sfh_ing`` with a ``LINE`` of 0. The buffering and timing step of the six units was run a second time with ``syn/repair.tcl`` writing ``buffered.v``, from the same synthesized netlists, and gave the same figures. Before buffering, ``sfh_fv`` (-8,586.9 ps) and ``sfh_out`` (-2,070.2 ps) failed through unbuffered nets only, and ``repair_design`` alone brings both above 0 ps. ``repair_timing`` finds no violation to repair in any unit but ``sfh_spc``.
+Every unit that finished meets the target. The closest are ``sfh_spc`` with 0.3 ps in ``no_spec`` and 2.7 ps in ``default`` (see `Speculation controller`_), and ``ing_r`` with 356.3 ps. ``ing_r`` was synthesized on the RTL of commit 752d4bb, whose ``sfh_ing`` is the same as that of 56b9a1b. It keeps its descriptor entries in flops, which is why it has more cells and fewer macros than ``sfh_ing`` with a ``LINE`` of 0. The buffering and timing step of the six units was run a second time with ``syn/repair.tcl`` writing ``buffered.v``, from the same synthesized netlists, and gave the same figures. Before buffering, ``sfh_fv`` (-8,586.9 ps) and ``sfh_out`` (-2,070.2 ps) failed through unbuffered nets only, and ``repair_design`` alone brings both above 0 ps. ``repair_timing`` finds no violation to repair in any unit but ``sfh_spc``.
 
 The worst path of most units starts at an input port, where the 768 ps input budget applies, and several of those inputs are configuration registers of ``u_out`` (``cfg_hdr_len``, ``cfg_type_off``). The worst path of ``sfh_arb`` runs from the line A head (``a_hd_avail``) through the word compare of ``u_xfer`` to the FIFO read enables (``a_rd_en``, ``b_rd_en``, ``r_rd_en``), 15 cells and 486.6 ps with no flop in the unit. In the block this path adds to the ingress logic that drives ``a_hd_avail`` and to the read-enable setup of the frame FIFO macros in ``u_ing_*``, which only the whole-block run can check.
 
@@ -414,6 +425,12 @@ Every unit's worst path after ``repair_timing`` is listed below. ``summary.txt``
      - 17
      - ``cfg_hdr_len[1]``
      - ``s_tready``
+   * - ``sfh_spc`` (read-ahead)
+     - ``no_spec``
+     - 0.3
+     - 67
+     - ``u_mirror/gap_first_q[253]$_DFFE_PN0P_/QN``
+     - ``u_ahead/beyond_q$_DFF_PN0_/D``
 
 Speculation controller
 ----------------------
@@ -454,7 +471,7 @@ Two versions of ``sfh_spc`` were run out of context in the ``default`` build: th
      - 2.7 (no failing endpoint, depth 62)
      - not finished
 
-The read-ahead ``sfh_spc`` meets the target by 2.7 ps. The read-ahead stage adds 16,311 cells (4.7 %) and 1,506.5 um2 (1.4 %) before buffering and no macro. After ``repair_design``, the single-cycle version fails by 290.5 ps at 941 endpoints, in ``u_replay`` and its banks and ``u_chase`` (-213.8 to -290.5 ps) and in its own cells (-6.1 ps). Its worst paths run through 76 to 77 cells from ``u_frame/phase_q[0]`` to the chip enables of the replay bank macros. The read-ahead stage removes all of these, and its own worst path fails by only 62.7 ps at that step. The ``repair_timing`` step of the single-cycle version was still running when this was written, at -195.5 ps after 40 passes. ``u_state`` holds 339,784 of the 422,228 cells.
+The read-ahead ``sfh_spc`` meets the target by 2.7 ps. The read-ahead stage adds 16,311 cells (4.7 %) and 1,506.5 um2 (1.4 %) before buffering and no macro. After ``repair_design``, the single-cycle version fails by 290.5 ps at 941 endpoints, in ``u_replay`` and its banks and ``u_chase`` (-213.8 to -290.5 ps) and in its own cells (-6.1 ps). Its worst paths run through 76 to 77 cells from ``u_frame/phase_q[0]`` to the chip enables of the replay bank macros. The read-ahead stage removes all of these, and its own worst path fails by only 62.7 ps at that step. The ``repair_timing`` step of the single-cycle version did not finish. Its log ends at -195.5 ps after 40 passes, no process of the run remains and its time report is empty, so it has no figure after ``repair_timing``. ``u_state`` holds 339,784 of the 422,228 cells.
 
 After ``repair_timing``, the worst setup slack of each part of the read-ahead ``sfh_spc`` is:
 
@@ -485,6 +502,8 @@ After ``repair_timing``, the worst setup slack of each part of the read-ahead ``
      - 1,054.5 or more
 
 The worst path starts at the first sequence of a gap in ``u_mirror`` (``gap_first_q``) and ends at ``u_ahead/beyond_q``. After ``repair_design`` it failed by 62.7 ps at 64 cells (from bit 61 of gap 3), and ``repair_timing`` sized up 12 cells and swapped the pins of 7 to leave 2.7 ps at 62 cells (from bit 3 of gap 3). The path passes through ``oldest_c`` of ``sfh_spc_mirror``, which walks the four gaps in turn and keeps the lower of each 64-bit compare, and then through the 64-bit compare of ``cand_seq`` or ``rp_seq`` against ``oldest_c`` in ``sfh_spc_ahead``. With no wire delay in these figures, this path is expected to fail after placement. The suggested fix is to compare the candidate against the first sequence of every open gap in parallel and OR the results, together with the case of no open gap, in which ``oldest_c`` is all ones. The result is the same, and four chained compare and select stages become one compare and an OR. The next nine paths run from the row register of ``u_replay/u_walk/u_chase`` to ``p1_seq_q`` of ``u_replay`` and ``crow_seq_q`` of ``u_walk``, with 90.6 to 121.2 ps of slack at 54 to 57 cells, so they are the next to watch.
+
+In the ``no_spec`` build (``make syn-units-no_spec`` on the RTL of commit 752d4bb), ``sfh_spc`` has 263,198 cells and 33 macros after synthesis and meets the target by 0.3 ps after ``repair_timing``. Its worst path is the same one, from ``gap_first_q`` of ``u_mirror`` to ``u_ahead/beyond_q``, at 67 cells. It had 124.1 ps of slack before buffering and failed by 129.1 ps after ``repair_design``, and ``repair_timing`` sized up 37 cells and swapped the pins of 4. The next path has 392.6 ps of slack (from the input ``in_data[29]`` to ``u_ahead/s1_back_q[62]``, 33 cells). The fix suggested above applies to both builds.
 
 The buffering and timing step took 38.4 minutes at a peak of 2.5 GB, of which ``repair_design`` took 390 s and ``repair_timing`` 45 s. A first run of the same step, while the host had no free memory, took 1,418 s for ``repair_design`` and was ended by the host's out-of-memory handling after 12 minutes in ``repair_timing``. The resizer is therefore slowed mainly by the host, and otherwise by the size of the unit rather than by the read-ahead stage. In the first run, about 15 minutes passed before ``repair_design`` reported its first net. Stack samples in that time were in the resizer's early sizing round, in full updates of the required times and in invalidating the arrival times below each resized driver. The unit has three nets far above the rest, and the single-cycle version has the same three with almost the same loads:
 
@@ -799,6 +818,11 @@ The unit runs of ``make syn-units-default`` shared the host with other builds, s
      - 68.5
      - not run to the end
      - 1.4
+   * - ``sfh_spc``, read-ahead
+     - ``no_spec``
+     - 34.4
+     - 8.5
+     - 1.7
 
 The flow step of the whole ``default`` build of an earlier RTL commit took 52 minutes 45 seconds. Reading and elaborating the design took 37 s, the coarse synthesis up to the memory check 7 minutes, and technology mapping started after 14 minutes. The flow's ABC mapping runs per module, one module at a time. Most modules map in seconds, ``sfh_out_regs`` took about 4 minutes, and ``sfh_spc_state`` (4,096 per-symbol state flops with three 4,096-way read ports and three per-symbol address compares) took about 20 minutes. A build therefore exceeds the 20-minute target.
 
@@ -807,12 +831,12 @@ Not run
 
 Floorplan, placement, routing, hold timing after clock tree synthesis and the fast corner are not part of ``make synth`` and were not run.
 
-``make synth`` has not been run end to end, and no build of the whole block has completed flow synthesis with ``SYNTH_MINIMUM_KEEP_SIZE = 0`` or been timed after buffering (see `Whole block`_).
+``make synth`` has not been run end to end, and no build of the whole block has completed flow synthesis with ``SYNTH_MINIMUM_KEEP_SIZE = 0`` (see `Flat flow`_). The whole block has been buffered and timed only as stitched from the unit netlists, in the ``default`` build (see `Whole block`_).
 
-The single-cycle ``sfh_spc`` of commit 56b9a1b has no figure after ``repair_timing`` (see `Speculation controller`_). ``make syn-units-no_spec`` was not started, because its flow synthesis alone takes about an hour and the host had no memory to spare. An earlier run of that build on the RTL of commit 752d4bb was stopped when the ABC mapping had reached ``sfh_spc_state``, its last module.
+The single-cycle ``sfh_spc`` of commit 56b9a1b has no figure after ``repair_timing`` (see `Speculation controller`_).
 
-``make syn-top-no_lineb`` and ``make syn-top-no_spec`` were not run (see `Whole block`_).
+``make syn-top-no_lineb`` and ``make syn-top-no_spec`` have no figures yet. Each block run takes about 30 minutes and 6.3 GB, and on this host only one of them may run at a time.
 
-``make syn-units-no_lineb`` was not run. Its units synthesize the same RTL as in ``default`` (see `Out-of-context units`_), so the ``default`` figures of ``sfh_ing`` and ``sfh_arb`` stand for it.
+``make syn-units-no_lineb`` has no unit to run (see `Out-of-context units`_), so the ``default`` figures of every unit stand for it.
 
-``make syn-units-default`` completes with all eight units and writes ``build/syn/units/default/summary.txt``. ``make syn-units`` has not completed, because the ``no_spec`` build has not run, so no summary across builds (``build/syn/units/summary.txt``) exists.
+``make syn-units-default`` and ``make syn-units-no_spec`` complete and write ``build/syn/units/BUILD/summary.txt``. ``make syn-units`` has not been run as one target, so no summary across builds (``build/syn/units/summary.txt``) exists.

@@ -416,23 +416,33 @@ def summarize_unit(name, folder):
     return out, row
 
 
+TOP_STAGES = ("stitched", "repaired")
+
+
 def load_top(path):
     """Figures of the hierarchical block, written by syn/top.tcl."""
     if not path.is_file():
         raise SummaryError(f"missing timing report {path}")
-    report = {"cells": {}, "slack": {}, "crossing": [], "paths": []}
+    report = {"cells": {s: {} for s in TOP_STAGES}, "slack": {s: {} for s in TOP_STAGES},
+              "design": {}, "violations": {}, "crossing": [], "paths": []}
     for line in path.read_text().splitlines():
         fields = line.split()
         if not fields:
             continue
         key = fields[0]
         try:
-            if key == "cells" and len(fields) == 5:
-                report["cells"][fields[1]] = (int(fields[2]), float(fields[3]), int(fields[4]))
-            elif key == "design" and len(fields) == 3:
-                report["design"] = (float(fields[1]), float(fields[2]))
-            elif key == "slack" and len(fields) == 4:
-                report["slack"][fields[1]] = (float(fields[2]), int(fields[3]))
+            if key == "cells" and len(fields) == 6 and fields[1] in TOP_STAGES:
+                report["cells"][fields[1]][fields[2]] = (int(fields[3]), float(fields[4]), int(fields[5]))
+            elif key == "slack" and len(fields) == 5 and fields[1] in TOP_STAGES:
+                report["slack"][fields[1]][fields[2]] = (float(fields[3]), int(fields[4]))
+            elif key == "design" and len(fields) == 4 and fields[1] in TOP_STAGES:
+                report["design"][fields[1]] = (float(fields[2]), float(fields[3]))
+            elif key == "violations" and len(fields) == 4 and fields[1] in TOP_STAGES:
+                report["violations"][fields[1]] = (int(fields[2]), int(fields[3]))
+            elif key in STAGES and len(fields) == 3:
+                report[key] = (float(fields[1]), float(fields[2]))
+            elif key == "runtime" and len(fields) == 3 and fields[1] == "repair":
+                report["runtime"] = int(fields[2])
             elif key == "crossing" and len(fields) == 5 and fields[4] == "none":
                 report["crossing"].append((fields[1], fields[2], int(fields[3]), None))
             elif key == "crossing" and len(fields) == 8:
@@ -442,59 +452,90 @@ def load_top(path):
                 if int(fields[1]) != len(report["paths"]) + 1:
                     raise ValueError
                 report["paths"].append((float(fields[2]), int(fields[3]), fields[4], fields[5]))
-            elif key == "violations" and len(fields) == 3:
-                report["violations"] = tuple(int(f) for f in fields[1:])
             else:
                 raise ValueError
         except ValueError:
             raise SummaryError(f"{path}: unparsed line: {line}") from None
-    for section in ("design", "violations"):
+    for section in STAGES + ("runtime",):
         if section not in report:
             raise SummaryError(f"{path}: section {section} missing")
-    for section in ("cells", "slack", "crossing"):
-        if not report[section]:
-            raise SummaryError(f"{path}: section {section} missing")
+    for stage in TOP_STAGES:
+        for section in ("cells", "slack", "design", "violations"):
+            if stage not in report[section] or not report[section][stage]:
+                raise SummaryError(f"{path}: section {section} of {stage} missing")
+    if not report["crossing"]:
+        raise SummaryError(f"{path}: section crossing missing")
     if len(report["paths"]) != 10:
         raise SummaryError(f"{path}: {len(report['paths'])} worst paths, not 10")
     return report
 
 
 def summarize_top(build, folder, units):
-    """Figures of sfh_top stitched from the buffered unit netlists, checked against each unit's own run."""
+    """Figures of sfh_top stitched from the buffered unit netlists, before and after the block's own repair."""
     report = load_top(folder / "timing.txt")
     top_time, top_memory = load_time(folder / "top.time")
+    stitched = report["cells"]["stitched"]
     for instance, unit_folder in units.items():
-        if instance not in report["cells"]:
+        if instance not in stitched:
             raise SummaryError(f"{build}: no cells of {instance} in the block")
-        cells, area, _ = report["cells"][instance]
+        cells, area, _ = stitched[instance]
         repaired_cells, repaired_area = load_timing(unit_folder / "timing.txt",
                                                     loop=unit_folder.name == "fv")["repaired"]
         if cells != repaired_cells or abs(area - repaired_area) > 1e-3 * repaired_area:
             raise SummaryError(f"{build}: {instance} holds {cells} cells, {area:.1f} um2, its unit run "
                                f"{repaired_cells} cells, {repaired_area:.1f} um2")
-    extra = set(report["cells"]) - set(units) - {".", "u_rst_sync"}
+    extra = set(stitched) - set(units) - {".", "u_rst_sync"}
     if extra:
         raise SummaryError(f"{build}: cells outside the units: {' '.join(sorted(extra))}")
+    extra = set(report["cells"]["repaired"]) - set(stitched)
+    if extra:
+        raise SummaryError(f"{build}: repaired cells outside the stitched instances: {' '.join(sorted(extra))}")
+    for stage in TOP_STAGES:
+        worst = min(v[0] for v in report["slack"][stage].values())
+        if abs(worst - report["design"][stage][0]) > 0.1:
+            raise SummaryError(f"{build}: worst endpoint {worst:.1f} ps, design {report['design'][stage][0]:.1f} ps "
+                               f"{stage}")
 
-    out = [f"block {build}, buffered unit netlists", ""]
-    out.append(f"timing {top_time / 60:.1f} min, peak memory {top_memory:.1f} GB")
-    out.append(f"worst setup slack {report['design'][0]:.1f} ps (total negative slack {report['design'][1]:.1f} ps)")
-    slew, capacitance = report["violations"]
-    out.append(f"max slew violations {slew}, max capacitance violations {capacitance}")
+    out = [f"block {build}, buffered unit netlists stitched, then repaired as a whole", ""]
+    out.append(f"load, repair and timing {top_time / 60:.1f} min, peak memory {top_memory:.1f} GB, "
+               f"repair alone {report['runtime'] / 60:.1f} min")
+    labels = {"stitched": "stitched, before block repair", "repaired": "after block repair"}
+    for stage in TOP_STAGES:
+        wns, tns = report["design"][stage]
+        failing = sum(v[1] for v in report["slack"][stage].values())
+        slew, capacitance = report["violations"][stage]
+        out.append(f"{labels[stage]}: worst setup slack {wns:.1f} ps, total negative slack {tns:.1f} ps, "
+                   f"failing endpoints {failing}, max slew violations {slew}, max capacitance violations "
+                   f"{capacitance}")
+    for stage in STAGES:
+        out.append(f"worst setup slack {report[stage][0]:.1f} ps after block {stage} "
+                   f"(total negative slack {report[stage][1]:.1f} ps)")
     out.append("")
+
     rows = []
-    for instance in sorted(report["cells"]):
-        cells, area, macros = report["cells"][instance]
-        slack, failing = report["slack"].get(instance, (None, 0))
-        rows.append([instance, cells, f"{area:.1f}", macros, slack_text(slack), failing])
-    total = [sum(v[i] for v in report["cells"].values()) for i in range(3)]
-    rows.append(["total", total[0], f"{total[1]:.1f}", total[2], f"{report['design'][0]:.1f}",
-                 sum(v[1] for v in report["slack"].values())])
-    out += table(rows, ["instance", "cells", "area um2", "macros", "wns ps", "failing"])
-    if "port" in report["slack"]:
-        out.append(f"output ports: worst slack {report['slack']['port'][0]:.1f} ps")
+    repaired = report["cells"]["repaired"]
+    for instance in sorted(set(stitched) | set(repaired)):
+        before = stitched.get(instance, (0, 0.0, 0))
+        after = repaired.get(instance, (0, 0.0, 0))
+        row = [instance, before[0], after[0], f"{before[1]:.1f}", f"{after[1]:.1f}", after[2]]
+        for stage in TOP_STAGES:
+            slack, failing = report["slack"][stage].get(instance, (None, 0))
+            row += [slack_text(slack), failing]
+        rows.append(row)
+    total_before = [sum(v[i] for v in stitched.values()) for i in range(3)]
+    total_after = [sum(v[i] for v in repaired.values()) for i in range(3)]
+    row = ["total", total_before[0], total_after[0], f"{total_before[1]:.1f}", f"{total_after[1]:.1f}",
+           total_after[2]]
+    for stage in TOP_STAGES:
+        row += [f"{report['design'][stage][0]:.1f}", sum(v[1] for v in report["slack"][stage].values())]
+    rows.append(row)
+    out += table(rows, ["instance", "cells stitched", "cells repaired", "area stitched um2", "area repaired um2",
+                        "macros", "wns stitched ps", "failing", "wns repaired ps", "failing"])
+    for stage in TOP_STAGES:
+        if "port" in report["slack"][stage]:
+            out.append(f"output ports, {labels[stage]}: worst slack {report['slack'][stage]['port'][0]:.1f} ps")
     out.append("")
-    out.append("worst path from one instance into another")
+    out.append("worst path from one instance into another, after block repair")
     rows = []
     for source, target, nets, path in sorted(report["crossing"], key=lambda c: 1e30 if c[3] is None else c[3][0]):
         if path is None:
@@ -503,7 +544,7 @@ def summarize_top(build, folder, units):
             rows.append([source, target, nets, f"{path[0]:.1f}", path[1], path[2], path[3]])
     out += table(rows, ["from", "to", "nets", "slack ps", "depth", "startpoint", "endpoint"])
     out.append("")
-    out.append("ten worst paths")
+    out.append("ten worst paths after block repair")
     rows = [[i + 1, f"{p[0]:.1f}", p[1], p[2], p[3]] for i, p in enumerate(report["paths"])]
     out += table(rows, ["rank", "slack ps", "depth", "startpoint", "endpoint"])
     out.append("")

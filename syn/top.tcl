@@ -12,6 +12,7 @@ foreach netlist $::env(SFH_NETLISTS) {
 log_cmd link_design sfh_top
 log_cmd read_sdc $::env(SDC_FILE)
 source $::env(PLATFORM_DIR)/setRC.tcl
+set_dont_use $::env(DONT_USE_CELLS)
 
 # the reset tree is only built at placement, so recovery and removal are not checked here
 sta::set_recovery_removal_checks_enabled 0
@@ -54,57 +55,67 @@ proc describe {path_end} {
 
 # cells, liberty area and macros of each top-level instance
 set master_area [dict create]
-set cells [dict create]
-set area [dict create]
-set macros [dict create]
-foreach inst [$block getInsts] {
-  set unit [unit_of [$inst getName]]
-  set master [$inst getMaster]
-  set name [$master getName]
-  if {![dict exists $master_area $name]} {
-    set lib_cells [get_lib_cells -quiet */$name]
-    if {[llength $lib_cells] == 0} {
-      error "no liberty cell for master $name"
+proc report_cells {out stage block} {
+  global master_area
+  set cells [dict create]
+  set area [dict create]
+  set macros [dict create]
+  foreach inst [$block getInsts] {
+    set unit [unit_of [$inst getName]]
+    set master [$inst getMaster]
+    set name [$master getName]
+    if {![dict exists $master_area $name]} {
+      set lib_cells [get_lib_cells -quiet */$name]
+      if {[llength $lib_cells] == 0} {
+        error "no liberty cell for master $name"
+      }
+      dict set master_area $name [get_property [lindex $lib_cells 0] area]
     }
-    dict set master_area $name [get_property [lindex $lib_cells 0] area]
+    dict incr cells $unit
+    dict incr macros $unit [expr {[$master getType] eq "BLOCK"}]
+    if {![dict exists $area $unit]} {
+      dict set area $unit 0.0
+    }
+    dict set area $unit [expr {[dict get $area $unit] + [dict get $master_area $name]}]
   }
-  dict incr cells $unit
-  dict incr macros $unit [expr {[$master getType] eq "BLOCK"}]
-  if {![dict exists $area $unit]} {
-    dict set area $unit 0.0
+  dict for {unit count} $cells {
+    puts $out "cells $stage $unit $count [format %.1f [dict get $area $unit]] [dict get $macros $unit]"
   }
-  dict set area $unit [expr {[dict get $area $unit] + [dict get $master_area $name]}]
 }
-dict for {unit count} $cells {
-  puts $out "cells $unit $count [format %.1f [dict get $area $unit]] [dict get $macros $unit]"
-}
-puts $out "design [format %.1f [sta::worst_slack -max]] [format %.1f [sta::total_negative_slack -max]]"
-flush $out
 
-# worst slack and failing endpoints of each top-level instance
-set endpoints [sta::endpoints]
-if {[llength $endpoints] == 0} {
-  error "no timing endpoints"
-}
-set worst [dict create]
-set failing [dict create]
-set unit_ends [dict create]
-foreach pin $endpoints {
-  set slack [get_property $pin slack_max]
-  if {![string is double -strict $slack] || $slack > 1e20} {
-    continue
+# worst slack and failing endpoints of each top-level instance, returns the endpoints of each
+proc report_slack {out stage} {
+  set endpoints [sta::endpoints]
+  if {[llength $endpoints] == 0} {
+    error "no timing endpoints"
   }
-  set unit [pin_unit $pin]
-  dict lappend unit_ends $unit $pin
-  if {![dict exists $worst $unit] || $slack < [dict get $worst $unit]} {
-    dict set worst $unit $slack
+  set worst [dict create]
+  set failing [dict create]
+  set unit_ends [dict create]
+  foreach pin $endpoints {
+    set slack [get_property $pin slack_max]
+    if {![string is double -strict $slack] || $slack > 1e20} {
+      continue
+    }
+    set unit [pin_unit $pin]
+    dict lappend unit_ends $unit $pin
+    if {![dict exists $worst $unit] || $slack < [dict get $worst $unit]} {
+      dict set worst $unit $slack
+    }
+    dict incr failing $unit [expr {$slack < 0}]
   }
-  dict incr failing $unit [expr {$slack < 0}]
+  dict for {unit slack} $worst {
+    puts $out "slack $stage $unit [format %.1f $slack] [dict get $failing $unit]"
+  }
+  puts $out "design $stage [format %.1f [sta::worst_slack -max]] [format %.1f [sta::total_negative_slack -max]]"
+  puts $out "violations $stage [sta::max_slew_violation_count] [sta::max_capacitance_violation_count]"
+  flush $out
+  return $unit_ends
 }
-dict for {unit slack} $worst {
-  puts $out "slack $unit [format %.1f $slack] [dict get $failing $unit]"
-}
-flush $out
+
+# stitched netlist as the unit runs left it
+report_cells $out stitched $block
+report_slack $out stitched
 
 # nets of sfh_top, grouped by the instance that drives them and each instance they reach
 set crossing [dict create]
@@ -137,25 +148,21 @@ foreach net [$block getNets] {
   }
 }
 
-# worst path that crosses from one instance into another and ends there
-dict for {pair names} $crossing {
-  lassign $pair from to
-  if {![dict exists $unit_ends $to]} {
-    continue
-  }
-  set nets {}
-  foreach name $names {
-    lappend nets [get_nets $name]
-  }
-  set path_ends [find_timing_paths -path_delay max -through $nets -to [dict get $unit_ends $to] \
-    -group_path_count 1 -endpoint_path_count 1]
-  if {[llength $path_ends] == 0} {
-    puts $out "crossing $from $to [llength $names] none"
-    continue
-  }
-  puts $out "crossing $from $to [llength $names] [join [describe [lindex $path_ends 0]] { }]"
-  flush $out
-}
+# buffering and sizing of the whole block, with the options of the unit runs
+set repair_start [clock seconds]
+set repair_args {}
+append_env_var repair_args CAP_MARGIN -cap_margin 1
+append_env_var repair_args SLEW_MARGIN -slew_margin 1
+append_env_var repair_args MATCH_CELL_FOOTPRINT -match_cell_footprint 0
+log_cmd repair_design -pre_placement -verbose {*}$repair_args
+puts $out "repair_design [format %.1f [sta::worst_slack -max]] [format %.1f [sta::total_negative_slack -max]]"
+flush $out
+repair_timing_helper -setup -skip_last_gasp -sequence "unbuffer,sizeup,swap,vt_swap"
+puts $out "repair_timing [format %.1f [sta::worst_slack -max]] [format %.1f [sta::total_negative_slack -max]]"
+puts $out "runtime repair [expr {[clock seconds] - $repair_start}]"
+
+report_cells $out repaired $block
+set unit_ends [report_slack $out repaired]
 
 # ten worst paths
 set path_ends [find_timing_paths -path_delay max -group_path_count 10 -endpoint_path_count 1 -sort_by_slack]
@@ -167,10 +174,31 @@ foreach path_end [lrange $path_ends 0 9] {
   incr rank
   puts $out "path $rank [join [describe $path_end] { }]"
 }
-
-# nets between units are driven by cells sized for an open port
-puts $out "violations [sta::max_slew_violation_count] [sta::max_capacitance_violation_count]"
-close $out
-
+flush $out
 report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 \
   -fields {slew cap fanout} -digits 1 > $::env(SFH_PATHS)
+
+# worst path that leaves one instance and ends in another
+dict for {pair names} $crossing {
+  lassign $pair from to
+  if {![dict exists $unit_ends $to]} {
+    continue
+  }
+  set through {}
+  foreach name $names {
+    lappend through {*}[get_nets -quiet $name]
+  }
+  if {[llength $through] == 0} {
+    error "no net from $from to $to is left after repair"
+  }
+  set path_ends [find_timing_paths -path_delay max -through $through -to [dict get $unit_ends $to] \
+    -group_path_count 1 -endpoint_path_count 1]
+  if {[llength $path_ends] == 0} {
+    puts $out "crossing $from $to [llength $names] none"
+    continue
+  }
+  puts $out "crossing $from $to [llength $names] [join [describe [lindex $path_ends 0]] { }]"
+  flush $out
+}
+
+close $out
