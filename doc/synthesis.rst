@@ -97,7 +97,7 @@ A build takes the units listed for it in `Out-of-context units`_ from its own fo
 
 Each unit was buffered with open ports. Its outputs were sized for no load and its inputs were taken as ideal drivers, so a net between units that reaches many loads is neither buffered nor sized by either unit run. The block repair buffers those nets, among them the synchronized reset from ``u_rst_sync``, and may size any cell of the block. ``eliminate_dead_logic`` is not run on the block, so it keeps every cell of the unit runs.
 
-``syn/top.tcl`` reports the block twice, as stitched and after the block repair. Each time it gives the cells, area and macros of each top-level instance, the worst setup slack and failing endpoints of each instance (an endpoint belongs to the instance of its pin, and an output port to ``port``), the worst and total negative slack of the block and the count of maximum slew and capacitance violations. Cells that the block repair adds are named at the top level and counted under ``.``. After the repair it also reports the ten worst paths and, for every pair of instances joined by a net of ``sfh_top``, the worst path that passes through a driver of one of those nets and ends in the receiving instance. A top-level input port counts as the instance ``port``. The drivers are taken before the repair, because the resizer moves the loads of a buffered net onto new nets. ``syn/summarize.py --top`` stops with an error on a missing or unparsed line, when the stitched cells or area of an instance differ from those after ``repair_timing`` in the unit's own run, or when the worst endpoint slack differs from the block's.
+``syn/top.tcl`` reports the block twice, as stitched and after the block repair. Each time it gives the cells, area and macros of each top-level instance, the worst setup slack and failing endpoints of each instance (an endpoint belongs to the instance of its pin, and an output port to ``port``), the worst and total negative slack of the block and the count of maximum slew and capacitance violations. A cell that the block repair adds counts under the instance that its name begins with, or under ``.`` when its name has no instance prefix. After the repair it also reports the ten worst paths and, for every pair of instances joined by a net of ``sfh_top``, the worst path that passes through one of those nets and ends in the receiving instance. A top-level input port counts as the instance ``port``. The nets are collected from the stitched netlist and looked up by name after the repair. A net that is no longer found is left out, and a pair with no net left stops the script with an error. ``syn/summarize.py --top`` stops with an error on a missing or unparsed line, when the stitched cells or area of an instance differ from those after ``repair_timing`` in the unit's own run, or when the worst endpoint slack differs from the block's.
 
 Flow settings
 =============
@@ -531,83 +531,186 @@ The tie-high net drives the unused asynchronous set of every flop with a reset i
 Whole block
 -----------
 
-``make syn-top-default`` stitched the buffered netlists of `Units after buffering`_ (read-ahead ``sfh_spc`` of commit 752d4bb, every other unit as measured there) under ``sfh_top`` of commit 752d4bb and timed the block. The timing took 8.6 minutes at a peak of 5.9 GB. Its summary step first stopped on the fair-value loop lines of the ``sfh_fv`` report, and was rerun on the same timing report after that was fixed in ``syn/summarize.py``.
+``make syn-top-default`` stitched the buffered netlists of `Units after buffering`_ (read-ahead ``sfh_spc`` of commit 752d4bb, every other unit as measured there) under ``sfh_top`` of commit 752d4bb, buffered and sized the block as a whole and timed it. The run took 23.1 minutes at a peak of 6.2 GB, of which the block repair took 15.2 minutes (``repair_design`` 721 s, ``repair_timing`` 93 s). A first run of the same script, stopped in its crossing report, gave the same figures up to that report.
 
 .. list-table::
    :header-rows: 1
 
    * - Instance
-     - Cells
-     - Area (um2)
+     - Cells stitched
+     - Cells after block repair
+     - Area after block repair (um2)
      - Macros
-     - Worst slack (ps)
-     - Failing endpoints
+     - Worst slack stitched (ps)
+     - Worst slack after block repair (ps)
+     - Failing endpoints stitched
+     - Failing endpoints after block repair
    * - ``u_ing_a``, ``u_ing_b``
      - 24,104 each
-     - 8,924.2 each
+     - 25,102, 25,109
+     - 8,985.3, 8,986.3
      - 22 each
      - 753.8
+     - 741.5
+     - 0
      - 0
    * - ``u_ing_r``
      - 36,389
-     - 6,869.7
+     - 37,081
+     - 6,880.1
      - 8
      - 572.4
+     - 558.3
+     - 0
      - 0
    * - ``u_arb``
      - 48,792
-     - 6,229.7
+     - 49,335
+     - 6,248.7
      - 0
      - 534.3
+     - 537.0
+     - 0
      - 0
    * - ``u_msx``
      - 93,009
-     - 10,447.9
+     - 94,596
+     - 10,479.1
      - 0
      - 1,091.2
+     - 1,066.2
+     - 0
      - 0
    * - ``u_sym``
      - 44,257
-     - 14,788.0
+     - 45,166
+     - 14,772.1
      - 12
      - 1,484.7
+     - 1,435.7
+     - 0
      - 0
    * - ``u_spc``
      - 422,228
-     - 112,189.9
+     - 434,956
+     - 112,740.8
      - 99
      - -628.8
+     - 0.3
      - 7
+     - 0
    * - ``u_fv``
      - 108,765
-     - 106,588.2
+     - 121,948
+     - 107,504.6
      - 332
      - -1,542.1
+     - 772.1
      - 2,271
+     - 0
    * - ``u_out``
      - 106,218
-     - 45,741.9
+     - 113,035
+     - 46,220.4
      - 114
      - 683.8
+     - 666.1
      - 0
-   * - ``u_rst_sync`` and ``sfh_top``
-     - 6
+     - 0
+   * - ``u_rst_sync``
+     - 5
+     - 5
      - 0.9
      - 0
      - 2,421.3
+     - 2,430.8
+     - 0
+     - 0
+   * - ``sfh_top`` (``.``)
+     - 1
+     - 299
+     - 26.1
+     - 0
+     - no endpoint
+     - no endpoint
+     - 0
      - 0
    * - Total
      - 907,872
-     - 320,704.6
+     - 946,632
+     - 322,844.4
      - 609
      - -1,542.1
+     - 0.3
      - 2,278
+     - 0
 
-The output ports have 659.2 ps of slack. The block fails the target by 1,542.1 ps (total negative slack -409,225.8 ps), and the count of maximum slew violations is 48,182 and of capacitance violations 8.
+After the block repair the block meets the target by 0.3 ps, with no failing endpoint and no maximum slew or capacitance violation. The output ports have 637.2 ps of slack. ``repair_design`` inserted 38,760 buffers in 68,482 nets (area +0.7 %) and left a worst slack of -45.8 ps at one endpoint, ``u_spc/u_ahead/beyond_q``. ``repair_timing`` sized up 13 cells and swapped the pins of 4 to bring that endpoint to 0.3 ps. Which of the inserted buffers lie on that path has not been checked. The area after the block repair is 2,140 um2 (0.7 %) above the stitched netlist.
 
-The failing paths come from one net between units. ``fvi_sym`` leaves a flop of ``u_spc`` (``fvi_sym[1]``, a ``DFFHQx4``) and reaches 323 loads (1,601.5 fF) in ``u_fv``, with a slew of 5,710 ps and 2,674 ps of delay on that net alone. The rest of the worst path, from the first buffer in ``u_fv`` to ``u_fv/far_dist_s1[0]``, takes 1,418 ps through 19 cells. The ten worst paths all start at ``fvi_sym[1]`` and end in ``far_dist_s1``, ``far_sel_s1`` or ``far_hit_s1`` of ``u_fv`` (-1,542.1 to -1,427.9 ps). The 7 failing endpoints in ``u_spc`` are most likely behind the same slow flop output inside ``u_spc``, which has not been checked. Out of context, ``u_fv`` saw ``fvi_sym`` as an ideal input port and ``u_spc`` saw it as an unloaded output, so neither run buffered it. This is a buffering gap of the stitched block rather than a logic path to change in the RTL. A buffer tree on the net, as ``repair_design`` on the whole block would insert, is expected to bring the path within the period, because the remaining 1,418 ps leave about 1,100 ps for the flop and the buffer tree. If the block is instead closed unit by unit, ``sfh_fv`` can register ``fvi_sym`` on entry before it fans out, at the cost of a cycle of latency. The slew violations include the synchronized reset, which runs unbuffered from ``u_rst_sync`` to every flop with a reset.
+The worst path of the block is the worst path of ``sfh_spc`` out of context (see `Speculation controller`_), from ``gap_first_q`` of ``u_spc/u_mirror`` to ``u_spc/u_ahead/beyond_q``. It has 2.4 ps less slack than in the unit's own run. It is the only path with less than 80 ps of slack and is expected to fail once placement adds wire delay. The suggested RTL fix is the one given there: compare the candidate sequence against the first sequence of every open gap in parallel and OR the results, in place of the chained walk through ``oldest_c``.
 
-The worst path from each instance into each other one is listed below, worst first. The ``u_rst_sync`` nets carry only the reset, whose recovery and removal are not checked.
+The ten worst paths after the block repair all lie in ``u_spc``. After the ``beyond_q`` path, the next nine run from the row register of ``u_replay/u_walk/u_chase`` (``rrow_q[3]``) to ``p1_seq_q`` of ``u_replay`` and ``crow_seq_q`` of ``u_walk``, with 80.5 to 111.1 ps of slack at 53 to 56 cells, about 10 ps less than in the unit's own run. They pass, and are the next to watch after placement.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rank
+     - Slack (ps)
+     - Depth
+     - Start point
+     - End point
+   * - 1
+     - 0.3
+     - 62
+     - ``u_spc/u_mirror/gap_first_q[215]$_DFFE_PN0P_/QN``
+     - ``u_spc/u_ahead/beyond_q$_DFF_PN0_/D``
+   * - 2
+     - 80.5
+     - 56
+     - ``u_spc/u_replay/u_walk/u_chase/g_macros.rrow_q[3]$_DFFE_PP_/Q``
+     - ``u_spc/u_replay/p1_seq_q[61]$_DFF_PN0_/D``
+   * - 3
+     - 81.0
+     - 55
+     - ``u_spc/u_replay/u_walk/u_chase/g_macros.rrow_q[3]$_DFFE_PP_/Q``
+     - ``u_spc/u_replay/p1_seq_q[63]$_DFF_PN0_/D``
+   * - 4
+     - 97.2
+     - 55
+     - ``u_spc/u_replay/u_walk/u_chase/g_macros.rrow_q[3]$_DFFE_PP_/Q``
+     - ``u_spc/u_replay/p1_seq_q[62]$_DFF_PN0_/D``
+   * - 5
+     - 109.4
+     - 54
+     - ``u_spc/u_replay/u_walk/u_chase/g_macros.rrow_q[3]$_DFFE_PP_/Q``
+     - ``u_spc/u_replay/u_walk/crow_seq_q[125]$_DFFE_PN0P_/D``
+   * - 6
+     - 109.4
+     - 54
+     - ``u_spc/u_replay/u_walk/u_chase/g_macros.rrow_q[3]$_DFFE_PP_/Q``
+     - ``u_spc/u_replay/u_walk/crow_seq_q[189]$_DFFE_PN0P_/D``
+   * - 7
+     - 109.4
+     - 54
+     - ``u_spc/u_replay/u_walk/u_chase/g_macros.rrow_q[3]$_DFFE_PP_/Q``
+     - ``u_spc/u_replay/u_walk/crow_seq_q[253]$_DFFE_PN0P_/D``
+   * - 8
+     - 109.4
+     - 54
+     - ``u_spc/u_replay/u_walk/u_chase/g_macros.rrow_q[3]$_DFFE_PP_/Q``
+     - ``u_spc/u_replay/u_walk/crow_seq_q[61]$_DFFE_PN0P_/D``
+   * - 9
+     - 111.1
+     - 53
+     - ``u_spc/u_replay/u_walk/u_chase/g_macros.rrow_q[3]$_DFFE_PP_/Q``
+     - ``u_spc/u_replay/u_walk/crow_seq_q[127]$_DFFE_PN0P_/D``
+   * - 10
+     - 111.1
+     - 53
+     - ``u_spc/u_replay/u_walk/u_chase/g_macros.rrow_q[3]$_DFFE_PP_/Q``
+     - ``u_spc/u_replay/u_walk/crow_seq_q[191]$_DFFE_PN0P_/D``
+
+The worst path from each instance into each other one after the block repair is listed below, worst first. It is the worst path that passes through a net of ``sfh_top`` between the two and ends in the receiving instance.
 
 .. list-table::
    :header-rows: 1
@@ -618,69 +721,92 @@ The worst path from each instance into each other one is listed below, worst fir
      - Slack (ps)
      - Depth
    * - ``u_spc``
-     - ``u_fv``
-     - 251
-     - -1,542.1
-     - 20
-   * - ``u_spc``
      - ``u_arb``
      - 128
-     - 534.3
+     - 537.0
      - 49
-   * - ``u_ing_r``
-     - output port
-     - 1
-     - 659.2
-     - 27
    * - ``u_out``
      - output port
      - 229
-     - 663.7
-     - 11
+     - 637.2
+     - 12
    * - input port
      - ``u_out``
      - 54
-     - 683.8
-     - 31
+     - 666.1
+     - 33
+   * - ``u_ing_r``
+     - output port
+     - 1
+     - 666.4
+     - 27
    * - ``u_sym``
      - ``u_spc``
      - 279
-     - 736.4
-     - 40
+     - 695.1
+     - 43
    * - ``u_arb``
-     - ``u_ing_r``, ``u_ing_a``, ``u_ing_b``
-     - 11 each
-     - 769.1, 794.1, 807.7
-     - 39 to 42
+     - ``u_ing_r``
+     - 11
+     - 703.6
+     - 45
+   * - ``u_arb``
+     - ``u_ing_b``
+     - 11
+     - 750.1
+     - 43
+   * - ``u_arb``
+     - ``u_ing_a``
+     - 11
+     - 775.4
+     - 41
    * - ``u_out``
      - ``u_spc``
      - 29
-     - 846.1
+     - 851.3
      - 46
-   * - ``u_out``
-     - ``u_ing_r``, ``u_ing_a``, ``u_ing_b``
-     - 23, 415, 415
-     - 1,081.7, 1,147.7, 1,147.7
-     - 32 to 37
-   * - ``u_ing_a``, ``u_ing_b``, ``u_ing_r``
+   * - ``u_ing_a``
      - ``u_arb``
-     - 303 each
-     - 1,113.5, 1,119.9, 1,177.0
-     - 33 to 34
+     - 303
+     - 1,074.7
+     - 36
+   * - ``u_ing_b``
+     - ``u_arb``
+     - 303
+     - 1,096.6
+     - 36
+   * - ``u_out``
+     - ``u_ing_r``
+     - 23
+     - 1,101.4
+     - 40
+   * - ``u_ing_r``
+     - ``u_arb``
+     - 303
+     - 1,149.9
+     - 35
    * - ``u_out``
      - ``u_msx``
      - 1,754
-     - 1,230.7
-     - 29
-   * - other pairs (22)
+     - 1,183.4
+     - 34
+   * - other pairs (25)
      -
      -
-     - 1,260.3 or more
+     - 1,201.9 or more
      -
 
-The worst path from ``u_spc`` to ``u_arb`` (534.3 ps, 49 cells) starts at ``walk_low_q`` of ``u_spc/u_mirror`` and ends at ``spc_base_q`` of ``u_arb/u_seq``. The sweep address of ``u_out`` reaches the state-bank macros of ``u_fv`` with 1,913.3 ps of slack.
+The synchronized reset from ``u_rst_sync`` reaches all nine units and has no timed path, because recovery and removal are not checked. The worst path between units, from ``walk_low_q`` of ``u_spc/u_mirror`` to ``spc_base_q`` of ``u_arb/u_seq``, has 537.0 ps of slack at 49 cells. The path from ``u_spc`` into ``u_fv`` through ``fvi_sym`` now has 1,708.1 ps of slack at 21 cells.
 
-No figure of the whole block buffered as one design exists. ``make syn-default`` was started twice on the RTL of commit 56b9a1b and stopped both times inside the flow's Yosys step, long before buffering.
+Before the block repair
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The stitched netlist, timed before the block repair in the same run and in an earlier run of ``make syn-top-default`` without the repair step, failed the target by 1,542.1 ps (total negative slack -409,225.8 ps) at 2,278 endpoints, with 48,182 maximum slew and 8 capacitance violations. These figures are not a property of the design. They come from nets between units that neither unit run buffers. The worst was ``fvi_sym``, which leaves a flop of ``u_spc`` (``fvi_sym[1]``, a ``DFFHQx4``) and reaches 323 loads (1,601.5 fF) in ``u_fv``, with a slew of 5,710 ps and 2,674 ps of delay on that net alone. The ten worst paths then all started at ``fvi_sym[1]`` and ended in ``far_dist_s1``, ``far_sel_s1`` or ``far_hit_s1`` of ``u_fv`` (-1,542.1 to -1,427.9 ps), and the 7 failing endpoints of ``u_spc`` were at -628.8 ps or better. The slew violations included the synchronized reset, which ran unbuffered from ``u_rst_sync`` to every flop with a reset. After the block repair the worst slack of ``u_fv`` is 772.1 ps, the same as in its own run, so the buffer tree on ``fvi_sym`` closes that path without an RTL change.
+
+Flat flow
+~~~~~~~~~
+
+No figure exists of the whole block synthesized flat by ``make syn-default``. It was started twice on the RTL of commit 56b9a1b and stopped both times inside the flow's Yosys step, long before buffering.
 
 .. list-table::
    :header-rows: 1
@@ -699,7 +825,6 @@ No figure of the whole block buffered as one design exists. ``make syn-default``
      - 1.0 GB
 
 Other builds on the host took all of its memory during the first run (no memory available and a load average near 38 for about 25 minutes), so Yosys made almost no progress and was stopped to let the unit runs finish. The second run was stopped when synthesis and buffering could no longer finish in the time left. The peak memory is that of the canonicalization step and of the whole process tree of the synthesis step as sampled every 20 s. ``make syn-no_lineb`` and ``make syn-no_spec`` were not started.
-
 
 Synthesis before buffering
 --------------------------
