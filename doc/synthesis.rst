@@ -531,7 +531,7 @@ The tie-high net drives the unused asynchronous set of every flop with a reset i
 Whole block
 -----------
 
-``make syn-top-default`` stitched the buffered netlists of `Units after buffering`_ (read-ahead ``sfh_spc`` of commit 752d4bb, every other unit as measured there) under ``sfh_top`` of commit 752d4bb, buffered and sized the block as a whole and timed it. The run took 23.1 minutes at a peak of 6.2 GB, of which the block repair took 15.2 minutes (``repair_design`` 721 s, ``repair_timing`` 93 s). A first run of the same script, stopped in its crossing report, gave the same figures up to that report.
+``make syn-top-default`` stitched the buffered netlists of `Units after buffering`_ (read-ahead ``sfh_spc`` of commit 752d4bb, every other unit as measured there) under ``sfh_top`` of commit 752d4bb, buffered and sized the block as a whole and timed it. The run took 23.1 minutes at a peak of 6.2 GB, of which the block repair took 15.2 minutes (``repair_design`` 721 s, ``repair_timing`` 93 s). A first run, whose crossing report looked up each driver pin by name and was stopped because that was too slow, gave the same figures up to that report.
 
 .. list-table::
    :header-rows: 1
@@ -960,7 +960,7 @@ Floorplan, placement, routing, hold timing after clock tree synthesis and the fa
 
 The single-cycle ``sfh_spc`` of commit 56b9a1b has no figure after ``repair_timing`` (see `Speculation controller`_).
 
-``make syn-top-no_lineb`` and ``make syn-top-no_spec`` have no figures yet. Each block run takes about 30 minutes and 6.3 GB, and on this host only one of them may run at a time.
+``make syn-top-no_lineb`` and ``make syn-top-no_spec`` have no figures yet. They were started one after the other once the ``default`` block had finished, because a block run takes about 23 minutes and 6.2 GB and only one may run on the host at a time. Their figures will appear in ``build/syn/top/BUILD/summary.txt``.
 
 ``make syn-units-no_lineb`` has no unit to run (see `Out-of-context units`_), so the ``default`` figures of every unit stand for it.
 
