@@ -22,7 +22,7 @@ Running
    * - summary
      - ``build/syn/summary.txt``, written by ``syn/summarize.py``
 
-``make syn-units`` synthesizes and times the units out of context (see `Out-of-context units`_).
+``make syn-units`` synthesizes and times the units out of context (see `Out-of-context units`_), and ``make syn-top-BUILD`` builds the block from their buffered netlists, buffers and sizes it as a whole and times it (see `Stitched block`_).
 
 ``FLOW_HOME`` must point to the flow scripts. Each build runs in ``build/syn/BUILD`` with ``NUM_CORES`` set from ``SYN_CORES`` (2 unless given), and builds run one after another. A missing tool, a failing flow step, an error in the OpenROAD log, an unparsed report line or a missing report section stops ``make synth`` with an error. One build can be run on its own with ``make syn-BUILD``.
 
@@ -53,21 +53,51 @@ Out-of-context units
    * - Target
      - Units
    * - ``syn-units-default``
-     - ``sfh_ing``, ``sfh_arb``, ``sfh_sym``, ``sfh_msx``, ``sfh_fv``, ``sfh_out``, ``sfh_spc``
+     - ``sfh_ing``, ``sfh_arb``, ``sfh_sym``, ``sfh_msx``, ``sfh_fv``, ``sfh_out``, ``sfh_spc``, ``sfh_ing`` with ``LINE`` of 2 (``ing_r``)
    * - ``syn-units-no_lineb``
-     - ``sfh_ing``, ``sfh_arb``
+     - none
    * - ``syn-units-no_spec``
      - ``sfh_spc``
 
-A unit takes its own file list and ``rtl/common/common.f``, with the same RAM mappings, flow settings, SDC and ``syn/repair.tcl`` as the whole block, in ``build/syn/units/BUILD/UNIT``. ``sfh_ing`` is built with its default ``LINE`` of 0, which is the logic of ``u_ing_a`` and ``u_ing_b``. ``u_ing_r`` (``LINE`` of 2) adds the recovery checks and is not run on its own. Yosys runs under a lock (``build/syn/units/yosys.lock``), so unit runs never hold more than one Yosys between them, while the buffering of one unit overlaps the synthesis of the next. ``SYN_UNIT_CORES`` (1 unless given) sets the OpenROAD threads of each run.
+A unit takes its own file list and ``rtl/common/common.f``, with the same RAM mappings, flow settings, SDC and ``syn/repair.tcl`` as the whole block, in ``build/syn/units/BUILD/UNIT``. ``sfh_ing`` is built with its default ``LINE`` of 0, which is the logic of ``u_ing_a`` and ``u_ing_b``. ``u_ing_r`` has a ``LINE`` of 2, which adds the recovery checks and halves the frame FIFO, so it is built as the unit ``ing_r`` from the same RTL with the flow's ``VERILOG_TOP_PARAMS`` set to ``LINE 2``. Its module keeps the name ``sfh_ing``. Yosys runs under a lock (``build/syn/units/yosys.lock``), so unit runs never hold more than one Yosys between them, while the buffering of one unit overlaps the synthesis of the next. ``SYN_UNIT_CORES`` (1 unless given) sets the OpenROAD threads of each run.
 
 The flow's own make is called with ``-j1``. Its netlist and SDC are two targets of one recipe, so under a parallel make it would start Yosys twice on the same files.
 
-Only ``sfh_spc`` contains ``SFH_NO_SPEC`` and ``SFH_NO_LINEB`` appears only in ``sfh_top``. The ``no_lineb`` runs of ``sfh_ing`` and ``sfh_arb`` therefore synthesize the same RTL as ``default``. In ``sfh_top`` the line B inputs of ``u_arb`` are tied to zero, but hierarchical synthesis keeps ``u_arb`` as one module and does not propagate those constants into it, so its netlist is the same in both builds.
+Only ``sfh_spc`` contains ``SFH_NO_SPEC``. ``SFH_NO_LINEB`` appears only in ``rtl/top/sfh_top.v``, where it removes ``u_ing_b`` and its ports and ties the line B inputs of ``u_arb`` to zero. No unit file and no include file tests it, so every unit would synthesize the same RTL as in ``default``. The ``no_lineb`` build therefore has no units of its own, and ``make syn-units-no_lineb`` only says so. Hierarchical synthesis keeps ``u_arb`` as one module and does not propagate the tied inputs into it, so its netlist is the same in both builds.
 
 ``make syn-units-tagged SYN_UNIT_SOURCE=DIR SYN_UNIT_TAG=NAME`` times ``sfh_spc`` of another copy of the RTL (the folder ``DIR`` holds its ``rtl/``) in the ``default`` and ``no_spec`` builds, in ``build/syn/units/NAME-BUILD/spc``.
 
+Besides its reports, ``syn/repair.tcl`` writes the unit's netlist after ``repair_timing`` to ``buffered.v``, which `Stitched block`_ reads. The unit's ``timing.done`` depends on ``syn/repair.tcl`` and its ``summary.txt`` on ``syn/summarize.py``, so a change to the summary does not run the resizer again.
+
 ``syn/summarize.py --units`` writes ``summary.txt`` beside each unit and a table per build in ``build/syn/units/BUILD/summary.txt``. It stops with an error on a missing file or report section, an unparsed line, a Yosys and OpenROAD cell count or area that disagree, module cells that do not add up to the unit's, or a worst endpoint slack that differs from the design's.
+
+Stitched block
+==============
+
+``make syn-top-BUILD`` builds ``sfh_top`` from the buffered unit netlists, buffers and sizes the block as a whole and times it, so that the paths between units are checked against the clock and not only against the port budgets. It runs in ``build/syn/top/BUILD``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Step
+     - Contents
+   * - Units
+     - ``summary.txt`` of every unit the build needs (see below), which synthesizes and buffers any unit that is out of date
+   * - ``sfh_top``
+     - The flow's Yosys step on ``sfh_top`` with ``SYNTH_BLACKBOXES`` set to the seven unit modules, so only ``u_rst_sync``, tie cells and wiring are mapped
+   * - ``syn/stitch.py``
+     - Points each unit instance at its buffered netlist and drops the instance parameters, which OpenSTA does not read. The netlist of ``u_ing_r`` is renamed ``sfh_ing_ing_r`` because ``u_ing_a`` and ``u_ing_b`` already use ``sfh_ing``.
+   * - ``syn/top.tcl``
+     - Reads the Liberty files of both corners, the LEFs and the netlists, links ``sfh_top`` flat and times it with ``syn/constraint.sdc``. It then runs ``repair_design -pre_placement`` and ``repair_timing -setup`` on the whole block, with the options and cell exclusions of ``syn/repair.tcl``, and times it again.
+   * - summary
+     - ``syn/summarize.py --top`` writes ``build/syn/top/BUILD/summary.txt``
+
+A build takes the units listed for it in `Out-of-context units`_ from its own folder and every other unit from ``build/syn/units/default``. The ``no_lineb`` block has no ``u_ing_b``.
+
+Each unit was buffered with open ports. Its outputs were sized for no load and its inputs were taken as ideal drivers, so a net between units that reaches many loads is neither buffered nor sized by either unit run. The block repair buffers those nets, among them the synchronized reset from ``u_rst_sync``, and may size any cell of the block. ``eliminate_dead_logic`` is not run on the block, so it keeps every cell of the unit runs.
+
+``syn/top.tcl`` reports the block twice, as stitched and after the block repair. Each time it gives the cells, area and macros of each top-level instance, the worst setup slack and failing endpoints of each instance (an endpoint belongs to the instance of its pin, and an output port to ``port``), the worst and total negative slack of the block and the count of maximum slew and capacitance violations. A cell that the block repair adds counts under the instance that its name begins with, or under ``.`` when its name has no instance prefix. After the repair it also reports the ten worst paths and, for every pair of instances joined by a net of ``sfh_top``, the worst path that passes through one of those nets and ends in the receiving instance. A top-level input port counts as the instance ``port``. The nets are collected from the stitched netlist and looked up by name after the repair. A net that is no longer found is left out, and a pair with no net left stops the script with an error. ``syn/summarize.py --top`` stops with an error on a missing or unparsed line, when the stitched cells or area of an instance differ from those after ``repair_timing`` in the unit's own run, or when the worst endpoint slack differs from the block's.
 
 Flow settings
 =============
@@ -206,7 +236,7 @@ The ``default`` build of an earlier RTL commit held 565 macros (see `Synthesis b
 Results
 =======
 
-The target is a setup slack of at least 0 ps on every path at the slow corner, with the 2,560 ps clock and the port budgets above. Unless stated otherwise, the figures below were measured on the RTL of commit 56b9a1b.
+The target is a setup slack of at least 0 ps on every path at the slow corner, with the 2,560 ps clock and the port budgets above. Unless stated otherwise, the figures below were measured on the RTL of commit 56b9a1b. Apart from ``sfh_spc`` and constants added to ``sfh_params.vh``, that RTL is the same as that of commit 752d4bb, which holds the read-ahead decision stage of ``sfh_spc``.
 
 Units after buffering
 ---------------------
@@ -293,8 +323,41 @@ The table gives each unit's figures after ``repair_design`` and ``repair_timing`
      - 0
      - 11
      - ``syn-units-default``
+   * - ``sfh_spc`` (read-ahead, 752d4bb)
+     - ``default``
+     - 365,101
+     - 422,228
+     - 112,189.9
+     - 99
+     - 2.7
+     - 0.0
+     - 0
+     - 62
+     - ``syn-units-default``
+   * - ``sfh_ing`` (``ing_r``, ``LINE`` of 2)
+     - ``default``
+     - 32,618
+     - 36,389
+     - 6,869.7
+     - 8
+     - 356.3
+     - 0.0
+     - 0
+     - 17
+     - ``syn-units-default``
+   * - ``sfh_spc`` (read-ahead, 752d4bb)
+     - ``no_spec``
+     - 263,198
+     - 285,131
+     - 78,573.6
+     - 33
+     - 0.3
+     - 0.0
+     - 0
+     - 67
+     - ``syn-units-no_spec``
 
-Every unit that finished meets the target, the closest being ``sfh_arb`` with 537.4 ps of slack. ``sfh_spc`` has no figure yet (see `Not run`_). Before buffering, ``sfh_fv`` (-8,586.9 ps) and ``sfh_out`` (-2,070.2 ps) failed through unbuffered nets only, and ``repair_design`` alone brings both above 0 ps. ``repair_timing`` then finds no violation to repair in any unit.
+Every unit that finished meets the target. The closest are ``sfh_spc`` with 0.3 ps in ``no_spec`` and 2.7 ps in ``default`` (see `Speculation controller`_), and ``ing_r`` with 356.3 ps. ``ing_r`` was synthesized on the RTL of commit 752d4bb, whose ``sfh_ing`` is the same as that of 56b9a1b. It keeps its descriptor entries in flops, which is why it has more cells and fewer macros than ``sfh_ing`` with a ``LINE`` of 0. The buffering and timing step of the six units was run a second time with ``syn/repair.tcl`` writing ``buffered.v``, from the same synthesized netlists, and gave the same figures. Before buffering, ``sfh_fv`` (-8,586.9 ps) and ``sfh_out`` (-2,070.2 ps) failed through unbuffered nets only, and ``repair_design`` alone brings both above 0 ps. ``repair_timing`` finds no violation to repair in any unit but ``sfh_spc``.
 
 The worst path of most units starts at an input port, where the 768 ps input budget applies, and several of those inputs are configuration registers of ``u_out`` (``cfg_hdr_len``, ``cfg_type_off``). The worst path of ``sfh_arb`` runs from the line A head (``a_hd_avail``) through the word compare of ``u_xfer`` to the FIFO read enables (``a_rd_en``, ``b_rd_en``, ``r_rd_en``), 15 cells and 486.6 ps with no flop in the unit. In the block this path adds to the ingress logic that drives ``a_hd_avail`` and to the read-enable setup of the frame FIFO macros in ``u_ing_*``, which only the whole-block run can check.
 
@@ -350,16 +413,400 @@ Every unit's worst path after ``repair_timing`` is listed below. ``summary.txt``
      - 11
      - ``paddr[7]``
      - ``pready``
+   * - ``sfh_spc`` (read-ahead)
+     - ``default``
+     - 2.7
+     - 62
+     - ``u_mirror/gap_first_q[195]$_DFFE_PN0P_/QN``
+     - ``u_ahead/beyond_q$_DFF_PN0_/D``
+   * - ``sfh_ing`` (``ing_r``)
+     - ``default``
+     - 356.3
+     - 17
+     - ``cfg_hdr_len[1]``
+     - ``s_tready``
+   * - ``sfh_spc`` (read-ahead)
+     - ``no_spec``
+     - 0.3
+     - 67
+     - ``u_mirror/gap_first_q[253]$_DFFE_PN0P_/QN``
+     - ``u_ahead/beyond_q$_DFF_PN0_/D``
 
-Speculation controller with read-ahead
---------------------------------------
+Speculation controller
+----------------------
 
-The read-ahead version of the speculation controller (``sfh_spc`` at commit 72fe361, which adds ``sfh_spc_ahead``, ``sfh_spc_decide``, ``sfh_spc_mirror`` and ``sfh_spc_walk`` and changes ``sfh_params.vh``) was exported read-only and queued for ``make syn-units-tagged`` in the ``default`` and ``no_spec`` builds, behind the current ``sfh_spc``. Its synthesis had not started when the runs were stopped, so it has no figure to set against the current ``sfh_spc``.
+Two versions of ``sfh_spc`` were run out of context in the ``default`` build: the read-ahead decision stage of commit 752d4bb (``make syn-units-default``) and the single-cycle decision of commit 56b9a1b (the ``default`` target of ``make syn-units-tagged SYN_UNIT_TAG=single``, with ``SYN_UNIT_SOURCE`` holding an export of that commit, run on its own as ``build/syn/units/single-default/spc/summary.txt``). Both reused the netlists of earlier flow synthesis runs on the same RTL and settings.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Read-ahead (752d4bb)
+     - Single-cycle (56b9a1b)
+   * - Cells after synthesis
+     - 365,101
+     - 348,790
+   * - Area after synthesis (um2)
+     - 105,649.3
+     - 104,142.8
+   * - Macros
+     - 99
+     - 99
+   * - Worst setup slack before buffering (ps)
+     - -118,861.8
+     - -231,751.1
+   * - Buffers added by ``repair_design``
+     - 61,212 in 58,923 nets (area +6.6 %)
+     - 58,706 in 55,474 nets (area +6.4 %)
+   * - Worst setup slack after ``repair_design`` (ps)
+     - -62.7 (1 failing endpoint)
+     - -290.5 (941 failing endpoints, total -140,693.9)
+   * - Cells after ``repair_timing``
+     - 422,228
+     - not reached
+   * - Area after ``repair_timing`` (um2)
+     - 112,189.9
+     - not reached
+   * - Worst setup slack after ``repair_timing`` (ps)
+     - 2.7 (no failing endpoint, depth 62)
+     - not finished
+
+The read-ahead ``sfh_spc`` meets the target by 2.7 ps. The read-ahead stage adds 16,311 cells (4.7 %) and 1,506.5 um2 (1.4 %) before buffering and no macro. After ``repair_design``, the single-cycle version fails by 290.5 ps at 941 endpoints, in ``u_replay`` and its banks and ``u_chase`` (-213.8 to -290.5 ps) and in its own cells (-6.1 ps). Its worst paths run through 76 to 77 cells from ``u_frame/phase_q[0]`` to the chip enables of the replay bank macros. The read-ahead stage removes all of these, and its own worst path fails by only 62.7 ps at that step. The ``repair_timing`` step of the single-cycle version did not finish. Its log ends at -195.5 ps after 40 passes, no process of the run remains and its time report is empty, so it has no figure after ``repair_timing``. ``u_state`` holds 339,784 of the 422,228 cells.
+
+After ``repair_timing``, the worst setup slack of each part of the read-ahead ``sfh_spc`` is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Worst slack (ps)
+   * - ``u_ahead``
+     - 2.7
+   * - ``u_replay``
+     - 90.6
+   * - ``u_replay/u_walk``
+     - 119.5
+   * - ``u_replay/u_bank_odd``, ``u_replay/u_bank_even``
+     - 175.6, 177.8
+   * - ``u_replay/u_walk/u_chase``
+     - 285.7
+   * - ``sfh_spc`` own cells
+     - 356.3
+   * - ``u_state``
+     - 424.3
+   * - ``u_mirror``
+     - 469.8
+   * - ``u_ahead/u_ptr_r``, ``u_replay/u_link``, ``u_ahead/u_ptr_l``
+     - 713.5, 719.1, 861.3
+   * - ``u_frame`` and its RAMs, ``u_pick``
+     - 1,054.5 or more
+
+The worst path starts at the first sequence of a gap in ``u_mirror`` (``gap_first_q``) and ends at ``u_ahead/beyond_q``. After ``repair_design`` it failed by 62.7 ps at 64 cells (from bit 61 of gap 3), and ``repair_timing`` sized up 12 cells and swapped the pins of 7 to leave 2.7 ps at 62 cells (from bit 3 of gap 3). The path passes through ``oldest_c`` of ``sfh_spc_mirror``, which walks the four gaps in turn and keeps the lower of each 64-bit compare, and then through the 64-bit compare of ``cand_seq`` or ``rp_seq`` against ``oldest_c`` in ``sfh_spc_ahead``. With no wire delay in these figures, this path is expected to fail after placement. The suggested fix is to compare the candidate against the first sequence of every open gap in parallel and OR the results, together with the case of no open gap, in which ``oldest_c`` is all ones. The result is the same, and four chained compare and select stages become one compare and an OR. The next nine paths run from the row register of ``u_replay/u_walk/u_chase`` to ``p1_seq_q`` of ``u_replay`` and ``crow_seq_q`` of ``u_walk``, with 90.6 to 121.2 ps of slack at 54 to 57 cells, so they are the next to watch.
+
+In the ``no_spec`` build (``make syn-units-no_spec`` on the RTL of commit 752d4bb), ``sfh_spc`` has 263,198 cells and 33 macros after synthesis and meets the target by 0.3 ps after ``repair_timing``. Its worst path is the same one, from ``gap_first_q`` of ``u_mirror`` to ``u_ahead/beyond_q``, at 67 cells. It had 124.1 ps of slack before buffering and failed by 129.1 ps after ``repair_design``, and ``repair_timing`` sized up 37 cells and swapped the pins of 4. The next path has 392.6 ps of slack (from the input ``in_data[29]`` to ``u_ahead/s1_back_q[62]``, 33 cells). The fix suggested above applies to both builds.
+
+The buffering and timing step took 38.4 minutes at a peak of 2.5 GB, of which ``repair_design`` took 390 s and ``repair_timing`` 45 s. A first run of the same step, while the host had no free memory, took 1,418 s for ``repair_design`` and was ended by the host's out-of-memory handling after 12 minutes in ``repair_timing``. The resizer is therefore slowed mainly by the host, and otherwise by the size of the unit rather than by the read-ahead stage. In the first run, about 15 minutes passed before ``repair_design`` reported its first net. Stack samples in that time were in the resizer's early sizing round, in full updates of the required times and in invalidating the arrival times below each resized driver. The unit has three nets far above the rest, and the single-cycle version has the same three with almost the same loads:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Net
+     - Loads, read-ahead
+     - Loads, single-cycle
+   * - ``clk``
+     - 34,200
+     - 34,146
+   * - ``rst_n``
+     - 31,379
+     - 31,331
+   * - Tie-high net in ``u_state``
+     - 28,711
+     - 28,675
+   * - Largest other net
+     - 1,490
+     - 1,687
+
+The tie-high net drives the unused asynchronous set of every flop with a reset in ``u_state``. ASAP7's only flop with an asynchronous reset (``DFFASRHQNx1``) also has an asynchronous set, and Yosys ties that set high. The flow's floorplan step splits such nets with ``repair_tie_fanout``, which ``syn/repair.tcl`` does not run. ``clk`` is not buffered here because the clock is ideal. In ``make syn-units-tagged``, ``repair_design`` of the single-cycle version took 342 s.
 
 Whole block
 -----------
 
-No figure of the whole block after buffering exists. ``make syn-default`` was started twice on the RTL of commit 56b9a1b and stopped both times inside the flow's Yosys step, long before buffering.
+``make syn-top-default`` stitched the buffered netlists of `Units after buffering`_ (read-ahead ``sfh_spc`` of commit 752d4bb, every other unit as measured there) under ``sfh_top`` of commit 752d4bb, buffered and sized the block as a whole and timed it. The run took 23.1 minutes at a peak of 6.2 GB, of which the block repair took 15.2 minutes (``repair_design`` 721 s, ``repair_timing`` 93 s). A first run, whose crossing report looked up each driver pin by name and was stopped because that was too slow, gave the same figures up to that report.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Cells stitched
+     - Cells after block repair
+     - Area after block repair (um2)
+     - Macros
+     - Worst slack stitched (ps)
+     - Worst slack after block repair (ps)
+     - Failing endpoints stitched
+     - Failing endpoints after block repair
+   * - ``u_ing_a``, ``u_ing_b``
+     - 24,104 each
+     - 25,102, 25,109
+     - 8,985.3, 8,986.3
+     - 22 each
+     - 753.8
+     - 741.5
+     - 0
+     - 0
+   * - ``u_ing_r``
+     - 36,389
+     - 37,081
+     - 6,880.1
+     - 8
+     - 572.4
+     - 558.3
+     - 0
+     - 0
+   * - ``u_arb``
+     - 48,792
+     - 49,335
+     - 6,248.7
+     - 0
+     - 534.3
+     - 537.0
+     - 0
+     - 0
+   * - ``u_msx``
+     - 93,009
+     - 94,596
+     - 10,479.1
+     - 0
+     - 1,091.2
+     - 1,066.2
+     - 0
+     - 0
+   * - ``u_sym``
+     - 44,257
+     - 45,166
+     - 14,772.1
+     - 12
+     - 1,484.7
+     - 1,435.7
+     - 0
+     - 0
+   * - ``u_spc``
+     - 422,228
+     - 434,956
+     - 112,740.8
+     - 99
+     - -628.8
+     - 0.3
+     - 7
+     - 0
+   * - ``u_fv``
+     - 108,765
+     - 121,948
+     - 107,504.6
+     - 332
+     - -1,542.1
+     - 772.1
+     - 2,271
+     - 0
+   * - ``u_out``
+     - 106,218
+     - 113,035
+     - 46,220.4
+     - 114
+     - 683.8
+     - 666.1
+     - 0
+     - 0
+   * - ``u_rst_sync``
+     - 5
+     - 5
+     - 0.9
+     - 0
+     - 2,421.3
+     - 2,430.8
+     - 0
+     - 0
+   * - ``sfh_top`` (``.``)
+     - 1
+     - 299
+     - 26.1
+     - 0
+     - no endpoint
+     - no endpoint
+     - 0
+     - 0
+   * - Total
+     - 907,872
+     - 946,632
+     - 322,844.4
+     - 609
+     - -1,542.1
+     - 0.3
+     - 2,278
+     - 0
+
+After the block repair the block meets the target by 0.3 ps, with no failing endpoint and no maximum slew or capacitance violation. The output ports have 637.2 ps of slack. ``repair_design`` inserted 38,760 buffers in 68,482 nets (area +0.7 %) and left a worst slack of -45.8 ps at one endpoint, ``u_spc/u_ahead/beyond_q``. ``repair_timing`` sized up 13 cells and swapped the pins of 4 to bring that endpoint to 0.3 ps. Which of the inserted buffers lie on that path has not been checked. The area after the block repair is 2,140 um2 (0.7 %) above the stitched netlist.
+
+The worst path of the block is the worst path of ``sfh_spc`` out of context (see `Speculation controller`_), from ``gap_first_q`` of ``u_spc/u_mirror`` to ``u_spc/u_ahead/beyond_q``. It has 2.4 ps less slack than in the unit's own run. It is the only path with less than 80 ps of slack and is expected to fail once placement adds wire delay. The suggested RTL fix is the one given there: compare the candidate sequence against the first sequence of every open gap in parallel and OR the results, in place of the chained walk through ``oldest_c``.
+
+The ten worst paths after the block repair all lie in ``u_spc``. After the ``beyond_q`` path, the next nine run from the row register of ``u_replay/u_walk/u_chase`` (``rrow_q[3]``) to ``p1_seq_q`` of ``u_replay`` and ``crow_seq_q`` of ``u_walk``, with 80.5 to 111.1 ps of slack at 53 to 56 cells, about 10 ps less than in the unit's own run. They pass, and are the next to watch after placement.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rank
+     - Slack (ps)
+     - Depth
+     - Start point
+     - End point
+   * - 1
+     - 0.3
+     - 62
+     - ``u_spc/u_mirror/gap_first_q[215]$_DFFE_PN0P_/QN``
+     - ``u_spc/u_ahead/beyond_q$_DFF_PN0_/D``
+   * - 2
+     - 80.5
+     - 56
+     - ``u_spc/u_replay/u_walk/u_chase/g_macros.rrow_q[3]$_DFFE_PP_/Q``
+     - ``u_spc/u_replay/p1_seq_q[61]$_DFF_PN0_/D``
+   * - 3
+     - 81.0
+     - 55
+     - ``u_spc/u_replay/u_walk/u_chase/g_macros.rrow_q[3]$_DFFE_PP_/Q``
+     - ``u_spc/u_replay/p1_seq_q[63]$_DFF_PN0_/D``
+   * - 4
+     - 97.2
+     - 55
+     - ``u_spc/u_replay/u_walk/u_chase/g_macros.rrow_q[3]$_DFFE_PP_/Q``
+     - ``u_spc/u_replay/p1_seq_q[62]$_DFF_PN0_/D``
+   * - 5
+     - 109.4
+     - 54
+     - ``u_spc/u_replay/u_walk/u_chase/g_macros.rrow_q[3]$_DFFE_PP_/Q``
+     - ``u_spc/u_replay/u_walk/crow_seq_q[125]$_DFFE_PN0P_/D``
+   * - 6
+     - 109.4
+     - 54
+     - ``u_spc/u_replay/u_walk/u_chase/g_macros.rrow_q[3]$_DFFE_PP_/Q``
+     - ``u_spc/u_replay/u_walk/crow_seq_q[189]$_DFFE_PN0P_/D``
+   * - 7
+     - 109.4
+     - 54
+     - ``u_spc/u_replay/u_walk/u_chase/g_macros.rrow_q[3]$_DFFE_PP_/Q``
+     - ``u_spc/u_replay/u_walk/crow_seq_q[253]$_DFFE_PN0P_/D``
+   * - 8
+     - 109.4
+     - 54
+     - ``u_spc/u_replay/u_walk/u_chase/g_macros.rrow_q[3]$_DFFE_PP_/Q``
+     - ``u_spc/u_replay/u_walk/crow_seq_q[61]$_DFFE_PN0P_/D``
+   * - 9
+     - 111.1
+     - 53
+     - ``u_spc/u_replay/u_walk/u_chase/g_macros.rrow_q[3]$_DFFE_PP_/Q``
+     - ``u_spc/u_replay/u_walk/crow_seq_q[127]$_DFFE_PN0P_/D``
+   * - 10
+     - 111.1
+     - 53
+     - ``u_spc/u_replay/u_walk/u_chase/g_macros.rrow_q[3]$_DFFE_PP_/Q``
+     - ``u_spc/u_replay/u_walk/crow_seq_q[191]$_DFFE_PN0P_/D``
+
+The worst path from each instance into each other one after the block repair is listed below, worst first. It is the worst path that passes through a net of ``sfh_top`` between the two and ends in the receiving instance.
+
+.. list-table::
+   :header-rows: 1
+
+   * - From
+     - To
+     - Nets
+     - Slack (ps)
+     - Depth
+   * - ``u_spc``
+     - ``u_arb``
+     - 128
+     - 537.0
+     - 49
+   * - ``u_out``
+     - output port
+     - 229
+     - 637.2
+     - 12
+   * - input port
+     - ``u_out``
+     - 54
+     - 666.1
+     - 33
+   * - ``u_ing_r``
+     - output port
+     - 1
+     - 666.4
+     - 27
+   * - ``u_sym``
+     - ``u_spc``
+     - 279
+     - 695.1
+     - 43
+   * - ``u_arb``
+     - ``u_ing_r``
+     - 11
+     - 703.6
+     - 45
+   * - ``u_arb``
+     - ``u_ing_b``
+     - 11
+     - 750.1
+     - 43
+   * - ``u_arb``
+     - ``u_ing_a``
+     - 11
+     - 775.4
+     - 41
+   * - ``u_out``
+     - ``u_spc``
+     - 29
+     - 851.3
+     - 46
+   * - ``u_ing_a``
+     - ``u_arb``
+     - 303
+     - 1,074.7
+     - 36
+   * - ``u_ing_b``
+     - ``u_arb``
+     - 303
+     - 1,096.6
+     - 36
+   * - ``u_out``
+     - ``u_ing_r``
+     - 23
+     - 1,101.4
+     - 40
+   * - ``u_ing_r``
+     - ``u_arb``
+     - 303
+     - 1,149.9
+     - 35
+   * - ``u_out``
+     - ``u_msx``
+     - 1,754
+     - 1,183.4
+     - 34
+   * - other pairs (25)
+     -
+     -
+     - 1,201.9 or more
+     -
+
+The synchronized reset from ``u_rst_sync`` reaches all nine units and has no timed path, because recovery and removal are not checked. The worst path between units, from ``walk_low_q`` of ``u_spc/u_mirror`` to ``spc_base_q`` of ``u_arb/u_seq``, has 537.0 ps of slack at 49 cells. The path from ``u_spc`` into ``u_fv`` through ``fvi_sym`` now has 1,708.1 ps of slack at 21 cells.
+
+Before the block repair
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The stitched netlist, timed before the block repair in the same run and in an earlier run of ``make syn-top-default`` without the repair step, failed the target by 1,542.1 ps (total negative slack -409,225.8 ps) at 2,278 endpoints, with 48,182 maximum slew and 8 capacitance violations. These figures are not a property of the design. They come from nets between units that neither unit run buffers. The worst was ``fvi_sym``, which leaves a flop of ``u_spc`` (``fvi_sym[1]``, a ``DFFHQx4``) and reaches 323 loads (1,601.5 fF) in ``u_fv``, with a slew of 5,710 ps and 2,674 ps of delay on that net alone. The ten worst paths then all started at ``fvi_sym[1]`` and ended in ``far_dist_s1``, ``far_sel_s1`` or ``far_hit_s1`` of ``u_fv`` (-1,542.1 to -1,427.9 ps), and the 7 failing endpoints of ``u_spc`` were at -628.8 ps or better. The slew violations included the synchronized reset, which ran unbuffered from ``u_rst_sync`` to every flop with a reset. After the block repair the worst slack of ``u_fv`` is 772.1 ps, the same as in its own run, so the buffer tree on ``fvi_sym`` closes that path without an RTL change.
+
+Flat flow
+~~~~~~~~~
+
+No figure exists of the whole block synthesized flat by ``make syn-default``. It was started twice on the RTL of commit 56b9a1b and stopped both times inside the flow's Yosys step, long before buffering.
 
 .. list-table::
    :header-rows: 1
@@ -378,8 +825,6 @@ No figure of the whole block after buffering exists. ``make syn-default`` was st
      - 1.0 GB
 
 Other builds on the host took all of its memory during the first run (no memory available and a load average near 38 for about 25 minutes), so Yosys made almost no progress and was stopped to let the unit runs finish. The second run was stopped when synthesis and buffering could no longer finish in the time left. The peak memory is that of the canonicalization step and of the whole process tree of the synthesis step as sampled every 20 s. ``make syn-no_lineb`` and ``make syn-no_spec`` were not started.
-
-The paths between units are therefore checked only against the port budgets of each unit (see `Constraints`_), and the sweep address of ``u_out``, which drives the state-bank macros of ``u_fv``, has not been timed across the two units.
 
 Synthesis before buffering
 --------------------------
@@ -483,6 +928,26 @@ The unit runs of ``make syn-units-default`` shared the host with other builds, s
      - 14.2
      - 7.4
      - 1.5
+   * - ``sfh_ing`` (``ing_r``)
+     - ``default``
+     - 26.1
+     - 0.9
+     - 0.5
+   * - ``sfh_spc``, read-ahead
+     - ``default``
+     - 60.9
+     - 38.4
+     - 2.5
+   * - ``sfh_spc``, single-cycle
+     - ``default``
+     - 68.5
+     - not run to the end
+     - 1.4
+   * - ``sfh_spc``, read-ahead
+     - ``no_spec``
+     - 34.4
+     - 8.5
+     - 1.7
 
 The flow step of the whole ``default`` build of an earlier RTL commit took 52 minutes 45 seconds. Reading and elaborating the design took 37 s, the coarse synthesis up to the memory check 7 minutes, and technology mapping started after 14 minutes. The flow's ABC mapping runs per module, one module at a time. Most modules map in seconds, ``sfh_out_regs`` took about 4 minutes, and ``sfh_spc_state`` (4,096 per-symbol state flops with three 4,096-way read ports and three per-symbol address compares) took about 20 minutes. A build therefore exceeds the 20-minute target.
 
@@ -491,10 +956,12 @@ Not run
 
 Floorplan, placement, routing, hold timing after clock tree synthesis and the fast corner are not part of ``make synth`` and were not run.
 
-``make synth`` has not been run end to end, and no build of the whole block has completed flow synthesis with ``SYNTH_MINIMUM_KEEP_SIZE = 0`` or been timed after buffering (see `Whole block`_).
+``make synth`` has not been run end to end, and no build of the whole block has completed flow synthesis with ``SYNTH_MINIMUM_KEEP_SIZE = 0`` (see `Flat flow`_). The whole block has been buffered and timed only as stitched from the unit netlists, in the ``default`` build (see `Whole block`_).
 
-``sfh_spc`` has no figure in either build. Its flow synthesis in ``make syn-units-default`` was stopped after 29 minutes, during the ABC mapping of ``sfh_spc_state``, the last of its 13 modules, so it was never buffered or timed. Its peak memory by then was 1.5 GB. ``make syn-units-no_spec`` and the read-ahead ``sfh_spc`` (see `Speculation controller with read-ahead`_) were queued behind it and never started. In an earlier run of the whole block, the technology mapping of ``sfh_spc_state`` alone took about 20 minutes (see `Run time`_).
+The single-cycle ``sfh_spc`` of commit 56b9a1b has no figure after ``repair_timing`` (see `Speculation controller`_).
 
-``make syn-units-no_lineb`` was not run. Its units synthesize the same RTL as in ``default`` (see `Out-of-context units`_), so the ``default`` figures of ``sfh_ing`` and ``sfh_arb`` stand for it. ``u_ing_r`` (``LINE`` of 2) was not synthesized on its own.
+``make syn-top-no_lineb`` and ``make syn-top-no_spec`` have no figures yet. They were started one after the other once the ``default`` block had finished, because a block run takes about 23 minutes and 6.2 GB and only one may run on the host at a time. Their figures will appear in ``build/syn/top/BUILD/summary.txt``.
 
-``make syn-units`` has therefore not completed, and no summary across builds (``build/syn/units/summary.txt``) exists.
+``make syn-units-no_lineb`` has no unit to run (see `Out-of-context units`_), so the ``default`` figures of every unit stand for it.
+
+``make syn-units-default`` and ``make syn-units-no_spec`` complete and write ``build/syn/units/BUILD/summary.txt``. ``make syn-units`` has not been run as one target, so no summary across builds (``build/syn/units/summary.txt``) exists.
