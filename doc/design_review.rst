@@ -167,7 +167,7 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - The decision stage of ``sfh_spc`` reads the 4,096-way state multiplexer and the pointer RAM, makes several 64-bit sequence compares and writes back in one cycle, which will not meet 2,560 ps once buffered.
      - missed clock
      - The state bits and the chain pointers are read a stage ahead with the write in flight forwarded, and the 64-bit compares are narrow compares against registered offsets (see DR-41 to DR-43).
-     - The whole default top-level list passes (47 tests, ``make test-top-default``), among them ``replay_rate``, ``replay_rate_one_chain``, ``busy_symbol_walk``, ``dr08_walk_live``, ``walk_then_new_gap``, ``random_skew``, ``pending_hedge_load``, ``lineb_loss`` and ``lineb_lag_sweep``. ``make lint`` passes in the three builds. Open: buffered timing, and the lists of the ``SFH_NO_SPEC`` and ``SFH_NO_LINEB`` builds and their comparison of committed records have not been run on this RTL
+     - The whole default top-level list passes (47 tests, ``make test-top-default``), among them ``replay_rate``, ``replay_rate_one_chain``, ``busy_symbol_walk``, ``dr08_walk_live``, ``walk_then_new_gap``, ``random_skew``, ``pending_hedge_load``, ``lineb_loss`` and ``lineb_lag_sweep``. ``make lint`` passes in the three builds, and so do the lists of the ``SFH_NO_SPEC`` and ``SFH_NO_LINEB`` builds and the comparison of committed records (``make test-top``). Out of context, buffered and sized, ``sfh_spc`` meets 2,560 ps at the slow corner by 2.7 ps, where the single-cycle decision stage failed by 290.5 ps with 941 failing endpoints (``make syn-units-default``, see the synthesis document)
    * - DR-32
      - Sixteen descriptors did not hold a B-wait hold of minimum-size frames at line rate with the other line idle, so frames were dropped for FIFO overflow.
      - lost frames
@@ -177,7 +177,7 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - ``dt`` was taken modulo 2^32, so a symbol quiet for more than 2^32 ticks got a small ``dt`` and almost no decay. A replay row holds only tick bits 31:0, and completing it from the last tick of its symbol gave too low a tick for a replayed message after a quiet spell of 2^32 ticks or more, so the next message of the symbol decayed fully where the specification blends.
      - wrong fair value
      - The tick and the last tick are 64 bits in ``sfh_fv``, and ``dt`` is taken in two 32-bit halves. Every replayed row is completed as the tick nearest the newest whole tick issued, within ``2^31`` either side, whatever the last tick of its symbol. The interface specification (section "Decay") makes a message replayed within ``2^31`` ticks of the newest tick an operating condition and gives it as a bound on ``TS_SHIFT``. The venue's default idle steps are at most 2^22 ns, and the longer quiet spells of the top-level tests come only from the ``time_jump`` knob while no gap is open.
-     - ``make unit-fv`` (every replayed row completed from the newest whole tick, with rows exact after more than 2^32 quiet ticks), ``tick_wrap`` and ``lineb_loss`` (no replay), and the replayed cases ``dr08_walk_live``, ``multi_gap``, ``walk_then_new_gap``, ``random_skew``, ``busy_symbol_walk``, ``dr02_reverse_fill``, ``dr10_restore_in_gap``, ``replay_rate``, ``timeout_retry``, ``corruption_campaign`` and ``undo_after_scan_pop``, which pass in ``make test-top-default``. ``backpressure_replay`` and ``fifth_gap_dropped`` show no fair-value error but still fail for the reasons listed as known failures. No top-level test has a symbol quiet for more than 2^32 ticks whose next message is replayed.
+     - ``make unit-fv`` (every replayed row completed from the newest whole tick, with rows exact after more than 2^32 quiet ticks), ``tick_wrap`` and ``lineb_loss`` (no replay), and the replayed cases ``dr08_walk_live``, ``multi_gap``, ``walk_then_new_gap``, ``random_skew``, ``busy_symbol_walk``, ``dr02_reverse_fill``, ``dr10_restore_in_gap``, ``replay_rate``, ``timeout_retry``, ``corruption_campaign`` and ``undo_after_scan_pop``, which pass in ``make test-top-default``. ``backpressure_replay`` shows no fair-value error but still fails for the reason listed as a known failure. No top-level test has a symbol quiet for more than 2^32 ticks whose next message is replayed.
    * - DR-34
      - The request register always served the lowest pending gap entry, so the upper part of a split gap waited behind the retries of lower entries.
      - missed bound
@@ -197,7 +197,7 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - The pending walk of ``sfh_out`` picked, decoded and cleared over 4,096 bits in the cycle of the gate decision.
      - missed clock
      - Set, clear and group clear of the pending walk are registered and land a cycle later, with the pending bits forwarded to the pick.
-     - open: buffered timing has not been run
+     - Out of context, buffered and sized, ``sfh_out`` with the single-cycle walk met 2,560 ps by 664 ps (``make syn-units-default``, RTL of commit 56b9a1b). The registered walk has not been timed.
    * - DR-38
      - Without speculation, the scan that applies logged messages after a fill could chase ``expected`` for as long as steady traffic lasted.
      - hang
@@ -212,7 +212,7 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - With a range dropped for want of a fifth gap entry, ``fifth_gap_dropped`` saw a ``COMMIT`` record at 89, the first sequence number of the dropped range (89 to 103), and took it for a commit before ``expected`` had passed the range. The range was held in B-wait when the last of the four gaps closed, so the speculation controller saw no gap open. The test passed while its ``BWAIT`` was 150 cycles, which made the range real before the last fill. It has failed since it runs with the reset ``BWAIT`` of 470 cycles, before the arbiter changes that were suspected. Without speculation a second fault remained. With seed 37 the last gap closed at cycle 20,302 (``COMMIT`` record at 512) and the pending walk started 32 cycles later, while the scan still applied the logged messages of symbol 2, which was poisoned. The walk found the symbol not clean and dropped it. The scan ended later and made symbol 2 clean without a record, and no later record or gap started another walk, so its pending decision was never evaluated and the run ended with symbol 2 further from its last hedge than its band.
      - none (test error)
      - No design change. A ``COMMIT`` record at the first sequence number of the range commits only what lies below it, and ``gap_active`` keeps hedges off. The test now fails on a ``COMMIT`` record above the first sequence number of the range and not beyond its end, and on a message of the range recorded after the first ``COMMIT`` record beyond it. The hedge gate of ``sfh_out`` walks the pending bits again when the walks-pending status falls at the end of a scan, and in the cycle after a decision is suppressed while no scan runs and no gap is active, because a suppressed decision of the scan can reach the gate after the scan has ended.
-     - ``fifth_gap_dropped`` (passes in the default and single-line builds before the gate change; the top-level tests have not been run on the gate change in any build, so the test stays listed as a known failure without speculation)
+     - ``fifth_gap_dropped`` (passes in all three builds with the gate change)
    * - DR-41
      - An input item held in the input register, for an empty slot for a host table write, for ``out_accept`` or behind the closing walk of its own symbol, was decided with chain pointers read for the item then on the input, or read before the hold. With two speculative symbols drained at one message a cycle, a held message of symbol a was linked with b's head, so a's walk later applied b's rows. A message held while its symbol's walk ended at a new gap restored the old head, and the walk later applied an old row again.
      - data corruption
@@ -227,4 +227,4 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - The chapter stated that the decision stage compares nothing wider than 3 bits. The finish step (chain tail against the slot it carries) and the undo entry (head against the rejected frame) compare 13 bits on the pointer RAM output in the decision cycle. The closing hold would hang if its symbol compare were moved into the read-ahead stage with the present closing flags, because a held message can wait for the ``FRAME_END`` queued behind it.
      - missed clock
      - The chapter lists the three compares that stay in the decision stage. The closing hold compares the symbol in the input register with the symbols of the closing contexts, both registers, in the decision cycle. The path from the pointer RAM through the forward select and the 13-bit compare into the state flops remains in one cycle.
-     - The closing hold with its compare in the decision cycle passes ``spc_hold_during_close``, ``walk_close_latency`` and ``walk_finish_after_stall`` (default top level). Open: buffered timing has not been run, so the 13-bit compares are not shown to meet the clock
+     - The closing hold with its compare in the decision cycle passes ``spc_hold_during_close``, ``walk_close_latency`` and ``walk_finish_after_stall`` (default top level). Out of context, buffered and sized, ``sfh_spc`` meets the clock by 2.7 ps, and its worst path is the oldest-gap search into ``beyond_q``, not these compares

@@ -41,13 +41,14 @@ The test command is `make -j"$(nproc)" -O lint test elab`, which is what `.ci/ru
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the default, `SFH_NO_SPEC` and `SFH_NO_LINEB` builds, and a check that the register header matches the register map |
-| `make test` | Top-level tests of the three builds, each with its own testbench, side by side; the comparison of committed records of the `SFH_NO_SPEC` and default builds; the own testbenches of `sfh_fv` and `sfh_spc`; the reference model's self-test; the accuracy run |
+| `make test` | Top-level tests of the three builds, each with its own testbench, side by side; the comparison of committed records of the `SFH_NO_SPEC` and default builds; the own testbenches of `sfh_fv` and `sfh_spc`; the reference model's self-test; the two accuracy runs; the planted faults of the unit benches (`mutants-ci`) |
 | `make elab` | Yosys reads each build and fails on a latch, a combinational loop, an undriven or multiply driven net, or a frontend warning |
 | `make model` | The two rumur protocol models, the speculation model in two configurations (outside CI; needs the `rumur` package) |
 | `make formal` | SymbiYosys proofs of the arbiter and its request scheduler (outside CI) |
-| `make mutants`, `make mutants-ci` | Planted one-line faults (deliberate test bugs) applied to copies of the tree: all rows, or the rows of the unit benches (outside CI, see the known issues) |
+| `make mutants`, `make mutants-ci` | Planted one-line faults (deliberate test bugs) applied to copies of the tree: all rows (outside CI), or the rows of the unit benches (part of `make test`, open survivors listed in `dv/mutants/known_survivors.txt`) |
 | `make synth` | ASAP7 synthesis of the three builds, buffering and sizing by the OpenROAD resizer before placement, slow-corner setup slack per unit and the ten worst paths (outside CI) |
 | `make syn-units` | The same flow for each unit as a design of its own, in every build that changes it (outside CI) |
+| `make syn-top-default` | The block stitched from the units' buffered netlists and timed as a whole (outside CI) |
 
 A run of `.ci/run` on a clean clone of this block took 31 minutes on this 8-core machine: lint 6 minutes, the three top-level testbenches built side by side and their runs 14 minutes, the unit testbenches 6, the model self-test and the accuracy run 2, and elaboration 3.5. About 40% of the C++ objects came from the ccache of an earlier build of the same sources on this machine. A build of the three top-level testbenches with an empty cache took 15 minutes on the same machine shared with other builds. This is still above the aim of 10 minutes.
 
@@ -61,48 +62,47 @@ Each figure was measured on this repository by the make target named beside it. 
 | Replay rate under full-rate 32-byte live traffic, four symbols walked | at least 0.6 messages per cycle | 0.686 (687 `REPLAY` records over 1,001 cycles) | `make test` (`replay_rate`) |
 | Replay rate, one symbol with a chain of over 2,000 rows, full-rate live traffic | at least 0.6 messages per cycle | 0.761 (2,135 `REPLAY` records over 2,804 cycles, one chain of 2,100 rows) | `make test` (`replay_rate_one_chain`) |
 | Walk finish of a symbol present in every frame at full rate | `SYM_COMMIT` within 2n + 40 cycles of the `VERDICT` at which it caught up | 24 cycles from the `VERDICT` to the `SYM_COMMIT` (limit 116), first hedge 26 cycles later | `make test` (`busy_symbol_walk`) |
-| Latency of a frame that starts with a message held behind its symbol's closing walk, and of the frame after it | at most 48 cycles | worst 47 and 46 over two held frames | `make test` (`walk_close_latency`) |
+| Latency of a frame that starts with a message held behind its symbol's closing walk, and of the frame after it | at most 48 cycles | worst 47 over two held frames and the frames after them | `make test` (`walk_close_latency`) |
 | Walk finish with the record stream stalled at random | `SYM_COMMIT` within 2n + 40 counted cycles of the catching-up `VERDICT`, stalls and 40 cycles after each not counted | 10 walks, worst margin 80 cycles | `make test` (`walk_finish_after_stall`) |
-| Untouched symbols resume after the last fill | within 16 cycles | 2 cycles from the last fill record to the `COMMIT` record, 12 to the first hedge (measured at the ports, see `doc/verification.rst`) | `make test` (`fill_commit_latency`) |
-| Pending hedge after a fill, full-rate live traffic on other symbols | within the bound of the pending walk (4,224 cycles) | 17 cycles after the `COMMIT` record | `make test` (`pending_hedge_load`) |
+| Untouched symbols resume after the last fill | within 16 cycles | 2 cycles from the last fill record to the `COMMIT` record, 10 to the first hedge (measured at the ports, see `doc/verification.rst`) | `make test` (`fill_commit_latency`) |
+| Pending hedge after a fill, full-rate live traffic on other symbols | within the bound of the pending walk (4,224 cycles) | 15 cycles after the `COMMIT` record | `make test` (`pending_hedge_load`) |
 | Hedge suppression per gap, 1% independent loss per line, line B lagging | at most lag + 32 cycles | worst 366 at lag 338 (limit 370); 129, 279 and 419 at lags 100, 250 and 390 | `make test` (`lineb_loss`, `lineb_lag_sweep`) |
 | Gap closed or declared lost after its first request | within timeout x (retries + 1) + 64 cycles | worst margin 26 cycles under the limit of 6,064; in a split gap the silent lower part is declared lost after 8,044 cycles and the upper part closes after 2,356 (limit 8,064) | `make test` (`timeout_retry`, `split_gap_lower_silent`) |
 | B-wait hold of the largest `BWAIT` with minimum-size frames on line A at line rate, line B idle | no frame dropped for FIFO overflow | `BWAIT` 1,024, request 1,042 cycles after the frame that revealed the gap, 76 line A frames held, `FIFO_OVF` 0 | `make test` (`bwait_hold_min_frames`) |
-| Fair value against a double-precision model, 10^6 updates per symbol, 32 symbols, two time constants | within 2^-8 price units | worst 2.7e-4 price units (C model; the RTL equals the C model bit for bit in `unit-fv`) | `make accuracy` |
-| Gap protocol model | no error, under 5 minutes | 1,594,391 states, 35 s | `make model` |
-| Speculation pipeline model with the walk chase, two configurations | no error, under 5 minutes each | 212,019 states in 8 s and 4,698,282 states in 184 s (on a loaded machine) | `make model` |
+| Fair value against a double-precision model, 10^6 updates per symbol, 32 symbols, two time constants | within 2^-8 price units | worst 5.1e-4 price units with the venue's ordinary idle steps, 2.7e-4 with idle steps of up to 2^33 ns (C model; the RTL equals the C model bit for bit in `unit-fv`) | `make accuracy` (`accuracy`, `accuracy_long_idle`) |
+| Decay after a quiet spell, one symbol quiet for more than 2^32 ticks next to one quiet for just under 2^30 | full decay from 2^30 ticks on, as the model | symbols quiet for 4,296,015,876 and 1,071,644,675 ticks, records equal to the model | `make test` (`tick_wrap`) |
+| Gap protocol model | no error, under 5 minutes | 1,594,391 states, 35 s on a quiet machine, 255 s at a load average of 15 to 30 | `make model` |
+| Speculation pipeline model with the walk chase and the read-ahead check, two configurations | no error, under 5 minutes each | 234,827 states in 10 s and 5,045,618 states in 145 s (loaded machine) | `make model` |
 | Arbiter ordering, nothing lost, nothing duplicated | proved at small sizes | bounded proofs at depths 20, 17 and 18 pass (the last two run directly with a guard of 1,500 s, see `doc/formal.rst`) | `make formal` |
 | Request wait of every gap entry | bounded whatever the other entries do | proved by k-induction at timeout 1 to 7 and 0 to 3 retries | `make formal` (`sched`) |
-| Setup slack after buffering and sizing, units out of context at the slow corner (RTL of commit 56b9a1b) | at least 0 ps at 2,560 ps | `sfh_ing` +580, `sfh_arb` +537, `sfh_sym` +854, `sfh_msx` +599, `sfh_fv` +772, `sfh_out` +664 ps; `sfh_spc` did not finish | `make syn-units-default` |
+| Setup slack after buffering and sizing, units out of context at the slow corner | at least 0 ps at 2,560 ps | `sfh_ing` +580, `sfh_arb` +537, `sfh_sym` +854, `sfh_msx` +599, `sfh_fv` +772, `sfh_out` +664 ps (RTL of commit 56b9a1b); recovery `sfh_ing` +356, `sfh_spc` with the read-ahead stage +2.7 ps (RTL of commit 752d4bb); the single-cycle `sfh_spc` it replaced -290.5 ps with 941 failing endpoints after buffering | `make syn-units-default` |
+| Setup slack of the default block stitched from the units' buffered netlists, before block-level buffering | at least 0 ps at 2,560 ps | -1,542 ps, 2,278 failing endpoints, all behind nets between units that no unit run buffers (worst `fvi_sym` from `sfh_spc` to 323 loads in `sfh_fv`); 907,872 cells, 320,705 um2, 609 macros | `make syn-top-default` |
 
-Not measured: buffered timing of `sfh_spc` and of the whole block of any build, synthesis of the `SFH_NO_LINEB` and `SFH_NO_SPEC` builds, layout, coverage, and the netlist test from X.
+Not measured: the whole block after block-level buffering, synthesis of the `SFH_NO_SPEC` build, layout, coverage, and the netlist test from X. The `SFH_NO_LINEB` build changes only `sfh_top`, so its units are those of the default build.
 
 ## Known issues
 
-Each line names what does not work or was not done, and why. Tests listed in `dv/tests/known_failures.txt` stay in the suite and do not fail CI.
+Each line names what does not work or was not done, and why. Tests listed in `dv/tests/known_failures.txt` stay in the suite and do not fail CI, and mutant rows listed in `dv/mutants/known_survivors.txt` are open survivors.
 
-- `fifth_gap_dropped` fails in the `SFH_NO_SPEC` build (DR-40): a hedge of symbol 2 is missing at the end of the run, although the committed records equal those of the default build, where the test passes. The cause is not found.
-- Buffered timing was attempted twice and is incomplete. Six units (`sfh_ing`, `sfh_arb`, `sfh_sym`, `sfh_msx`, `sfh_fv`, `sfh_out`) were synthesized out of context, buffered and sized, and meet the clock with 537 ps or more of slack (`make syn-units-default`, see `doc/synthesis.rst`). `sfh_spc` has no buffered figure, because its synthesis had not finished when the runs were stopped, and the whole block (`make synth`) did not finish in either attempt on a machine shared with other builds. Paths between units are checked only against the port budgets, and the `SFH_NO_LINEB` and `SFH_NO_SPEC` builds were not synthesized.
-- The decision stage of `sfh_spc` still reads the 4,096-way state multiplexer and the pointer RAM, makes 64-bit sequence compares and writes back in one cycle (DR-31), which is not expected to meet the clock. A read-ahead design with narrow compares against registered offsets has RTL that lints in all three builds and passed 36 default top-level tests before it was split into files, but its unit tests and the `SFH_NO_SPEC` build have not run on it, so it is not in this block.
-- `sfh_spc.v` (1,210 lines) and `sfh_spc_replay.v` (806 lines) are over the 600-line guide.
-- A symbol quiet for more than 2^32 ticks gets a small `dt` and almost no decay, because `dt` is taken modulo 2^32 (DR-33). A fix with 64-bit ticks passes the top-level tests outside this block, but with it `make accuracy` fails: the specification gives a decay factor of zero once `dt` reaches 2^30 ticks, while the accuracy run's double-precision reference computes exp(-dt/tau), and at tau = 10^8 ns the two differ by up to 9.93 price units against the 2^-8 limit. The rule and the accuracy requirement must be reconciled first, so the fix is not in this block.
-- `pready` is high while the block is in reset, so an APB write in reset completes on the bus and is lost (DR-36). The fix passes `apb_in_reset` outside this block, but it is held back with the 64-bit tick change above.
-- The pending walk of `sfh_out` picks, decodes and clears over 4,096 bits in one cycle (DR-37), which is expected to fail the clock once buffered.
+- `backpressure_replay` fails in the default and single-line builds: the test requires a `CORRECTION` record, and its run produces none. A bad frame may end before any of its messages is sent, so whether the stalls of the stimulus ever let a message of a bad frame out is not found. Backpressure on the record and hedge streams during replay therefore has no passing test.
+- `spc_dr41_closing_gap` (speculation unit testbench) fails its reach check at seed 15 and at the three seeds after it: no live message that waited behind a closing walk is linked after that walk ended at a new gap, so that case of DR-41 has no passing test. Every data check of the run passes, and the cause is not found.
+- Timing closure is incomplete after two attempts. Every unit meets the clock out of context after buffering and sizing, `sfh_spc` by only 2.7 ps on a path from the gap mirror through the four-way oldest-gap search and a 64-bit compare into `beyond_q`, which is expected to fail once wires are added (one compare per gap, ORed, would remove the search). The block stitched from the unit netlists fails by 1,542 ps before block-level buffering, because nets between units are buffered by neither unit's run, and the worst, `fvi_sym`, drives 323 loads in `sfh_fv`. The `SFH_NO_SPEC` build was not synthesized, and no layout was made (see `doc/synthesis.rst`).
+- `sfh_spc_decide.v` is 604 lines, at the 600-line guide.
 - While a caught-up walk closes, the held message of its symbol blocks every item behind it, so a B-wait fill behind it can stretch suppression past the lag plus 32 cycles (DR-26). No test measures suppression behind a held item. The latency of the frame that starts with the held message and of the frame behind it is measured by `walk_close_latency`, which passes, at 20 to 40 messages per frame only.
-- `spc_hold_during_close` (DR-42) makes the walk of the leading symbol reach the end of its rows below a real gap while post-gap frames append rows of it, and checks the flip at the gap. Whether the walk starts to close at a post-gap frame's end cannot be seen at the ports, so that part of the case is not shown to occur.
-- A snapshot as of 2^64 - 1 is not tested (DR-43). Its `N + 1` wraps in 64 bits, the specification does not say whether the third late rule then rejects it, and the reference model treats it as late.
+- `spc_hold_during_close` (DR-41) makes the walk of the leading symbol reach the end of its rows below a real gap while post-gap frames append rows of it, and checks the flip at the gap. Whether the walk starts to close at a post-gap frame's end cannot be seen at the ports, so that part of the case is not shown to occur.
+- A snapshot as of 2^64 - 1 is not tested (DR-42). Its `N + 1` wraps in 64 bits, the specification does not say whether the third late rule then rejects it, and the reference model treats it as late.
 - A snapshot that moves the scan pointer back while a walk is closing restarts the walk and drops its hold, so the walk-finish bound can be missed (DR-29, found by the speculation model).
 - A frame dispatched just after a restore as of `N` near `C - 8,191` can overwrite replay rows that the rescan still needs, because the arbiter checks the window before the restore reaches `sfh_spc` (DR-30, found by a design review; no test).
 - The specification says that a walking symbol hit by the window limit becomes stale, while the arbiter drops the frame and recovers its range as a gap (DR-28).
 - The retry of the upper part of a split gap is bounded from the split rather than from its parent's last accepted request, so its wait can add to its parent's. The gap life limit still applies.
-- Without speculation, a poisoned symbol that becomes clean at the scan end produces no record, so its pending hedge decision waits for the next `COMMIT`, `SYM_COMMIT` or `RESTORE` record or the next walk of pending bits.
-- The `progress` bounded proof of the arbiter had not finished at depth 40 after 1,500 s (no failure through step 33), so `make formal` fails on it, and the `lost` and `dup` proofs exceed the 540 s guard of `make formal` on a loaded machine.
-- Mutants: `make mutants-ci` (the rows of the unit benches) is not in CI. On the RTL of this block m10, m27 are killed and m28 is waived, while m09, m13 and m25 survive with their missing tests named in `doc/mutants.rst`, and m11 has no result because its run passed the wall-clock limit. The target took 57 minutes on a loaded machine. The top-level rows were last run on commit f3e2b4f, where 10 survived, and none is proved equivalent.
-- A run of `.ci/run` takes about 31 minutes against the 10-minute aim. The top-level testbench now runs each test in its own process, so no generated function holds every test, but the three testbenches and the unit testbench of `sfh_spc` still compile for several minutes each, lint takes 6 minutes and elaboration 3.5.
+- A replayed message is completed to a 64-bit tick from the newest whole tick, so it must be replayed within 2^31 ticks of that tick (an operating condition of the interface specification, section "Decay"). No top-level test has a symbol quiet for more than 2^32 ticks whose next message is replayed; `unit-fv` covers that case.
+- The `progress` bounded proof of the arbiter had not finished at depth 40 after 1,500 s (no failure through step 33), so `make formal` fails on it, and the `lost` and `dup` proofs exceed the 540 s guard of `make formal` on a loaded machine. The request wait of every gap entry is proved by k-induction instead (`sched`).
+- Mutants: the unit-bench rows run in `make test`. m10 and m27 are killed, m28 is waived, and m13 is an open survivor (its changed reset value is not read before the register is loaded again, which `eqy` could not prove). The rows of the speculation controller were last run on the RTL before the tick port moved their lines (see `doc/mutants.rst`). The top-level rows were last run on commit f3e2b4f, where 10 survived and 7 did not run, and none is proved equivalent.
+- The speculation protocol model's earlier `CLOSE_MAX` results were measured before the read-ahead stage was added and were not run again.
 - B-wait expiry and the closing of a held gap are acted on between frames only, so B-wait can end up to one frame late.
 - A frame that triggers the window limit is dropped and its range requested again, rather than delivered once it fits.
 - The splitter's path that closes a cut-through frame cut short at its `FRAME_END` is not reached by any test, because the arbiter reads every word a bad frame has written.
 - A cut-through frame whose messages are all no-ops does not mark itself active in `sfh_spc`, which has no effect on records today but is not covered by a test.
-- Not yet tested: a latency histogram after a B-wait hold (DR-11), loading all 4,096 random locators under traffic (DR-16), the corruption campaign on all three inputs, an access on every port in the first cycle after reset, and backpressure on the record and hedge streams during replay. Tests for these exist on a branch but have not run against the RTL.
+- A latency histogram after a B-wait hold (DR-11) is not measured.
 - Coverage is not collected.
-- `s_r_tuser` keeps a literal width of 2 bits, and internal wires of `sfh_top` outside the arbiter (such as `cfg_hdr_len`) keep literal widths.
+- `sfh_ing` sizes some group-filter buses from expressions of `SFH_NUM_GROUPS` rather than named widths, and the formal harness ports keep literal widths.
