@@ -798,6 +798,11 @@ The worst path from each instance into each other one after the block repair is 
 
 The synchronized reset from ``u_rst_sync`` reaches all nine units and has no timed path, because recovery and removal are not checked. The worst path between units, from ``walk_low_q`` of ``u_spc/u_mirror`` to ``spc_base_q`` of ``u_arb/u_seq``, has 537.0 ps of slack at 49 cells. The path from ``u_spc`` into ``u_fv`` through ``fvi_sym`` now has 1,708.1 ps of slack at 21 cells.
 
+Without line B
+~~~~~~~~~~~~~~
+
+``make syn-top-no_lineb`` stitches the same unit netlists, without ``u_ing_b``, under ``sfh_top`` of commit 752d4bb built with ``SFH_NO_LINEB``. As stitched, before the block repair, it holds 883,768 cells, 311,780.4 um2 and 587 macros. It fails the target by 1,542.1 ps (total negative slack -409,225.8 ps) at 2,278 endpoints, with 47,681 maximum slew and 8 capacitance violations, through the same nets between units as the ``default`` block (see `Before the block repair`_). Its block repair had not finished when this was written. Its figures after the repair will appear in ``build/syn/top/no_lineb/summary.txt``.
+
 Before the block repair
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -960,7 +965,7 @@ Floorplan, placement, routing, hold timing after clock tree synthesis and the fa
 
 The single-cycle ``sfh_spc`` of commit 56b9a1b has no figure after ``repair_timing`` (see `Speculation controller`_).
 
-``make syn-top-no_lineb`` and ``make syn-top-no_spec`` have no figures yet. They were started one after the other once the ``default`` block had finished, because a block run takes about 23 minutes and 6.2 GB and only one may run on the host at a time. Their figures will appear in ``build/syn/top/BUILD/summary.txt``.
+``make syn-top-no_lineb`` has figures only before its block repair (see `Without line B`_), and ``make syn-top-no_spec`` has none yet. They were started one after the other once the ``default`` block had finished, because a block run takes about 23 minutes and 6.2 GB and only one may run on the host at a time. Their figures will appear in ``build/syn/top/BUILD/summary.txt``.
 
 ``make syn-units-no_lineb`` has no unit to run (see `Out-of-context units`_), so the ``default`` figures of every unit stand for it.
 
