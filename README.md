@@ -76,9 +76,10 @@ Each figure was measured on this repository by the make target named beside it. 
 | Arbiter ordering, nothing lost, nothing duplicated | proved at small sizes | bounded proofs at depths 20, 17 and 18 pass (the last two run directly with a guard of 1,500 s, see `doc/formal.rst`) | `make formal` |
 | Request wait of every gap entry | bounded whatever the other entries do | proved by k-induction at timeout 1 to 7 and 0 to 3 retries | `make formal` (`sched`) |
 | Setup slack after buffering and sizing, units out of context at the slow corner | at least 0 ps at 2,560 ps | `sfh_ing` +580, `sfh_arb` +537, `sfh_sym` +854, `sfh_msx` +599, `sfh_fv` +772, `sfh_out` +664 ps (RTL of commit 56b9a1b); recovery `sfh_ing` +356, `sfh_spc` with the read-ahead stage +2.7 ps (RTL of commit 752d4bb); the single-cycle `sfh_spc` it replaced -290.5 ps with 941 failing endpoints after buffering | `make syn-units-default` |
-| Setup slack of the default block stitched from the units' buffered netlists, before block-level buffering | at least 0 ps at 2,560 ps | -1,542 ps, 2,278 failing endpoints, all behind nets between units that no unit run buffers (worst `fvi_sym` from `sfh_spc` to 323 loads in `sfh_fv`); 907,872 cells, 320,705 um2, 609 macros | `make syn-top-default` |
+| Setup slack of the default block stitched from the units' buffered netlists, then buffered and sized as a whole, slow corner, no wire delay | at least 0 ps at 2,560 ps | +0.3 ps, no failing endpoint, no slew or capacitance violation; 946,632 cells, 322,844 um2, 609 macros; worst path inside `sfh_spc` (oldest-gap search into `beyond_q`), worst between units +537 ps (`sfh_spc` to `sfh_arb`). Before the block-level buffering -1,542 ps, from nets between units that no unit run buffers | `make syn-top-default` |
+| Setup slack of `sfh_spc` in the `SFH_NO_SPEC` build, out of context after buffering and sizing (RTL of commit 752d4bb) | at least 0 ps at 2,560 ps | +0.3 ps; 285,131 cells, 78,574 um2, 33 macros | `make syn-units-no_spec` |
 
-Not measured: the whole block after block-level buffering, synthesis of the `SFH_NO_SPEC` build, layout, coverage, and the netlist test from X. The `SFH_NO_LINEB` build changes only `sfh_top`, so its units are those of the default build.
+Not measured: the stitched `SFH_NO_SPEC` and `SFH_NO_LINEB` blocks after block-level buffering (the single-line block fails by the same 1,542 ps before it, from the same nets), layout with wires, coverage, and the netlist test from X. The `SFH_NO_LINEB` build changes only `sfh_top`, so its units are those of the default build.
 
 ## Known issues
 
@@ -86,7 +87,7 @@ Each line names what does not work or was not done, and why. Tests listed in `dv
 
 - `backpressure_replay` fails in the default and single-line builds: the test requires a `CORRECTION` record, and its run produces none. A bad frame may end before any of its messages is sent, so whether the stalls of the stimulus ever let a message of a bad frame out is not found. Backpressure on the record and hedge streams during replay therefore has no passing test.
 - `spc_dr41_closing_gap` (speculation unit testbench) fails its reach check at seed 15 and at the three seeds after it: no live message that waited behind a closing walk is linked after that walk ended at a new gap, so that case of DR-41 has no passing test. Every data check of the run passes, and the cause is not found.
-- Timing closure is incomplete after two attempts. Every unit meets the clock out of context after buffering and sizing, `sfh_spc` by only 2.7 ps on a path from the gap mirror through the four-way oldest-gap search and a 64-bit compare into `beyond_q`, which is expected to fail once wires are added (one compare per gap, ORed, would remove the search). The block stitched from the unit netlists fails by 1,542 ps before block-level buffering, because nets between units are buffered by neither unit's run, and the worst, `fvi_sym`, drives 323 loads in `sfh_fv`. The `SFH_NO_SPEC` build was not synthesized, and no layout was made (see `doc/synthesis.rst`).
+- Timing margin is thin. The default block meets the clock by 0.3 ps after block-level buffering and sizing, and `sfh_spc` alone by 2.7 ps (0.3 ps in the `SFH_NO_SPEC` build), all on one path from the gap mirror through the four-way oldest-gap search and a 64-bit compare into `beyond_q`. These figures carry no wire delay, so the path is expected to fail after placement. One compare per open gap, ORed, would remove the chained search. The stitched `SFH_NO_SPEC` and `SFH_NO_LINEB` blocks were not timed after block-level buffering, and no layout was made (see `doc/synthesis.rst`).
 - `sfh_spc_decide.v` is 604 lines, at the 600-line guide.
 - While a caught-up walk closes, the held message of its symbol blocks every item behind it, so a B-wait fill behind it can stretch suppression past the lag plus 32 cycles (DR-26). No test measures suppression behind a held item. The latency of the frame that starts with the held message and of the frame behind it is measured by `walk_close_latency`, which passes, at 20 to 40 messages per frame only.
 - `spc_hold_during_close` (DR-41) makes the walk of the leading symbol reach the end of its rows below a real gap while post-gap frames append rows of it, and checks the flip at the gap. Whether the walk starts to close at a post-gap frame's end cannot be seen at the ports, so that part of the case is not shown to occur.
