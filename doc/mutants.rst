@@ -115,7 +115,9 @@ The wall-clock limit is 900 s for a top-level test and 300 s for a unit test. Th
 Make targets
 ------------
 
-``make mutants-ci`` runs every row whose test is on a unit bench (``fv/`` or ``spc/``) and is part of ``make test``. It builds the unmutated ``unit-fv`` and ``unit-spc`` benches and one bench per row, two rows at a time with two compile jobs each (``MUTANTS_CI_JOBS``, ``MUTANTS_CI_BUILD_JOBS``), under ``build/mutants_ci``. It fails when a row does not run, when a row survives that is neither waived nor listed in ``dv/mutants/known_survivors.txt``, and when a listed row is killed. A killed row that survives after a change of the RTL or of its test therefore fails ``make test``, and a listed row that a new test kills must leave the list, so that it stays killed from then on.
+``make mutants-ci`` runs every row whose test is on a unit bench (``fv/`` or ``spc/``). It builds the unmutated ``unit-fv`` and ``unit-spc`` benches and one bench per row, two rows at a time with two compile jobs each (``MUTANTS_CI_JOBS``, ``MUTANTS_CI_BUILD_JOBS``), under ``build/mutants_ci``. It fails when a row does not run, when a row survives that is neither waived nor listed in ``dv/mutants/known_survivors.txt``, and when a listed row is killed. A killed row that survives after a change of the RTL or of its test therefore fails the target, and a listed row that a new test kills must leave the list, so that it stays killed from then on.
+
+``make mutants-ci`` is not part of ``make test``. With the ordinary optimisation and a shared ``ccache`` a ``unit-spc`` mutant still compiles for about 20 minutes on this 8-core machine while other builds run, two rows at a time, so the seven rows would more than double the time of ``.ci/run``.
 
 ``dv/mutants/known_survivors.txt`` holds the open survivors, one a line, with the row name and a one-line reason. A row stays on it until a test kills the row or ``eqy`` proves it equivalent. The bench of a survivor is kept under ``build/mutants_ci/<id>/tree/build`` so that other tests can be tried on it.
 

@@ -41,16 +41,16 @@ The test command is `make -j"$(nproc)" -O lint test elab`, which is what `.ci/ru
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the default, `SFH_NO_SPEC` and `SFH_NO_LINEB` builds, and a check that the register header matches the register map |
-| `make test` | Top-level tests of the three builds, each with its own testbench, side by side; the comparison of committed records of the `SFH_NO_SPEC` and default builds; the own testbenches of `sfh_fv` and `sfh_spc`; the reference model's self-test; the two accuracy runs; the planted faults of the unit benches (`mutants-ci`) |
+| `make test` | Top-level tests of the three builds, each with its own testbench, side by side; the comparison of committed records of the `SFH_NO_SPEC` and default builds; the own testbenches of `sfh_fv` and `sfh_spc`; the reference model's self-test; the two accuracy runs |
 | `make elab` | Yosys reads each build and fails on a latch, a combinational loop, an undriven or multiply driven net, or a frontend warning |
 | `make model` | The two rumur protocol models, the speculation model in two configurations (outside CI; needs the `rumur` package) |
 | `make formal` | SymbiYosys proofs of the arbiter and its request scheduler (outside CI) |
-| `make mutants`, `make mutants-ci` | Planted one-line faults (deliberate test bugs) applied to copies of the tree: all rows (outside CI), or the rows of the unit benches (part of `make test`, open survivors listed in `dv/mutants/known_survivors.txt`) |
+| `make mutants`, `make mutants-ci` | Planted one-line faults (deliberate test bugs) applied to copies of the tree: all rows (outside CI), or the rows of the unit benches, open survivors listed in `dv/mutants/known_survivors.txt` (both outside CI, see the known issues) |
 | `make synth` | ASAP7 synthesis of the three builds, buffering and sizing by the OpenROAD resizer before placement, slow-corner setup slack per unit and the ten worst paths (outside CI) |
 | `make syn-units` | The same flow for each unit as a design of its own, in every build that changes it (outside CI) |
 | `make syn-top-default` | The block stitched from the units' buffered netlists and timed as a whole (outside CI) |
 
-A run of `.ci/run` on a clean clone of this block took 31 minutes on this 8-core machine: lint 6 minutes, the three top-level testbenches built side by side and their runs 14 minutes, the unit testbenches 6, the model self-test and the accuracy run 2, and elaboration 3.5. About 40% of the C++ objects came from the ccache of an earlier build of the same sources on this machine. A build of the three top-level testbenches with an empty cache took 15 minutes on the same machine shared with other builds. This is still above the aim of 10 minutes.
+A run of `.ci/run` on a clean clone of this block's RTL and tests, which also ran the unit-bench mutants in the same make while a block synthesis shared the machine, reached the end of its top-level tests after 40 minutes. Lint, elaboration, the unit tests and the accuracy runs had ended by then, because they run beside the testbench builds, and the three top-level testbenches took 26 to 31 minutes to build with the sources' objects not yet in the cache. This is above the aim of 10 minutes.
 
 ## Measured results
 
@@ -98,7 +98,8 @@ Each line names what does not work or was not done, and why. Tests listed in `dv
 - The retry of the upper part of a split gap is bounded from the split rather than from its parent's last accepted request, so its wait can add to its parent's. The gap life limit still applies.
 - A replayed message is completed to a 64-bit tick from the newest whole tick, so it must be replayed within 2^31 ticks of that tick (an operating condition of the interface specification, section "Decay"). No top-level test has a symbol quiet for more than 2^32 ticks whose next message is replayed; `unit-fv` covers that case.
 - The `progress` bounded proof of the arbiter had not finished at depth 40 after 1,500 s (no failure through step 33), so `make formal` fails on it, and the `lost` and `dup` proofs exceed the 540 s guard of `make formal` on a loaded machine. The request wait of every gap entry is proved by k-induction instead (`sched`).
-- Mutants: the unit-bench rows run in `make test`. m10 and m27 are killed, m28 is waived, and m13 is an open survivor (its changed reset value is not read before the register is loaded again, which `eqy` could not prove). The rows of the speculation controller were last run on the RTL before the tick port moved their lines (see `doc/mutants.rst`). The top-level rows were last run on commit f3e2b4f, where 10 survived and 7 did not run, and none is proved equivalent.
+- Mutants are not in CI. `make mutants-ci` (the rows of the unit benches) builds one `unit-spc` bench per row, about 20 minutes each on this machine under load, two rows at a time, which would more than double the time of `.ci/run`. On the split speculation controller before the 64-bit tick change (commit 79060f6), m10 and m27 were killed and m28 is waived, and m13 is an open survivor (its changed reset value is not read before the register is loaded again, which `eqy` could not prove). m09, m11 and m25 have no result on the split controller, and no row has been run on the RTL of this block (see `doc/mutants.rst`). The top-level rows were last run on commit f3e2b4f, where 10 survived and 7 did not run, and none is proved equivalent.
+- A run of `.ci/run` takes about 40 minutes against the 10-minute aim, after two attempts to shorten it (each top-level test in its own process, then one make sharing every core among lint, builds, tests and elaboration). Most of it is the C++ compile of the three top-level testbenches, 26 to 31 minutes with a cold cache.
 - The speculation protocol model's earlier `CLOSE_MAX` results were measured before the read-ahead stage was added and were not run again.
 - B-wait expiry and the closing of a held gap are acted on between frames only, so B-wait can end up to one frame late.
 - A frame that triggers the window limit is dropped and its range requested again, rather than delivered once it fits.
