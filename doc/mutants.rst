@@ -158,6 +158,8 @@ The ``fv`` rows were run on the RTL of commit 79060f6 with the runner of commit 
 
 The ``spc`` rows were run on the same RTL with the runner of commit b668bfe, through ``dv/mutants/run.sh -c -j 2 -b spc all``. The unmutated ``unit-spc`` bench, built with the ordinary optimisation, passed ``gap_in_order:2`` (840 records, 8 walks) in 15 s, ``random_a:101`` (9,009 records, 61 walks) in 33 s and ``walk_live:4`` (4,144 records, 6 walks) in 22 s. Its build took 12.8 minutes with 47 of its objects already in ``ccache``. m10 was killed by ``random_a:101`` at cycle 13,977, with a ``SYM_COMMIT`` of symbol 233 at sequence number 1,930 and no ``REPLAY`` record since the symbol's last walk, as before the split. The run was stopped while m09 and m11 were building, so m09, m11, m13 and m25 have no result on the split controller yet. The first complete run of ``make mutants-ci`` gives them.
 
+On the RTL of commit 7c9efc4 (the split controller with 64-bit ticks), a run of ``make mutants-ci`` killed m27 (``unit_fv_random`` at cycle 4,171), found m28 surviving as waived, and found m13 and m25 surviving: m25 passes ``random_a:101`` with 8,279 records and 35 walks instead of 9,009 and 61. m09, m10 and m11 did not run there, because the tick port had moved their lines by six, and the table now points at the moved lines. m25 is listed as an open survivor beside m13.
+
 The ``spc`` results in the table below were obtained before the split.
 
 The rows of the unit benches were run on the RTL of commit cc993a7 with the benches and runner of commit 958b915, on a build machine shared with other jobs (a load average near 30 on 8 cores, with all memory in use). ``make mutants-ci MUTANTS_CI_JOBS=2 MUTANTS_CI_BUILD_JOBS=2`` ran the unmutated benches and every row. On the unmutated tree it passed ``fv/random:101``, ``spc/gap_in_order:2`` and ``spc/walk_live:4``, and reported ``spc/random_a:101`` as not run at the wall-clock limit of 300 s, so that m10, m13 and m25 were not run by the target. These three rows were then run from the same tree with ``dv/mutants/run.sh m10 m13 m25`` and ``MUTANT_UNIT_LIMIT=900``, after the unmutated bench had passed ``random_a:101`` with the same binary in 892 s.

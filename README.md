@@ -98,7 +98,7 @@ Each line names what does not work or was not done, and why. Tests listed in `dv
 - The retry of the upper part of a split gap is bounded from the split rather than from its parent's last accepted request, so its wait can add to its parent's. The gap life limit still applies.
 - A replayed message is completed to a 64-bit tick from the newest whole tick, so it must be replayed within 2^31 ticks of that tick (an operating condition of the interface specification, section "Decay"). No top-level test has a symbol quiet for more than 2^32 ticks whose next message is replayed; `unit-fv` covers that case.
 - The `progress` bounded proof of the arbiter had not finished at depth 40 after 1,500 s (no failure through step 33), so `make formal` fails on it, and the `lost` and `dup` proofs exceed the 540 s guard of `make formal` on a loaded machine. The request wait of every gap entry is proved by k-induction instead (`sched`).
-- Mutants are not in CI. `make mutants-ci` (the rows of the unit benches) builds one `unit-spc` bench per row, about 20 minutes each on this machine under load, two rows at a time, which would more than double the time of `.ci/run`. On the split speculation controller before the 64-bit tick change (commit 79060f6), m10 and m27 were killed and m28 is waived, and m13 is an open survivor (its changed reset value is not read before the register is loaded again, which `eqy` could not prove). m09, m11 and m25 have no result on the split controller, and no row has been run on the RTL of this block (see `doc/mutants.rst`). The top-level rows were last run on commit f3e2b4f, where 10 survived and 7 did not run, and none is proved equivalent.
+- Mutants are not in CI. `make mutants-ci` (the rows of the unit benches) builds one `unit-spc` bench per row, about 20 minutes each on this machine under load, two rows at a time, which would more than double the time of `.ci/run`. On the RTL of this block m27 is killed, m28 is waived, and m13 and m25 are open survivors (m13 changes a reset value that is not read before the register is loaded again, which `eqy` could not prove; m25 changes which symbols walk while every final value stays right). m10 was killed on the split controller before the 64-bit tick change moved its line, and m09, m10 and m11 have no result on this RTL (see `doc/mutants.rst`). The top-level rows were last run on commit f3e2b4f, where 10 survived and 7 did not run, and none is proved equivalent.
 - A run of `.ci/run` takes about 40 minutes against the 10-minute aim, after two attempts to shorten it (each top-level test in its own process, then one make sharing every core among lint, builds, tests and elaboration). Most of it is the C++ compile of the three top-level testbenches, 26 to 31 minutes with a cold cache.
 - The speculation protocol model's earlier `CLOSE_MAX` results were measured before the read-ahead stage was added and were not run again.
 - B-wait expiry and the closing of a held gap are acted on between frames only, so B-wait can end up to one frame late.
