@@ -1,8 +1,8 @@
 module sfh_arb_fml_progress #(
-    parameter int SEQ_BITS      = 3,
-    parameter int READY_WITHIN  = 2,
-    parameter int ACCEPT_WITHIN = 2,
-    parameter int FILL_HOLD     = 8
+    parameter int SEQ_BITS     = 3,
+    parameter int SESSIONS     = 2,
+    parameter int READY_WITHIN = 2,
+    parameter int FREEZE_MAX   = 8
 ) (
     input logic                 clk,
     input logic [SEQ_BITS+16:0] a_free,
@@ -19,21 +19,15 @@ module sfh_arb_fml_progress #(
   `include "sfh_params.vh"
 
   logic rst_n;
-  logic [23:0] cfg_req_timeout;
-  logic [3:0] cfg_retry_limit;
-  logic [7:0] gap_state;
   logic req_accept;
   logic [3:0] offered;
-  logic split_any;
-  logic [1:0] split_parent;
-  logic [1:0] split_child;
 
   sfh_arb_fml_env #(
       .SEQ_BITS     (SEQ_BITS),
       .SEQ_LIMIT    (1 << SEQ_BITS),
-      .SESSIONS     (1),
+      .SESSIONS     (SESSIONS),
       .READY_WITHIN (READY_WITHIN),
-      .ACCEPT_WITHIN(ACCEPT_WITHIN)
+      .ACCEPT_WITHIN(0)
   ) u_env (
       .clk             (clk),
       .a_free          (a_free),
@@ -47,8 +41,8 @@ module sfh_arb_fml_progress #(
       .cfg_retry_free  (cfg_retry_free),
       .rst_n           (rst_n),
       .cfg_bwait       (),
-      .cfg_req_timeout (cfg_req_timeout),
-      .cfg_retry_limit (cfg_retry_limit),
+      .cfg_req_timeout (),
+      .cfg_retry_limit (),
       .frm_valid       (),
       .frm_marker      (),
       .frm_first       (),
@@ -68,7 +62,7 @@ module sfh_arb_fml_progress #(
       .frame_end       (),
       .frame_end_good  (),
       .ctx_cut         (),
-      .gap_state       (gap_state),
+      .gap_state       (),
       .gap_first       (),
       .gap_end         (),
       .gap_expire      (),
@@ -80,84 +74,97 @@ module sfh_arb_fml_progress #(
       .report_count    (),
       .req_accept      (req_accept),
       .offered         (offered),
-      .split_any       (split_any),
-      .split_parent    (split_parent),
-      .split_child     (split_child)
+      .split_any       (),
+      .split_parent    (),
+      .split_child     ()
   );
 
-  // cycles since the first accepted request of the gap, and since the latest one
-  logic [SFH_NUM_GAPS-1:0] run_q;
-  logic [SFH_NUM_GAPS-1:0][7:0] age_q;
-  logic [SFH_NUM_GAPS-1:0][7:0] attempt_q;
+  // scheduler inputs as the gap table drives them
+  wire [SFH_NUM_GAPS-1:0] is_real = u_env.u_arb.u_gaps.u_req.is_real;
+  wire [SFH_NUM_GAPS-1:0] is_held = u_env.u_arb.u_gaps.is_held;
+  wire [SFH_NUM_GAPS-1:0] is_free = u_env.u_arb.u_gaps.is_free;
+  wire [SFH_NUM_GAPS-1:0] alloc = u_env.u_arb.u_gaps.u_req.alloc;
+  wire [SFH_NUM_GAPS-1:0] start = u_env.u_arb.u_gaps.u_req.start;
+  wire [SFH_NUM_GAPS-1:0] stop = u_env.u_arb.u_gaps.u_req.stop;
+  wire [SFH_NUM_GAPS-1:0] give_up = u_env.u_arb.u_gaps.u_req.give_up;
+  wire [SFH_NUM_GAPS-1:0] freeze = u_env.u_arb.u_gaps.u_req.freeze;
+  wire split = u_env.u_arb.u_gaps.u_req.split;
+  wire [1:0] split_parent = u_env.u_arb.u_gaps.u_req.split_parent;
+  wire [1:0] split_child = u_env.u_arb.u_gaps.u_req.split_child;
+  wire [SFH_NUM_GAPS-1:0] split_source = u_env.u_arb.u_gaps.split_src;
 
-  wire [SFH_NUM_GAPS-1:0] accepted = req_accept ? offered : '0;
+  // a held entry freed without a request is the one move the scheduler sees no input for
+  wire [SFH_NUM_GAPS-1:0] dropped = is_held & ~start &
+      {SFH_NUM_GAPS{u_env.u_arb.u_gaps.held_close || u_env.u_arb.u_gaps.kill_all}};
+
+  // consecutive cycles of freeze, carried into the upper part of a split
+  logic [SFH_NUM_GAPS-1:0][3:0] frozen_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      run_q <= '0;
-      age_q <= '0;
-      attempt_q <= '0;
-    end else begin
+    if (!rst_n) frozen_q <= '0;
+    else begin
       for (int g = 0; g < SFH_NUM_GAPS; g++) begin
-        run_q[g] <= gap_state[g*2+:2] == SFH_GAP_REAL && (run_q[g] || accepted[g]);
-        age_q[g] <= !run_q[g] ? 8'd1 : (age_q[g] == 8'hff ? age_q[g] : age_q[g] + 8'd1);
-        attempt_q[g] <= accepted[g] ? 8'd1 :
-            (attempt_q[g] == 8'hff ? attempt_q[g] : attempt_q[g] + 8'd1);
+        frozen_q[g] <= freeze[g] ? (frozen_q[g] == 4'hf ? frozen_q[g] : frozen_q[g] + 4'd1) : 4'd0;
       end
-
-      // the upper part of a split carries on the parent gap
-      if (split_any) begin
-        run_q[split_child] <= run_q[split_parent] || accepted[split_parent];
-        age_q[split_child] <= run_q[split_parent] ? age_q[split_parent] + 8'd1 : 8'd1;
-        attempt_q[split_child] <= accepted[split_parent] ? 8'd1 : attempt_q[split_parent] + 8'd1;
-      end
+      if (split)
+        frozen_q[split_child] <= freeze[split_parent] ? frozen_q[split_parent] + 4'd1 : 4'd0;
     end
   end
 
-  // the life limit of the arbiter lies inside the specification's bound, and a fill frame in
-  // flight holds the timeout for at most FILL_HOLD cycles
-  wire [7:0] timeout = cfg_req_timeout[7:0];
-  wire [7:0] gap_bound = timeout * ({4'd0, cfg_retry_limit} + 8'd1) + 8'd64;
-  wire [7:0] life_bound = timeout * ({4'd0, cfg_retry_limit} + 8'd1) +
-      SFH_GAP_LIFE_SLACK[7:0] + 8'd1 + FILL_HOLD[7:0];
-  wire [7:0] attempt_bound = timeout + 8'd1 + FILL_HOLD[7:0] + 8'd5 * ACCEPT_WITHIN[7:0] + 8'd4;
+  wire [SFH_NUM_GAPS-1:0] accepted = req_accept ? offered : '0;
 
   // scenarios the bounded run must reach
   c_progress_retry :
-  cover property (@(posedge clk) rst_n && |(accepted & run_q));
+  cover property (@(posedge clk) rst_n && |(accepted & u_env.u_arb.u_gaps.u_req.started_q));
 
-  c_progress_lost :
-  cover property (@(posedge clk) rst_n && |run_q && cfg_retry_limit != 4'd0 &&
-                  gap_state[1:0] == SFH_GAP_LOST);
+  c_progress_split :
+  cover property (@(posedge clk) rst_n && split && u_env.u_arb.u_gaps.u_req.started_q[split_parent]);
 
-  // a retry accepted later than timeout + 3 cycles had to wait for the request register
-  logic [SFH_NUM_GAPS-1:0] waited;
+  c_progress_give_up :
+  cover property (@(posedge clk) rst_n && |give_up);
 
-  c_progress_wait :
-  cover property (@(posedge clk) rst_n && |waited);
+  c_progress_dropped :
+  cover property (@(posedge clk) rst_n && |dropped);
 
-  for (genvar g = 0; g < SFH_NUM_GAPS; g++) begin : g_entry
-    wire live = gap_state[g*2+:2] == SFH_GAP_REAL && run_q[g];
-    assign waited[g] = live && accepted[g] && attempt_q[g] > timeout + 8'd3;
+  c_progress_freeze_run :
+  cover property (@(posedge clk) rst_n && |(freeze & {frozen_q[3] >= 4'd4, frozen_q[2] >= 4'd4,
+                  frozen_q[1] >= 4'd4, frozen_q[0] >= 4'd4}));
 
 `ifdef FORMAL
-    f_progress_gap :
-    assert property (@(posedge clk) !rst_n || !live || age_q[g] <= gap_bound);
+  f_progress_alloc :
+  assert property (@(posedge clk) !rst_n || ((alloc & ~is_free) == '0 && (alloc & (alloc - 4'd1)) == '0));
 
-    f_progress_life :
-    assert property (@(posedge clk) !rst_n || !live || age_q[g] <= life_bound);
+  f_progress_start :
+  assert property (@(posedge clk) !rst_n || (start & ~is_held) == '0);
 
-    f_progress_attempt :
-    assert property (@(posedge clk) !rst_n || !live || attempt_q[g] <= attempt_bound);
+  f_progress_stop :
+  assert property (@(posedge clk) !rst_n || ((stop & ~is_real) == '0 && (give_up & ~stop) == '0));
+
+  f_progress_split :
+  assert property (@(posedge clk) !rst_n || !split || ((split_source & (split_source - 4'd1)) == '0 &&
+                   is_real[split_parent] && !stop[split_parent] && is_free[split_child] && !alloc[split_child]));
 `else
-    a_progress_gap :
-    assert property (@(posedge clk) disable iff (!rst_n) live |-> age_q[g] <= gap_bound);
+  a_progress_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n) (alloc & ~is_free) == '0 && (alloc & (alloc - 4'd1)) == '0);
 
-    a_progress_life :
-    assert property (@(posedge clk) disable iff (!rst_n) live |-> age_q[g] <= life_bound);
+  a_progress_start :
+  assert property (@(posedge clk) disable iff (!rst_n) (start & ~is_held) == '0);
 
-    a_progress_attempt :
-    assert property (@(posedge clk) disable iff (!rst_n) live |-> attempt_q[g] <= attempt_bound);
+  a_progress_stop :
+  assert property (@(posedge clk) disable iff (!rst_n) (stop & ~is_real) == '0 && (give_up & ~stop) == '0);
+
+  a_progress_split :
+  assert property (@(posedge clk) disable iff (!rst_n) split |-> (split_source & (split_source - 4'd1)) == '0 &&
+                   is_real[split_parent] && !stop[split_parent] && is_free[split_child] && !alloc[split_child]);
+`endif
+
+  for (genvar g = 0; g < SFH_NUM_GAPS; g++) begin : g_entry
+`ifdef FORMAL
+    f_progress_freeze :
+    assert property (@(posedge clk) !rst_n || !freeze[g] || frozen_q[g] < FREEZE_MAX);
+`else
+    a_progress_freeze :
+    assert property (@(posedge clk) disable iff (!rst_n) freeze[g] |-> frozen_q[g] < FREEZE_MAX);
 `endif
   end
 

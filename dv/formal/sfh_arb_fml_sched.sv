@@ -1,10 +1,11 @@
 module sfh_arb_fml_sched #(
     parameter int READY_WITHIN = 2,
-    parameter int FREEZE_MAX   = 3
+    parameter int FREEZE_MAX   = 8
 ) (
     input logic       clk,
     input logic [3:0] alloc,
     input logic [3:0] start,
+    input logic [3:0] drop,
     input logic [3:0] stop_free,
     input logic [3:0] retire,
     input logic [3:0] freeze,
@@ -51,8 +52,9 @@ module sfh_arb_fml_sched #(
   wire [23:0] cfg_req_timeout = {21'd0, cfg_timeout_free};
   wire [3:0] cfg_retry_limit = {2'd0, cfg_retry_free};
 
-  // abstract gap table: an entry is allocated held, made real when b-wait ends, split into a
-  // free entry, and freed by a fill or given up, as sfh_arb_gaps drives the scheduler
+  // abstract gap table: an entry is allocated held, made real when b-wait ends or freed while
+  // held, split into a free entry, and freed by a fill or given up, as sfh_arb_gaps drives the
+  // scheduler
   logic [N-1:0][1:0] entry_q;
   logic [N-1:0] is_real;
   logic [N-1:0] is_held;
@@ -79,6 +81,7 @@ module sfh_arb_fml_sched #(
       for (int g = 0; g < N; g++) begin
         if (alloc[g]) entry_q[g] <= E_HELD;
         if (start[g]) entry_q[g] <= E_REAL;
+        if (drop[g]) entry_q[g] <= E_FREE;
         if (stop[g]) entry_q[g] <= E_FREE;
       end
       if (split) entry_q[split_child] <= E_REAL;
@@ -90,6 +93,8 @@ module sfh_arb_fml_sched #(
       assume ((alloc & ~is_free) == '0);
       assume ((alloc & (alloc - 4'd1)) == '0);
       assume ((start & ~is_held) == '0);
+      assume ((drop & ~is_held) == '0);
+      assume ((drop & start) == '0);
       assume (!split || (is_real[split_parent] && is_free[split_child] && !stop[split_parent]));
       assume (!split || !alloc[split_child]);
     end
@@ -129,7 +134,8 @@ module sfh_arb_fml_sched #(
       for (int g = 0; g < N; g++) frozen_q[g] <= freeze[g] ? frozen_q[g] + 4'd1 : 4'd0;
 
       // the upper part of a split is still inside the fill frame that split it
-      if (split) frozen_q[split_child] <= freeze[split_parent] ? frozen_q[split_parent] + 4'd1 : 4'd0;
+      if (split)
+        frozen_q[split_child] <= freeze[split_parent] ? frozen_q[split_parent] + 4'd1 : 4'd0;
     end
   end
 
@@ -199,7 +205,8 @@ module sfh_arb_fml_sched #(
       req_valid_prev_q <= m_gap_tvalid && !m_gap_tready;
       for (int g = 0; g < N; g++) begin
         if (!(is_real[g] && pending[g])) served_q[g] <= '0;
-        else if (req_load && load_id != g[1:0] && served_q[g] != 3'd7) served_q[g] <= served_q[g] + 3'd1;
+        else if (req_load && load_id != g[1:0] && served_q[g] != 3'd7)
+          served_q[g] <= served_q[g] + 3'd1;
       end
       if (split_any) served_q[split_child] <= '0;
     end
