@@ -161,10 +161,10 @@ module sfh_arb_fml_progress #(
   for (genvar g = 0; g < SFH_NUM_GAPS; g++) begin : g_entry
 `ifdef FORMAL
     f_progress_freeze :
-    assert property (@(posedge clk) !rst_n || !freeze[g] || frozen_q[g] < FREEZE_MAX);
+    assert property (@(posedge clk) !rst_n || !freeze[g] || frozen_q[g] < FREEZE_MAX[3:0]);
 `else
     a_progress_freeze :
-    assert property (@(posedge clk) disable iff (!rst_n) freeze[g] |-> frozen_q[g] < FREEZE_MAX);
+    assert property (@(posedge clk) disable iff (!rst_n) freeze[g] |-> frozen_q[g] < FREEZE_MAX[3:0]);
 `endif
   end
 
