@@ -127,71 +127,71 @@ The bounded proofs of ordering, nothing lost and nothing duplicated use the smtb
    * - ``order`` bmc
      - 20
      - pass
-     - 292 s
+     - 205 s
      - 1,200 s
      - 
    * - ``order`` cover
      - 20
      - pass
-     - 45 s
+     - 39 s
      - 600 s
      - second in-order frame (11), bad verdict (12), frame after a bad verdict (16)
    * - ``lost`` bmc
      - 17
      - pass
-     - 1,000 s
+     - 858 s
      - 2,400 s
      - 
    * - ``lost`` cover
      - 17
      - pass
-     - 62 s
+     - 51 s
      - 600 s
      - session change (10), fill frame (15), lost report (16)
    * - ``dup`` bmc
      - 18
      - pass
-     - 817 s
+     - 681 s
      - 1,800 s
      - 
    * - ``dup`` cover
      - 18
      - pass
-     - 42 s
+     - 32 s
      - 600 s
      - frame after a bad verdict (16)
    * - ``progress`` bmc
      - 24
      - pass
-     - 111 s
+     - 98 s
      - 600 s
      - 
    * - ``progress`` cover
      - 24
      - pass
-     - 127 s
+     - 116 s
      - 600 s
      - held entry freed (13), give-up (15), split of a running gap (16), retry accepted (17), freeze run of 5 cycles (22)
    * - ``sched`` prove
      - 4 (induction)
      - pass
-     - 75 s
+     - 89 s
      - 600 s
      - 
    * - ``sched`` prove_timed
      - 4 (induction)
      - pass
-     - 78 s
+     - 75 s
      - 600 s
      - 
    * - ``sched`` cover
      - 12
      - pass
-     - 8 s
+     - 5 s
      - 600 s
      - four entries with a request due (6), a split while a timeout runs (6), retry accepted (9)
 
-The times were measured by one run of ``make formal`` on a shared machine of 8 cores at a load average of 36, with three runs side by side, so they are several times the times of a quiet machine. The whole run took 1,003 s of wall time. The ``lost`` bmc is started first and ends last, and every other run fits beside it in the two remaining places. Each guard is at least twice the measured time.
+The times were measured by ``make formal`` on a shared machine of 8 cores at a load average of 36, with three runs side by side, so they are several times the times of a quiet machine. The whole run took 860 s of wall time, and an earlier run at the same load took 1,003 s. The ``lost`` bmc is started first and ends last, and every other run fits beside it in the two remaining places. Each guard is at least twice the measured time.
 
 The depth of 17 to 20 cycles covers three to four frame decisions, including a gap opened, filled or lost, or a cut-through frame voided and sent again. Scenarios longer than that, such as several gaps open at once with retries, are not covered by the ordering and ledger proofs. The earliest lost report is at step 16, and the ledger credits a reported interval from the next cycle, so at depth 17 ``f_lost_none`` does not yet check a number that is accounted for by a lost report only. Such a number lies in a gap entry that is not free up to that cycle.
 
