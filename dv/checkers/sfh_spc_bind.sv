@@ -82,5 +82,12 @@ bind sfh_spc sfh_spc_chk u_chk (
       s1_next_q < scan_q
     }),
     .wide_replay      ({rp_seq == scan_q, any_gap && rp_seq >= oldest_q}),
-    .narrow_scan      ({scan_behind, u_decide.scan_left})
+    .narrow_scan      ({scan_behind, u_decide.scan_left}),
+    .gap_open         (gap_open_q),
+    .gap_first        (gap_first),
+    .oldest           (oldest_q),
+    .beyond           (beyond_q),
+    .beyond_load      (cand_load),
+    .beyond_cand      (cand_seq),
+    .beyond_rp        (rp_seq)
 );

@@ -74,7 +74,14 @@ module sfh_spc_chk (
     narrow_replay,
     wide_replay,
     narrow_scan,
-    wide_scan
+    wide_scan,
+    gap_open,
+    gap_first,
+    oldest,
+    beyond,
+    beyond_load,
+    beyond_cand,
+    beyond_rp
 );
 
   `include "sfh_params.vh"
@@ -155,6 +162,13 @@ module sfh_spc_chk (
   input logic [1:0] wide_replay;
   input logic [1:0] narrow_scan;
   input logic [1:0] wide_scan;
+  input logic [SFH_NUM_GAPS-1:0] gap_open;
+  input logic [SFH_NUM_GAPS*SFH_SEQ_W-1:0] gap_first;
+  input logic [SFH_SEQ_W-1:0] oldest;
+  input logic beyond;
+  input logic beyond_load;
+  input logic [SFH_SEQ_W-1:0] beyond_cand;
+  input logic [SFH_SEQ_W-1:0] beyond_rp;
 
   localparam int HOST_SLOT_LIMIT = 8;
 
@@ -441,5 +455,33 @@ module sfh_spc_chk (
 
   assert property (@(posedge clk) disable iff (!rst_n) bound_fresh |-> narrow_scan == wide_scan)
   else $error("sfh_spc: scan compares %b, full width %b", narrow_scan, wide_scan);
+
+  // oldest open gap and the beyond bit against a walk through the gaps in turn
+  logic [SFH_SEQ_W-1:0] chain_oldest;
+  logic [SFH_SEQ_W-1:0] chain_oldest_q;
+  logic chain_beyond_q;
+
+  always_comb begin
+    chain_oldest = '1;
+    for (int g = 0; g < SFH_NUM_GAPS; g++)
+      if (gap_open[g] && gap_first[g*SFH_SEQ_W+:SFH_SEQ_W] < chain_oldest)
+        chain_oldest = gap_first[g*SFH_SEQ_W+:SFH_SEQ_W];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chain_oldest_q <= '1;
+      chain_beyond_q <= 1'b0;
+    end else begin
+      chain_oldest_q <= chain_oldest;
+      chain_beyond_q <= (beyond_load ? beyond_cand : beyond_rp) >= chain_oldest;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) oldest == chain_oldest_q)
+  else $error("sfh_spc: oldest gap %0d, the gaps in turn give %0d", oldest, chain_oldest_q);
+
+  assert property (@(posedge clk) disable iff (!rst_n) beyond == chain_beyond_q)
+  else $error("sfh_spc: beyond bit %b, the gaps in turn give %b", beyond, chain_beyond_q);
 
 endmodule

@@ -105,8 +105,9 @@ module sfh_spc (
   wire [SFH_SEQ_W-1:0] cand_seq;
   wire [SFH_SYM_W-1:0] cand_sym;
   wire cand_load;
-  wire [SFH_SEQ_W-1:0] rp_seq, expected_q, commit_q, scan_q, scan_to_q, restore_low_q, oldest_q,
-      oldest_c;
+  wire [SFH_SEQ_W-1:0] rp_seq, expected_q, commit_q, scan_q, scan_to_q, restore_low_q, oldest_q;
+  wire [SFH_NUM_GAPS-1:0] gap_open_q;
+  wire [SFH_NUM_GAPS*SFH_SEQ_W-1:0] gap_first;
   wire ptr_we;
   wire [SFH_SYM_W-1:0] ptr_sym;
   wire [SFH_SLOT_W-1:0] ptr_head, ptr_tail;
@@ -135,7 +136,8 @@ module sfh_spc (
       .scan_q       (scan_q),
       .scan_to_q    (scan_to_q),
       .restore_low_q(restore_low_q),
-      .oldest_c     (oldest_c),
+      .gap_open_q   (gap_open_q),
+      .gap_first    (gap_first),
       .s1_valid     (s1_valid),
       .s1_q         (s1_q),
       .s1_end_q     (s1_end_q),
@@ -370,7 +372,6 @@ module sfh_spc (
   wire [1:0] i_hedge;
   wire commit_inc, scan_inc, commit_lost, commit_end, scan_to_fill, frame_end, gap_set,
       last_closed, session, lost_mark, cut_set, evt_replayed, evt_walk, evt_late_snap;
-  wire [SFH_NUM_GAPS-1:0] gap_open_q;
   wire other_gap_open, frame_between, scan_hold;
   wire [  SFH_SEQ_W-1:0] verdict_seq;
   wire [ SFH_SLOT_W-1:0] bad_first_q;
@@ -541,7 +542,7 @@ module sfh_spc (
       .any_gap          (any_gap),
       .other_gap_open   (other_gap_open),
       .oldest_q         (oldest_q),
-      .oldest_c         (oldest_c),
+      .gap_first        (gap_first),
       .mirror_new_q     (mirror_new_q),
       .commit_q         (commit_q),
       .scan_q           (scan_q),

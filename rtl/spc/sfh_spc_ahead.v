@@ -21,7 +21,8 @@ module sfh_spc_ahead (
     scan_q,
     scan_to_q,
     restore_low_q,
-    oldest_c,
+    gap_open_q,
+    gap_first,
     s1_valid,
     s1_q,
     s1_end_q,
@@ -59,7 +60,9 @@ module sfh_spc_ahead (
   input wire sweep_active;
   input wire [SFH_SYM_W-1:0] sweep_addr, r_next_sym;
   input wire cand_load;
-  input wire [SFH_SEQ_W-1:0] cand_seq, rp_seq, commit_q, scan_q, scan_to_q, restore_low_q, oldest_c;
+  input wire [SFH_SEQ_W-1:0] cand_seq, rp_seq, commit_q, scan_q, scan_to_q, restore_low_q;
+  input wire [SFH_NUM_GAPS-1:0] gap_open_q;
+  input wire [SFH_NUM_GAPS*SFH_SEQ_W-1:0] gap_first;
   output reg s1_valid;
   output reg [SFH_ITEM_W-1:0] s1_q;
   output reg [SFH_SEQ_W-1:0] s1_end_q, s1_next_q, s1_back_q;
@@ -198,6 +201,24 @@ module sfh_spc_ahead (
     below_two = off[2] && off != 3'b111;
   endfunction
 
+  // beyond the oldest gap, compared with every open gap at once
+  integer g;
+  reg cand_beyond;
+  reg rp_beyond;
+
+  always @(*) begin
+    cand_beyond = &cand_seq;
+    rp_beyond   = &rp_seq;
+    for (g = 0; g < SFH_NUM_GAPS; g = g + 1) begin
+      if (gap_open_q[g] && cand_seq >= gap_first[g*SFH_SEQ_W+:SFH_SEQ_W]) begin
+        cand_beyond = 1'b1;
+      end
+      if (gap_open_q[g] && rp_seq >= gap_first[g*SFH_SEQ_W+:SFH_SEQ_W]) begin
+        rp_beyond = 1'b1;
+      end
+    end
+  end
+
   wire [SFH_SEQ_W-1:0] in_at_seq = in_marker ? in_mk_seq : in_seq;
   wire [SFH_SEQ_W-1:0] s1_at_seq = s1_marker ? mk_seq : s1_seq;
 
@@ -212,7 +233,7 @@ module sfh_spc_ahead (
   wire late_back_d = below_two(sat_diff(in_seq, s1_back_q));
   wire late_first_d = below_two(sat_diff(in_seq, s1_seq));
   wire [2:0] r_off_d = cand_load ? sat_diff(cand_seq, scan_q) : sat_diff(rp_seq, scan_q);
-  wire beyond_d = cand_load ? cand_seq >= oldest_c : rp_seq >= oldest_c;
+  wire beyond_d = cand_load ? cand_beyond : rp_beyond;
   wire [2:0] t_off_d = sat_diff(scan_q, scan_to_q);
   wire [2:0] lag_d = sat_diff(commit_q, scan_q);
 

@@ -37,7 +37,7 @@ module sfh_spc_mirror (
     any_gap,
     other_gap_open,
     oldest_q,
-    oldest_c,
+    gap_first,
     mirror_new_q,
     commit_q,
     scan_q,
@@ -74,7 +74,8 @@ module sfh_spc_mirror (
   output reg [SFH_SEQ_W-1:0] expected_q;
   output reg [SFH_NUM_GAPS-1:0] gap_open_q;
   output wire any_gap, other_gap_open;
-  output reg [SFH_SEQ_W-1:0] oldest_q, oldest_c;
+  output reg [SFH_SEQ_W-1:0] oldest_q;
+  output wire [SFH_NUM_GAPS*SFH_SEQ_W-1:0] gap_first;
   output reg mirror_new_q;
   output reg [SFH_SEQ_W-1:0] commit_q, scan_q;
   output wire [SFH_SEQ_W-1:0] scan_to_q;
@@ -100,14 +101,34 @@ module sfh_spc_mirror (
   assign any_gap = |gap_open_q;
   assign other_gap_open = |(gap_open_q & ~(4'b0001 << mk_gap));
 
+  // The oldest open gap is found by comparing every first sequence with every other at once. The
+  // ones above no other open gap are ORed, which is exact because equal values OR to themselves.
+  integer h;
+  reg [SFH_NUM_GAPS-1:0] gap_lowest;
+  reg [SFH_SEQ_W-1:0] oldest_c;
+
   always @(*) begin
-    oldest_c = {SFH_SEQ_W{1'b1}};
+    oldest_c = {SFH_SEQ_W{1'b0}};
     for (g = 0; g < SFH_NUM_GAPS; g = g + 1) begin
-      if (gap_open_q[g] && gap_first_q[g] < oldest_c) begin
-        oldest_c = gap_first_q[g];
+      gap_lowest[g] = gap_open_q[g];
+      for (h = 0; h < SFH_NUM_GAPS; h = h + 1) begin
+        if (h != g && gap_open_q[h] && gap_first_q[h] < gap_first_q[g]) begin
+          gap_lowest[g] = 1'b0;
+        end
       end
+      oldest_c = oldest_c | ({SFH_SEQ_W{gap_lowest[g]}} & gap_first_q[g]);
+    end
+    if (!any_gap) begin
+      oldest_c = {SFH_SEQ_W{1'b1}};
     end
   end
+
+  genvar gf;
+  generate
+    for (gf = 0; gf < SFH_NUM_GAPS; gf = gf + 1) begin : g_first
+      assign gap_first[gf*SFH_SEQ_W+:SFH_SEQ_W] = gap_first_q[gf];
+    end
+  endgenerate
 
   // a saturated count understates a long interval, which lies below expected
   wire [SFH_SEQ_W-1:0] lost_end = (&mk_count && expected_q > s1_end_q) ? expected_q : s1_end_q;
