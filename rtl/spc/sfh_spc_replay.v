@@ -153,7 +153,7 @@ module sfh_spc_replay (
       scan_bank_free;
 
 `ifndef SFH_NO_SPEC
-  wire scan_req, walk_req, walk_row, rp_dead;
+  wire scan_req, walk_req, walk_try, rp_dead;
   wire [SRC_W-1:0] walk_src;
   wire [CTX_W-1:0] pick_ctx;
   wire [SFH_SLOT_W-1:0] walk_slot;
@@ -196,7 +196,7 @@ module sfh_spc_replay (
       .p1_ctx_sym (p1_ctx_sym),
       .scan_req   (scan_req),
       .walk_req   (walk_req),
-      .walk_row   (walk_row),
+      .walk_try   (walk_try),
       .walk_src   (walk_src),
       .walk_slot  (walk_slot),
       .walk_seq   (walk_seq),
@@ -210,8 +210,9 @@ module sfh_spc_replay (
       .walk_hold  (walk_hold)
   );
 
+  // a walk row is read from the bank before its range check is known, and p1_valid_q drops it
   wire issue = scan_req || walk_req;
-  wire issue_row = scan_req || walk_row;
+  wire issue_row = scan_req || walk_try;
   wire [SFH_SLOT_W-1:0] issue_slot = scan_req ? scan_rd_q[SFH_SLOT_W-1:0] : walk_slot;
 `else
   // the scan is the only reader

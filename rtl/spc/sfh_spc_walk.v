@@ -34,7 +34,7 @@ module sfh_spc_walk (
     p1_ctx_sym,
     scan_req,
     walk_req,
-    walk_row,
+    walk_try,
     walk_src,
     walk_slot,
     walk_seq,
@@ -96,7 +96,7 @@ module sfh_spc_walk (
   output wire [SFH_SYM_W-1:0] p1_ctx_sym;
   output wire scan_req;
   output wire walk_req;
-  output wire walk_row;
+  output wire walk_try;
   output wire [SFH_SPC_SRC_W-1:0] walk_src;
   output wire [SFH_SLOT_W-1:0] walk_slot;
   output wire [SFH_SEQ_W-1:0] walk_seq;
@@ -147,10 +147,10 @@ module sfh_spc_walk (
   reg [HIGH_W-1:0] lk_high_q;
 
   wire [SFH_SLOT_W-1:0] chase_rdata;
+  wire arr_above;
 
   // link returning this cycle, used as the next read address when it lies below expected
   wire [SFH_SLOT_W-1:0] exp_slot = expected[SFH_SLOT_W-1:0];
-  wire arr_above = chase_rdata > lk_row_q;
   wire arr_below = chase_rdata < exp_slot;
   wire lk_row_low = lk_row_q < exp_slot;
   wire arr_in_range = (lk_row_q == exp_slot) || (lk_row_low ? (arr_above && arr_below) :
@@ -239,29 +239,32 @@ module sfh_spc_walk (
   wire walk_go = pick && room && !clear && !rollback;
   wire row_late_ok = (pick_kept || arr_in_range) && !(row_we && row_bank == row_slot_next[0]);
   assign scan_req = scan_want && !close_want;
-  assign walk_row = walk_go && pick_row && row_late_ok;
+  wire walk_row = walk_go && pick_row && row_late_ok;
   assign walk_req = walk_go && (!pick_row || row_late_ok);
+  assign walk_try = walk_go && pick_row;
   assign walk_src = pick_row ? SFH_SPC_SRC_ROW : start_ok[pick_ctx] ? SFH_SPC_SRC_START :
       SFH_SPC_SRC_FIN;
   assign walk_slot = pick_row ? row_slot_next : crow_q[pick_ctx];
   assign walk_seq = pick_row ? row_seq_next : crow_seq_q[pick_ctx];
   wire relink_go = relink && !clear && !rollback;
 
-  // second copy of the link store, read by the chase
+  // Second copy of the link store, read by the chase. Each link also keeps whether it points to a
+  // higher slot, so the upper sequence bits of the next row do not wait for a compare on the RAM
+  // output. The read is made before the range check is known, and an unused word is ignored.
   wire [SFH_SLOT_W-1:0] chase_addr = relink_go ? crow_q[relink_ctx] : row_slot_next;
 
   sfh_ram_1r1w #(
       .DEPTH (SFH_REPLAY_DEPTH),
-      .WIDTH (SFH_SLOT_W),
+      .WIDTH (SFH_SLOT_W + 1),
       .ADDR_W(SFH_SLOT_W)
   ) u_chase (
       .clk  (clk),
-      .re   (walk_row || relink_go),
+      .re   (walk_try || relink_go),
       .raddr(chase_addr),
-      .rdata(chase_rdata),
+      .rdata({arr_above, chase_rdata}),
       .we   (link_we),
       .waddr(link_slot),
-      .wdata(link_next)
+      .wdata({link_next > link_slot, link_next})
   );
 
   // entries of a context that has ended leave rp without a decision
