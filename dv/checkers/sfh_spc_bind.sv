@@ -28,7 +28,7 @@ bind sfh_spc sfh_spc_chk u_chk (
     .append_linked    (l_cv),
     .append_slot      (s1_slot),
     .append_tail      (l_tail),
-    .walks_restart    (flush),
+    .walks_restart    (flush && !restore),
     .restore          (restore),
     .restore_state    (l_st),
     .restore_n        (s1_seq),

@@ -357,6 +357,30 @@ begin
   end_closing(s);
 end;
 
+-- A flush for a restore drops the candidates and the link read of a walk,
+-- which then resumes after its last decided row, or at its chain head if it
+-- has decided none. It stays closing and keeps what it built and its bound.
+procedure rewind_walk(s : sym_t; was_caught : boolean);
+var done : ptr_t;
+var was_closing : boolean;
+begin
+  done := c_done[s];
+  was_closing := closing[s];
+  end_walk(s);
+  closing[s] := was_closing;
+  c_done[s] := done;
+  if done = none() then
+    c_have[s] := true;
+    c_next[s] := head[s];
+  else
+    c_read[s] := true;
+    c_row[s] := done;
+    -- one that was behind may lie far behind, so it is not caught up before
+    -- its relink
+    c_late[s] := !was_caught;
+  endif;
+end;
+
 -- a walk starts, or restarts, at its chain head
 procedure start_walk(s : sym_t);
 begin
@@ -583,16 +607,13 @@ begin
           ref_before(m.sym, m.seq + 1), false);
     st[m.sym] := st_restoring;
     -- logged rows above the snapshot point may lie below the scan pointer,
-    -- and moving it back restarts every walk at its chain head. The restart
-    -- drops the hold of a caught-up walk, which the finish bound of the
-    -- interface does not allow for, so the bound restarts with the walk.
+    -- and moving it back rewinds every walk, which keeps its hold and its
+    -- finish bound
     if m.seq + 1 < scan_ptr then
       scan_ptr := m.seq + 1;
       for s : sym_t do
         if st[s] = st_lagging then
-          start_walk(s);
-          end_due(s);
-          replayed[s] := none();
+          rewind_walk(s, caught[s]);
         endif;
       endfor;
     endif;
@@ -1342,6 +1363,8 @@ begin
     rollback & exists s : sym_t do pre[s].prov endexists;
   cover "a read a stage ahead meets a lost interval"
     LOSSES = 0 | (bulk.stale & exists s : sym_t do pre[s].head != none() endexists);
+  cover "a restore rewinds a walk under the finish bound"
+    LOSSES = 0 | (flush & exists s : sym_t do due[s] endexists);
   cover "a held live item reads its symbol while another decision runs"
     d != dk_live & d != dk_stall & inq_valid & inq.kind = it_msg;
 

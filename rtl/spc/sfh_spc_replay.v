@@ -23,6 +23,7 @@ module sfh_spc_replay (
     d_head,
     d_tail,
     flush,
+    rewind,
     kill,
     rollback,
     hold,
@@ -81,6 +82,7 @@ module sfh_spc_replay (
   input wire [SFH_SLOT_W-1:0] d_head;
   input wire [SFH_SLOT_W-1:0] d_tail;
   input wire flush;
+  input wire rewind;
   input wire kill;
   input wire rollback;
   input wire hold;
@@ -160,12 +162,17 @@ module sfh_spc_replay (
   wire [SFH_SEQ_W-1:0] walk_seq;
   wire [SFH_SYM_W-1:0] p1_ctx_sym;
 
+  // a flush for a restore empties the read stage and the queue, and the walks rewind
+  wire walk_clear = kill || (flush && !rewind);
+  wire walk_rewind = flush && !walk_clear;
+
   sfh_spc_walk u_walk (
       .clk        (clk),
       .rst_n      (rst_n),
       .expected   (expected),
       .hold       (hold),
-      .clear      (clear),
+      .clear      (walk_clear),
+      .rewind     (walk_rewind),
       .rollback   (rollback),
       .room       (room),
       .scan_want  (scan_want),
@@ -189,6 +196,7 @@ module sfh_spc_replay (
       .rp_src     (rp_src),
       .rp_ctx     (rp_ctx),
       .rp_seq     (rp_seq),
+      .rp_slot    (rp_slot),
       .rp_dead    (rp_dead),
       .rp_built   (rp_built),
       .rp_last_seq(rp_last_seq),
@@ -443,6 +451,7 @@ module sfh_spc_replay (
     d_op,
     d_head,
     d_tail,
+    rewind,
     rollback,
     hold,
     frame_end,

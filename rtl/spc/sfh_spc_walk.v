@@ -4,6 +4,7 @@ module sfh_spc_walk (
     expected,
     hold,
     clear,
+    rewind,
     rollback,
     room,
     scan_want,
@@ -27,6 +28,7 @@ module sfh_spc_walk (
     rp_src,
     rp_ctx,
     rp_seq,
+    rp_slot,
     rp_dead,
     rp_built,
     rp_last_seq,
@@ -66,6 +68,7 @@ module sfh_spc_walk (
   input wire [SFH_SEQ_W-1:0] expected;
   input wire hold;
   input wire clear;
+  input wire rewind;
   input wire rollback;
   input wire room;
   input wire scan_want;
@@ -89,6 +92,7 @@ module sfh_spc_walk (
   input wire [SFH_SPC_SRC_W-1:0] rp_src;
   input wire [CTX_W-1:0] rp_ctx;
   input wire [SFH_SEQ_W-1:0] rp_seq;
+  input wire [SFH_SLOT_W-1:0] rp_slot;
   output wire rp_dead;
   output wire rp_built;
   output wire [SFH_SEQ_W-1:0] rp_last_seq;
@@ -128,6 +132,10 @@ module sfh_spc_walk (
   reg [NUM_CTX-1:0] cread_q;
   reg [SFH_SLOT_W-1:0] crow_q[0:NUM_CTX-1];
   reg [SFH_SEQ_W-1:0] crow_seq_q[0:NUM_CTX-1];
+
+  // head and last decided row, where a rewind resumes
+  reg [SFH_SLOT_W-1:0] chead_q[0:NUM_CTX-1];
+  reg [SFH_SLOT_W-1:0] cdone_q[0:NUM_CTX-1];
 
   // sequence number of the head, a slot difference and then one subtract
   reg [1:0] cpend_q[0:NUM_CTX-1];
@@ -236,7 +244,7 @@ module sfh_spc_walk (
   wire pick_kept = chave_q[pick_ctx];
   wire [SFH_SLOT_W-1:0] row_slot_next = pick_kept ? cnext_q[pick_ctx] : chase_rdata;
   wire [SFH_SEQ_W-1:0] row_seq_next = pick_kept ? cnext_seq_q[pick_ctx] : arr_seq;
-  wire walk_go = pick && room && !clear && !rollback;
+  wire walk_go = pick && room && !clear && !rewind && !rollback;
   wire row_late_ok = (pick_kept || arr_in_range) && !(row_we && row_bank == row_slot_next[0]);
   assign scan_req = scan_want && !close_want;
   wire walk_row = walk_go && pick_row && row_late_ok;
@@ -246,7 +254,7 @@ module sfh_spc_walk (
       SFH_SPC_SRC_FIN;
   assign walk_slot = pick_row ? row_slot_next : crow_q[pick_ctx];
   assign walk_seq = pick_row ? row_seq_next : crow_seq_q[pick_ctx];
-  wire relink_go = relink && !clear && !rollback;
+  wire relink_go = relink && !clear && !rewind && !rollback;
 
   // Second copy of the link store, read by the chase. Each link also keeps whether it points to a
   // higher slot, so the upper sequence bits of the next row do not wait for a compare on the RAM
@@ -332,6 +340,8 @@ module sfh_spc_walk (
         cnext_seq_q[c] <= {SFH_SEQ_W{1'b0}};
         crow_q[c] <= {SFH_SLOT_W{1'b0}};
         crow_seq_q[c] <= {SFH_SEQ_W{1'b0}};
+        chead_q[c] <= {SFH_SLOT_W{1'b0}};
+        cdone_q[c] <= {SFH_SLOT_W{1'b0}};
         cpend_q[c] <= 2'd0;
         cbase_q[c] <= {SFH_SEQ_W{1'b0}};
         cdelta_q[c] <= {(SFH_SLOT_W + 1) {1'b0}};
@@ -403,10 +413,12 @@ module sfh_spc_walk (
             SFH_SPC_CTX_ROW: begin
               cbuilt_q[c] <= 1'b1;
               clast_seq_q[c] <= rp_seq;
+              cdone_q[c] <= rp_slot;
             end
             SFH_SPC_CTX_HEAD: begin
               cst_q[c] <= CST_RUN;
               cnext_q[c] <= d_head;
+              chead_q[c] <= d_head;
               ctail_q[c] <= d_tail;
               cpend_q[c] <= 2'd1;
               cbase_q[c] <= expected;
@@ -417,6 +429,24 @@ module sfh_spc_walk (
             SFH_SPC_CTX_KEEP: ;
             default: ;
           endcase
+        end
+
+        // A rewind drops the entries in flight and resumes after the last decided row, or at the
+        // head when none was decided. The context keeps its closing order and what it built.
+        if (rewind) begin
+          ccnt_q[c]   <= {CNT_W{1'b0}};
+          cstart_q[c] <= 1'b0;
+          cfin_q[c]   <= 1'b0;
+          chave_q[c]  <= 1'b0;
+          if (cbuilt_q[c]) begin
+            cread_q[c] <= 1'b1;
+            crow_q[c] <= cdone_q[c];
+            crow_seq_q[c] <= clast_seq_q[c];
+          end else begin
+            cread_q[c] <= 1'b0;
+            cnext_q[c] <= chead_q[c];
+            cpend_q[c] <= (cst_q[c] == CST_RUN) ? 2'd1 : 2'd0;
+          end
         end
 
         if (assign_ctx && free_ctx == c[CTX_W-1:0]) begin
@@ -464,6 +494,11 @@ module sfh_spc_walk (
         if (relink_go && relink_ctx == c[CTX_W-1:0]) begin
           clate[c] <= 1'b0;
         end else if (close_now && relink_ok[c]) begin
+          clate[c] <= 1'b1;
+        end
+
+        // a rewound walk that was behind may lie far behind, so it is not caught up before its relink
+        if (rewind && cbuilt_q[c] && !caught[c]) begin
           clate[c] <= 1'b1;
         end
 
