@@ -82,7 +82,8 @@ TOP_TESTS_SPC := \
   spc_hold_during_close:51 \
   spc_snapshot_far_ahead:52 \
   walk_close_latency:53 \
-  walk_finish_after_stall:54
+  walk_finish_after_stall:54 \
+  dr29_restore_in_close:55
 
 TOP_TESTS_default := $(TOP_TESTS) $(TOP_TESTS_RECOVERY) $(TOP_TESTS_LOAD) $(TOP_TESTS_OPERATION) \
   $(TOP_TESTS_SPC)

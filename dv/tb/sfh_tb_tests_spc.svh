@@ -536,3 +536,85 @@
   `SFH_TOP_TEST(spc_snapshot_far_ahead)
   `SFH_TOP_TEST(walk_close_latency)
   `SFH_TOP_TEST(walk_finish_after_stall)
+
+  // RESTORE records with their cycle and symbol
+  localparam int unsigned DR29_SYMBOLS = 16;
+  localparam int unsigned DR29_BACK = 8;
+  localparam int unsigned DR29_SPACING = 80;
+
+  longint unsigned restore_at[$];
+  int unsigned restore_sym[$];
+
+  always @(posedge clk)
+    if (monitors_on && m_rec_tvalid && m_rec_tready &&
+        m_rec_tdata[SFH_REC_KIND_LSB+:SFH_RK_W] == SFH_RK_RESTORE) begin
+      restore_at.push_back(cycle);
+      restore_sym.push_back(m_rec_tdata[SFH_REC_SYM_LSB+:SFH_SYM_W]);
+    end
+
+  // DR-29: symbol 0 trades in most frames and walks after its own restore. While it walks, the
+  // other stale symbols are restored one by one as of a point just below expected, so each restore
+  // moves the scan pointer back. One of them must land while the walk of symbol 0 closes, and its
+  // SYM_COMMIT must still meet the walk-finish bound.
+  task automatic test_dr29_restore_in_close();
+    logic [31:0] lo, hi;
+    longint unsigned deadline;
+    int unsigned overlaps = 0;
+    venue_directed(DR29_SYMBOLS, 1'b0);
+    knob("idle_ppm", 0);
+    knob("min_msgs", 20);
+    knob("max_msgs", 40);
+    knob("heartbeat_ppm", 0);
+    knob("unknown_type_ppm", 0);
+    knob("unknown_loc_ppm", 0);
+    knob("cond_miss_ppm", 0);
+    knob("hot_symbols", 1);
+    knob("hot_share_ppm", 500000);
+    plan(10, PLAN_DROP, 0);
+    expect_tail = 1'b1;
+    u_agent.mode = AG_NEVER;
+    extra_addr = '{SFH_REG_REQ_TIMEOUT, SFH_REG_RETRY_LIMIT};
+    extra_data = '{2000, 1};
+    check_late_counts = 1'b1;
+    bring_up();
+    start_traffic();
+    sfh_dpi_venue_set_limit(700);
+    wait_for("LOST record", COUNT_LOST, 1, 30000);
+    repeat (300) @(posedge clk);
+
+    // symbol 0 logs every message above the lost interval, then walks the rest after its rescan
+    snapshot(WALKING_SYMBOL, 1, lost_last(0), 1);
+    deadline = cycle + 60000;
+    while (!(walking_now.exists(WALKING_SYMBOL) && walking_now[WALKING_SYMBOL]) && cycle < deadline)
+      @(posedge clk);
+    if (cycle >= deadline) begin
+      fail($sformatf("sym %0d never walked after its restore", WALKING_SYMBOL));
+      return;
+    end
+
+    for (int unsigned y = 1; y < DR29_SYMBOLS; y++) begin
+      apb_read(SFH_REG_EXPECTED_LO, lo);
+      apb_read(SFH_REG_EXPECTED_HI, hi);
+      snapshot(y, 1, {hi, lo} - DR29_BACK, 1);
+      repeat (DR29_SPACING) @(posedge clk);
+    end
+    finish_run(700);
+    check_walk_finish("dr29_restore_in_close");
+    require_restores(DR29_SYMBOLS);
+
+    foreach (walk_finishes[w]) begin
+      if (walk_finishes[w].symbol != WALKING_SYMBOL) continue;
+      foreach (restore_at[r])
+        if (restore_sym[r] != WALKING_SYMBOL && restore_at[r] > walk_finishes[w].verdict_cycle &&
+            restore_at[r] < walk_finishes[w].finish_cycle) begin
+          overlaps++;
+          $display("dr29_restore_in_close: RESTORE of sym %0d at %0d, between the VERDICT at %0d and the SYM_COMMIT of sym %0d at %0d",
+                   restore_sym[r], restore_at[r], walk_finishes[w].verdict_cycle, WALKING_SYMBOL,
+                   walk_finishes[w].finish_cycle);
+        end
+    end
+    if (overlaps == 0)
+      fail($sformatf("no RESTORE went out while a caught-up walk of sym %0d was closing", WALKING_SYMBOL));
+  endtask
+
+  `SFH_TOP_TEST(dr29_restore_in_close)
