@@ -112,8 +112,11 @@ context becomes closing. A live message of a closing symbol then waits, and a
 live item that follows another live item waits while a candidate is queued.
 A bad verdict drops every kept row that came from a link read, and the
 chase resumes from the last row read. A restore that moves the scan pointer
-back restarts every walk at its chain head. A clock in which the record
-stream stalls makes its reads but decides nothing.
+back drops every queued candidate and link read, and each walk resumes after
+its last decided row, or at its chain head if it has decided none. It keeps
+its hold, and one that was not caught up is not caught up again before its
+relink. A clock in which the record stream stalls makes its reads but
+decides nothing.
 
 The state-bit stage of the RTL decides from copies that the read-ahead stage
 loaded in the clock before. A copy is the state bits and chain pointers that
@@ -334,10 +337,10 @@ the plan. They belong in the specification.
    then on the next live message of its symbol waits for the flip. Holding
    it at an earlier point could wait on a row of the frame in flight, whose
    verdict is behind the held message.
-#. A restore that moves the scan pointer back restarts every walk, which
-   also ends the hold of a closing walk. The finish bound of the interface
-   therefore cannot hold across such a restore (see the fourth test case).
-   The model restarts the bound with the walk.
+#. A restore that moves the scan pointer back rewinds every walk to its last
+   decided row. A closing walk keeps its hold, and the finish bound of the
+   interface is checked across the restore (see the fourth test case). The
+   model reaches a restore under a walk that is due.
 
 Test cases from the counterexamples
 -----------------------------------
@@ -449,7 +452,7 @@ Expected outcome   By the interface, X's ``SYM_COMMIT`` record goes out at
                    comes later. Either the interface lists a restore that
                    moves the scan pointer back among the exceptions, or a
                    closing walk keeps its place and its hold across the
-                   restore.
+                   restore. The design does the latter.
 =================  ========================================================
 
 Running the models

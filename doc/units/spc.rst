@@ -19,7 +19,7 @@ Storage
      - 2 banks x 4,096 x 128 (even and odd slots)
      - ``sfh_ram_sp`` each
    * - link store (next slot of each linked row)
-     - 2 copies x 8,192 x 13
+     - 8,192 x 13 for the candidate, 8,192 x 14 for the chase (the link and whether it points to a higher slot)
      - ``sfh_ram_1r1w`` each, written together
    * - chain pointers (head and tail slot)
      - 2 copies x 4,096 x 26
@@ -160,13 +160,15 @@ A sequence number ``x`` that the decision compares with a mirror register ``R`` 
      - ``lag``: ``C`` less the scan pointer, saturated at 3
      - ``lag`` plus the step of ``C`` less the scan step not zero
    * - walk row at or beyond the oldest real gap
-     - candidate sequence not below the oldest open gap start, which the registered oldest start holds in the next cycle
+     - candidate sequence at or above the start of any open gap, or all ones with no gap open
      - the registered bit and the present gap bits
    * - scan pointer below ``T`` (scan left to do)
      - ``t_off``: scan pointer less ``T``
      - ``t_off`` plus the scan step negative
 
 The candidate sequence is taken for the entry the candidate register holds next, both for a new entry and for a kept one, and the decision chooses. The offset of the input item is taken likewise for the item on the input and for the item in the input register.
+
+The beyond bit compares each candidate with the start of every open gap at once and ORs the results, which equals a compare with the oldest start and leaves one 64-bit compare on the path. The start of the oldest open gap, which limits the scan, is registered in ``sfh_spc_mirror`` in the same way: every open gap start is compared with every other, and the starts not above any other are ORed, because equal starts give the same value. The bound checker compares both the beyond bit and the registered start in every cycle with a walk through the gaps in turn.
 
 Every other change of ``C``, the scan pointer or the restore bound is a jump: a ``SESSION`` marker, a lost interval, the end of the scan, a restore that moves the scan pointer back, and ``C`` or the scan pointer moving to a new ``expected`` while no gap is open and no scan runs. A jump sets the moved bit for one cycle. In that cycle the offsets still refer to the old value, so a ``FILL`` message, a ``GAP_SET`` marker of a lost interval, a snapshot record and a scan candidate wait one cycle. Other candidates are decided as usual. The restore bound is also raised by every row write, to the written row's ``n - 8191`` (or to ``n`` for the first row after reset). A snapshot record writes no row, so while it waits in the input register the bound does not change, and when it is loaded the bound changes only by the decision of the item before it. The read-ahead stage therefore compares ``N + 1`` with the present bound and with both values that a row write of that item can set, and the registered kind of row write chooses.
 
@@ -195,7 +197,7 @@ Restores
 
 A snapshot record is decided like any input item. The restore bound is one register holding the lowest ``N + 1`` that can be restored. It is raised to the end of every lost interval (to ``expected`` when the marker's count is saturated and ``expected`` is higher), set to the new ``expected`` by ``SESSION``, set to the first message's sequence number after reset, and raised to ``n - 8191`` by every row write of sequence ``n``, which is computed when the item is registered. A record whose ``N + 1`` is below the bound, or whose symbol is not stale, is only counted.
 
-A restore issues one ``SNAP`` item with the record's bid, ask and tick on the committed bank, so ``sfh_fv`` sets the book, reseeds ``fv`` and sets the applied point to ``N``. In the same decision the symbol becomes restoring, ``T`` is raised to ``expected`` and the scan is marked running. When ``N + 1`` is below the scan pointer, the pointer moves back to ``N + 1`` and ``flush`` is raised for one cycle. The flush empties the candidate queue and resynchronizes the read pointer to the scan pointer, and it also frees every walk context, so the walking bits of all symbols are cleared with it and the lagging symbols are picked again and restart from their chain heads. A restarted walk reads the committed bank for its first row again, so nothing it built before is used.
+A restore issues one ``SNAP`` item with the record's bid, ask and tick on the committed bank, so ``sfh_fv`` sets the book, reseeds ``fv`` and sets the applied point to ``N``. In the same decision the symbol becomes restoring, ``T`` is raised to ``expected`` and the scan is marked running. When ``N + 1`` is below the scan pointer, the pointer moves back to ``N + 1`` and ``flush`` is raised for one cycle. The flush empties the read stage, the candidate queue and the candidate register and resynchronizes the read pointer to the scan pointer. Walk contexts are not freed by it, and the walking bits stay set. Every context rewinds instead: its entries in flight are gone, a running context continues after its last decided row (its last row read becomes that row, so it relinks or sends its finish step), a running context that has decided no row reads its head again and counts the head's sequence number again, and a context waiting for its start step sends it again. A context keeps what it built, its closing order and its hold. A context that was not caught up when it rewound is not caught up again before its relink, because its last decided row can lie far behind.
 
 No chain links a restoring symbol's rows below ``C``, because rows logged while a symbol is stale are written unlinked and the rows linked after its restore lie at or above ``C``. The rescan therefore never pops a chain head. ``LOST`` and ``SESSION`` set the scan pointer to the new ``C``.
 
@@ -230,7 +232,7 @@ The link store output is used as an address in the cycle it returns only when al
 * ``n`` lies below the mirror of ``expected``. Because ``s`` lies below it and no row is more than 8,192 numbers behind it, this holds exactly when ``n`` lies in the circular slot range from ``s`` (excluded) to the low 13 bits of the mirror (excluded), or that range is the whole ring. Two 13-bit compares of ``n`` against flops decide it.
 * The context wins the read stage, and the bank of ``n`` is not written by the live row of that cycle.
 
-The path from the link store to the next read address is thus the fakeregfile clock-to-output time (218 ps in the ASAP7 library), the wrapper's row and lane multiplexers, a 2:1 multiplexer with the next-slot register, the read-stage request multiplexer and the banks' write-or-read address multiplexers, and the address pins of the link store and of both replay banks (48 macros, 50 ps setup). Both banks are reached because bit 0 of the same output chooses the bank. The two range compares and the bank-conflict bit join the read enables beside it. Every other select on the path comes from flops, and no adder or 64-bit compare is on it. The sequence number of ``n`` (that of ``s`` with the low 13 bits replaced by ``n`` and the upper bits incremented when ``n`` is not above ``s``) is formed from the same output in the read stage, with the increment taken from flops, and feeds only registers.
+The path from the link store to the next read address is thus the fakeregfile clock-to-output time (218 ps in the ASAP7 library), the wrapper's row and lane multiplexers, a 2:1 multiplexer with the next-slot register, the read-stage request multiplexer and the banks' write-or-read address multiplexers, and the address pins of the link store and of both replay banks (48 macros, 50 ps setup). Both banks are reached because bit 0 of the same output chooses the bank. The read enables of the link store and of the replay banks do not wait for the range compares or the bank-conflict bit. A row is read whenever the context wins the read stage, and a row that fails them is never registered as a candidate, because the read stage's valid bit does take them. Every other select on the path comes from flops, and no adder or 64-bit compare is on it. The sequence number of ``n`` is that of ``s`` with the low 13 bits replaced by ``n`` and the upper bits incremented when ``n`` is not above ``s``. The link store keeps that bit beside each link, computed from the slot and the link when the link is written, so the upper bits are chosen by a bit of the same output rather than by a compare, with the increment taken from flops. The sequence number feeds only registers.
 
 Rows reach the decision stage in chain order. The first row reads the committed bank and writes the other bank, later rows read and write the other bank (kind ``REPLAY``, hedge class 3).
 
@@ -318,7 +320,7 @@ Modules
 Limitations
 -----------
 
-A restore that moves the scan pointer back restarts every running walk from its chain head. The walk rule for a new gap makes the symbol poisoned rather than speculative for the rest of its chain, which commits the same values later and sends ``COMMITTED`` records for those rows instead of ``SPECULATIVE`` ones.
+A restore that moves the scan pointer back drops the entries in flight, so a walk reads up to four rows again and a closing walk needs a relink more. The walk rule for a new gap makes the symbol poisoned rather than speculative for the rest of its chain, which commits the same values later and sends ``COMMITTED`` records for those rows instead of ``SPECULATIVE`` ones.
 
 While a walk closes, a live message of its symbol and every item behind it wait until the flip, once per walk. A frame whose first message is of that symbol can then exceed the latency target, and the same holds for the missing range of a gap in B-wait. The other live items lose at most every other slot during the closing.
 
