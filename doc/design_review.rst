@@ -156,8 +156,8 @@ The plan was reviewed before design work by reviewers who had only the requireme
    * - DR-29
      - A snapshot that moves the scan pointer back while a walk is closing restarts that walk at its chain head and drops its hold, so with a long chain and a message of the symbol in every frame the walk-finish bound is missed. Only a bad ``VERDICT``, ``LOST`` or ``SESSION`` record lifts the bound.
      - missed bound
-     - None yet.
-     - speculation model, configuration 2 (the model restarts the bound at such a restore); no top-level test
+     - The flush of such a restore no longer frees the walk contexts or clears the walking bits. It drops the entries in flight, and every context rewinds: a running context continues after its last decided row, or reads its head again when it has decided none, and a context waiting for its start step sends it again. A context keeps its closing order, its hold and what it built. One that was not caught up is not caught up again before its relink.
+     - ``dr29_restore_in_close`` (top level, passes at seed 55). Two restores of other symbols, each as of ``N`` 8 below an ``expected`` read shortly before, go out between the ``VERDICT`` record at which symbol 0 caught up and its ``SYM_COMMIT`` record, which follows 39 counted cycles after the ``VERDICT`` against a limit of 116. Whether each restore moved the scan pointer back is not visible at the ports, and the test was not run on the design before the fix. The speculation model, configuration 2, checks the finish bound across such a restore and reaches that case (``make model``).
    * - DR-30
      - The arbiter checks the window against the commit point before a snapshot record reaches the speculation controller. A frame dispatched just after a restore as of ``N`` near ``C - 8,191`` overwrites replay rows that the rescan from ``N + 1`` still needs.
      - data corruption
@@ -228,3 +228,13 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - missed clock
      - The chapter lists the three compares that stay in the decision stage. The closing hold compares the symbol in the input register with the symbols of the closing contexts, both registers, in the decision cycle. The path from the pointer RAM through the forward select and the 13-bit compare into the state flops remains in one cycle.
      - The closing hold with its compare in the decision cycle passes ``spc_hold_during_close``, ``walk_close_latency`` and ``walk_finish_after_stall`` (default top level). Out of context, buffered and sized, ``sfh_spc`` meets the clock by 2.7 ps, and its worst path is the oldest-gap search into ``beyond_q``, not these compares
+   * - DR-44
+     - The beyond bit of a replay candidate compared its sequence number with the start of the oldest open gap, which ``sfh_spc_mirror`` found by walking the four gap starts in turn with a 64-bit compare and select each. Out of context ``sfh_spc`` met the clock by 2.7 ps on this path (0.3 ps in the ``SFH_NO_SPEC`` build), 62 to 67 cells from ``gap_first_q`` to ``u_ahead/beyond_q``, with no wire delay, so it would fail after placement.
+     - missed clock
+     - The next and the kept candidate are each compared with every open gap start at once and the results are ORed, and an all-ones sequence counts as beyond when no gap is open. The registered oldest start, which limits the scan, is formed from the pairwise compares of the gap starts. The bound checker compares the beyond bit and the registered start with a walk through the gaps in turn in every cycle.
+     - The checker's two comparisons hold in every run of ``make unit-spc`` and of the top-level tests run on this design. ``sfh_spc`` was not synthesized again (``make syn-units-default``), so the depth of the new path is not measured by a make target.
+   * - DR-45
+     - From the row register of the chase link store (``rrow_q`` of ``u_chase``) to ``p1_seq_q`` and ``crow_seq_q``, the path ran through the wrapper's row and lane multiplexers, a 13-bit compare of the returned link with the row it was read for, which chose the upper 51 bits of the next row's sequence number, and the read-stage multiplexers. Out of context it had 80.5 to 121.2 ps of slack at 53 to 57 cells, which will not survive placement. The read enables of the link store and of both replay banks also waited for the range compares.
+     - missed clock
+     - The chase copy of the link store is one bit wider. The bit says whether the link points to a higher slot and is computed from the slot and the link when the link is written, so a bit of the RAM output chooses the upper sequence bits. The link store and the banks are read whenever a walk row wins the read stage, and the range compares and the bank-conflict bit qualify only the read stage's valid bit and the context update. A chain still advances one row per cycle.
+     - ``replay_rate`` and ``busy_symbol_walk`` (pass) and ``replay_rate_one_chain`` (0.761 ``REPLAY`` records per cycle, limit 0.6) at the top level, ``spc_replay_rate`` and ``spc_replay_chain`` of the speculation unit testbench (pass). ``sfh_spc`` was not synthesized again (``make syn-units-default``).
