@@ -28,7 +28,7 @@ bind sfh_spc sfh_spc_chk u_chk (
     .append_linked    (l_cv),
     .append_slot      (s1_slot),
     .append_tail      (l_tail),
-    .walks_restart    (flush),
+    .walks_restart    (flush && !restore),
     .restore          (restore),
     .restore_state    (l_st),
     .restore_n        (s1_seq),
@@ -82,5 +82,12 @@ bind sfh_spc sfh_spc_chk u_chk (
       s1_next_q < scan_q
     }),
     .wide_replay      ({rp_seq == scan_q, any_gap && rp_seq >= oldest_q}),
-    .narrow_scan      ({scan_behind, u_decide.scan_left})
+    .narrow_scan      ({scan_behind, u_decide.scan_left}),
+    .gap_open         (gap_open_q),
+    .gap_first        (gap_first),
+    .oldest           (oldest_q),
+    .beyond           (beyond_q),
+    .beyond_load      (cand_load),
+    .beyond_cand      (cand_seq),
+    .beyond_rp        (rp_seq)
 );

@@ -23,6 +23,7 @@ module sfh_spc_replay (
     d_head,
     d_tail,
     flush,
+    rewind,
     kill,
     rollback,
     hold,
@@ -81,6 +82,7 @@ module sfh_spc_replay (
   input wire [SFH_SLOT_W-1:0] d_head;
   input wire [SFH_SLOT_W-1:0] d_tail;
   input wire flush;
+  input wire rewind;
   input wire kill;
   input wire rollback;
   input wire hold;
@@ -153,19 +155,24 @@ module sfh_spc_replay (
       scan_bank_free;
 
 `ifndef SFH_NO_SPEC
-  wire scan_req, walk_req, walk_row, rp_dead;
+  wire scan_req, walk_req, walk_try, rp_dead;
   wire [SRC_W-1:0] walk_src;
   wire [CTX_W-1:0] pick_ctx;
   wire [SFH_SLOT_W-1:0] walk_slot;
   wire [SFH_SEQ_W-1:0] walk_seq;
   wire [SFH_SYM_W-1:0] p1_ctx_sym;
 
+  // a flush for a restore empties the read stage and the queue, and the walks rewind
+  wire walk_clear = kill || (flush && !rewind);
+  wire walk_rewind = flush && !walk_clear;
+
   sfh_spc_walk u_walk (
       .clk        (clk),
       .rst_n      (rst_n),
       .expected   (expected),
       .hold       (hold),
-      .clear      (clear),
+      .clear      (walk_clear),
+      .rewind     (walk_rewind),
       .rollback   (rollback),
       .room       (room),
       .scan_want  (scan_want),
@@ -189,6 +196,7 @@ module sfh_spc_replay (
       .rp_src     (rp_src),
       .rp_ctx     (rp_ctx),
       .rp_seq     (rp_seq),
+      .rp_slot    (rp_slot),
       .rp_dead    (rp_dead),
       .rp_built   (rp_built),
       .rp_last_seq(rp_last_seq),
@@ -196,7 +204,7 @@ module sfh_spc_replay (
       .p1_ctx_sym (p1_ctx_sym),
       .scan_req   (scan_req),
       .walk_req   (walk_req),
-      .walk_row   (walk_row),
+      .walk_try   (walk_try),
       .walk_src   (walk_src),
       .walk_slot  (walk_slot),
       .walk_seq   (walk_seq),
@@ -210,8 +218,9 @@ module sfh_spc_replay (
       .walk_hold  (walk_hold)
   );
 
+  // a walk row is read from the bank before its range check is known, and p1_valid_q drops it
   wire issue = scan_req || walk_req;
-  wire issue_row = scan_req || walk_row;
+  wire issue_row = scan_req || walk_try;
   wire [SFH_SLOT_W-1:0] issue_slot = scan_req ? scan_rd_q[SFH_SLOT_W-1:0] : walk_slot;
 `else
   // the scan is the only reader
@@ -442,6 +451,7 @@ module sfh_spc_replay (
     d_op,
     d_head,
     d_tail,
+    rewind,
     rollback,
     hold,
     frame_end,

@@ -4,6 +4,7 @@ module sfh_spc_walk (
     expected,
     hold,
     clear,
+    rewind,
     rollback,
     room,
     scan_want,
@@ -27,6 +28,7 @@ module sfh_spc_walk (
     rp_src,
     rp_ctx,
     rp_seq,
+    rp_slot,
     rp_dead,
     rp_built,
     rp_last_seq,
@@ -34,7 +36,7 @@ module sfh_spc_walk (
     p1_ctx_sym,
     scan_req,
     walk_req,
-    walk_row,
+    walk_try,
     walk_src,
     walk_slot,
     walk_seq,
@@ -66,6 +68,7 @@ module sfh_spc_walk (
   input wire [SFH_SEQ_W-1:0] expected;
   input wire hold;
   input wire clear;
+  input wire rewind;
   input wire rollback;
   input wire room;
   input wire scan_want;
@@ -89,6 +92,7 @@ module sfh_spc_walk (
   input wire [SFH_SPC_SRC_W-1:0] rp_src;
   input wire [CTX_W-1:0] rp_ctx;
   input wire [SFH_SEQ_W-1:0] rp_seq;
+  input wire [SFH_SLOT_W-1:0] rp_slot;
   output wire rp_dead;
   output wire rp_built;
   output wire [SFH_SEQ_W-1:0] rp_last_seq;
@@ -96,7 +100,7 @@ module sfh_spc_walk (
   output wire [SFH_SYM_W-1:0] p1_ctx_sym;
   output wire scan_req;
   output wire walk_req;
-  output wire walk_row;
+  output wire walk_try;
   output wire [SFH_SPC_SRC_W-1:0] walk_src;
   output wire [SFH_SLOT_W-1:0] walk_slot;
   output wire [SFH_SEQ_W-1:0] walk_seq;
@@ -129,6 +133,10 @@ module sfh_spc_walk (
   reg [SFH_SLOT_W-1:0] crow_q[0:NUM_CTX-1];
   reg [SFH_SEQ_W-1:0] crow_seq_q[0:NUM_CTX-1];
 
+  // head and last decided row, where a rewind resumes
+  reg [SFH_SLOT_W-1:0] chead_q[0:NUM_CTX-1];
+  reg [SFH_SLOT_W-1:0] cdone_q[0:NUM_CTX-1];
+
   // sequence number of the head, a slot difference and then one subtract
   reg [1:0] cpend_q[0:NUM_CTX-1];
   reg [SFH_SEQ_W-1:0] cbase_q[0:NUM_CTX-1];
@@ -147,10 +155,10 @@ module sfh_spc_walk (
   reg [HIGH_W-1:0] lk_high_q;
 
   wire [SFH_SLOT_W-1:0] chase_rdata;
+  wire arr_above;
 
   // link returning this cycle, used as the next read address when it lies below expected
   wire [SFH_SLOT_W-1:0] exp_slot = expected[SFH_SLOT_W-1:0];
-  wire arr_above = chase_rdata > lk_row_q;
   wire arr_below = chase_rdata < exp_slot;
   wire lk_row_low = lk_row_q < exp_slot;
   wire arr_in_range = (lk_row_q == exp_slot) || (lk_row_low ? (arr_above && arr_below) :
@@ -236,32 +244,35 @@ module sfh_spc_walk (
   wire pick_kept = chave_q[pick_ctx];
   wire [SFH_SLOT_W-1:0] row_slot_next = pick_kept ? cnext_q[pick_ctx] : chase_rdata;
   wire [SFH_SEQ_W-1:0] row_seq_next = pick_kept ? cnext_seq_q[pick_ctx] : arr_seq;
-  wire walk_go = pick && room && !clear && !rollback;
+  wire walk_go = pick && room && !clear && !rewind && !rollback;
   wire row_late_ok = (pick_kept || arr_in_range) && !(row_we && row_bank == row_slot_next[0]);
   assign scan_req = scan_want && !close_want;
-  assign walk_row = walk_go && pick_row && row_late_ok;
+  wire walk_row = walk_go && pick_row && row_late_ok;
   assign walk_req = walk_go && (!pick_row || row_late_ok);
+  assign walk_try = walk_go && pick_row;
   assign walk_src = pick_row ? SFH_SPC_SRC_ROW : start_ok[pick_ctx] ? SFH_SPC_SRC_START :
       SFH_SPC_SRC_FIN;
   assign walk_slot = pick_row ? row_slot_next : crow_q[pick_ctx];
   assign walk_seq = pick_row ? row_seq_next : crow_seq_q[pick_ctx];
-  wire relink_go = relink && !clear && !rollback;
+  wire relink_go = relink && !clear && !rewind && !rollback;
 
-  // second copy of the link store, read by the chase
+  // Second copy of the link store, read by the chase. Each link also keeps whether it points to a
+  // higher slot, so the upper sequence bits of the next row do not wait for a compare on the RAM
+  // output. The read is made before the range check is known, and an unused word is ignored.
   wire [SFH_SLOT_W-1:0] chase_addr = relink_go ? crow_q[relink_ctx] : row_slot_next;
 
   sfh_ram_1r1w #(
       .DEPTH (SFH_REPLAY_DEPTH),
-      .WIDTH (SFH_SLOT_W),
+      .WIDTH (SFH_SLOT_W + 1),
       .ADDR_W(SFH_SLOT_W)
   ) u_chase (
       .clk  (clk),
-      .re   (walk_row || relink_go),
+      .re   (walk_try || relink_go),
       .raddr(chase_addr),
-      .rdata(chase_rdata),
+      .rdata({arr_above, chase_rdata}),
       .we   (link_we),
       .waddr(link_slot),
-      .wdata(link_next)
+      .wdata({link_next > link_slot, link_next})
   );
 
   // entries of a context that has ended leave rp without a decision
@@ -329,6 +340,8 @@ module sfh_spc_walk (
         cnext_seq_q[c] <= {SFH_SEQ_W{1'b0}};
         crow_q[c] <= {SFH_SLOT_W{1'b0}};
         crow_seq_q[c] <= {SFH_SEQ_W{1'b0}};
+        chead_q[c] <= {SFH_SLOT_W{1'b0}};
+        cdone_q[c] <= {SFH_SLOT_W{1'b0}};
         cpend_q[c] <= 2'd0;
         cbase_q[c] <= {SFH_SEQ_W{1'b0}};
         cdelta_q[c] <= {(SFH_SLOT_W + 1) {1'b0}};
@@ -400,10 +413,12 @@ module sfh_spc_walk (
             SFH_SPC_CTX_ROW: begin
               cbuilt_q[c] <= 1'b1;
               clast_seq_q[c] <= rp_seq;
+              cdone_q[c] <= rp_slot;
             end
             SFH_SPC_CTX_HEAD: begin
               cst_q[c] <= CST_RUN;
               cnext_q[c] <= d_head;
+              chead_q[c] <= d_head;
               ctail_q[c] <= d_tail;
               cpend_q[c] <= 2'd1;
               cbase_q[c] <= expected;
@@ -414,6 +429,24 @@ module sfh_spc_walk (
             SFH_SPC_CTX_KEEP: ;
             default: ;
           endcase
+        end
+
+        // A rewind drops the entries in flight and resumes after the last decided row, or at the
+        // head when none was decided. The context keeps its closing order and what it built.
+        if (rewind) begin
+          ccnt_q[c]   <= {CNT_W{1'b0}};
+          cstart_q[c] <= 1'b0;
+          cfin_q[c]   <= 1'b0;
+          chave_q[c]  <= 1'b0;
+          if (cbuilt_q[c]) begin
+            cread_q[c] <= 1'b1;
+            crow_q[c] <= cdone_q[c];
+            crow_seq_q[c] <= clast_seq_q[c];
+          end else begin
+            cread_q[c] <= 1'b0;
+            cnext_q[c] <= chead_q[c];
+            cpend_q[c] <= (cst_q[c] == CST_RUN) ? 2'd1 : 2'd0;
+          end
         end
 
         if (assign_ctx && free_ctx == c[CTX_W-1:0]) begin
@@ -461,6 +494,11 @@ module sfh_spc_walk (
         if (relink_go && relink_ctx == c[CTX_W-1:0]) begin
           clate[c] <= 1'b0;
         end else if (close_now && relink_ok[c]) begin
+          clate[c] <= 1'b1;
+        end
+
+        // a rewound walk that was behind may lie far behind, so it is not caught up before its relink
+        if (rewind && cbuilt_q[c] && !caught[c]) begin
           clate[c] <= 1'b1;
         end
 
