@@ -48,4 +48,8 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# layout
 export CORE_UTILIZATION = 40
+export PRE_FLOORPLAN_TCL = $(SFH_ROOT)/syn/data_pins.tcl
+export PRE_MACRO_PLACE_TCL = $(SFH_ROOT)/syn/data_pins.tcl
+export POST_FINAL_REPORT_TCL = $(SFH_ROOT)/syn/pnr.tcl

@@ -5,37 +5,19 @@ SYN_CORES ?= 2
 SYN_ORFS = $(MAKE) --no-print-directory -j1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
   NUM_CORES=$(SYN_CORES)
 
-.PHONY: synth syn-ram-check syn-check-tools $(addprefix syn-,$(SYN_BUILDS))
+.PHONY: synth syn-ram-check syn-check-tools
 
-# builds run one after another, even under make -j
+# the whole block of each build, stitched from its units; builds run one after another, even under make -j
 synth: syn-ram-check
-	@for build in $(SYN_BUILDS); do $(MAKE) --no-print-directory syn-$$build || exit 1; done
-	python3 syn/summarize.py $(SYN_DIR)/summary.txt $(foreach b,$(SYN_BUILDS),$(b)=$(SYN_DIR)/$(b))
+	@for build in $(SYN_BUILDS); do $(MAKE) --no-print-directory syn-top-$$build || exit 1; done
 
 syn-check-tools:
 	@test -n "$(FLOW_HOME)" && test -f "$(FLOW_HOME)/Makefile" || { echo "synth: FLOW_HOME does not point to OpenROAD-flow-scripts"; exit 1; }
-	@for tool in yosys openroad iverilog vvp python3 /usr/bin/time; do \
+	@for tool in yosys openroad iverilog vvp python3 /usr/bin/time flock; do \
 	  command -v $$tool > /dev/null || { echo "synth: $$tool not found"; exit 1; }; done
 
 syn-ram-check: syn-check-tools
 	syn/asap7/sim/run_ram_check.sh $(CURDIR) $(SYN_DIR)/ram_check
-
-$(addprefix syn-,$(SYN_BUILDS)): syn-%: syn-check-tools
-	@mkdir -p $(SYN_DIR)/$*
-	cd $(SYN_DIR)/$* && $(SYN_ORFS) SFH_BUILD=$* synth > flow.log 2>&1 || { tail -30 flow.log; exit 1; }
-	cp $(SYN_DIR)/$*/results/asap7/sfh_$*/base/1_2_yosys.v $(SYN_DIR)/$*/sfh_top.v
-	cd $(SYN_DIR)/$* && $(SYN_ORFS) SFH_BUILD=$* print-LIB_FILES | sed -n 's/^LIB_FILES: *//p' > libs.txt
-	@test -s $(SYN_DIR)/$*/libs.txt || { echo "synth: no liberty files for $*"; exit 1; }
-	cd $(SYN_DIR)/$* && yosys -q -l stat.log -p "read_liberty -lib $$(cat libs.txt); \
-	  read_verilog sfh_top.v; hierarchy -top sfh_top; \
-	  tee -q -o stat.json stat -json $$(for lib in $$(cat libs.txt); do printf -- '-liberty %s ' $$lib; done)"
-	rm -f $(SYN_DIR)/$*/timing.txt $(SYN_DIR)/$*/paths.txt
-	cd $(SYN_DIR)/$* && SFH_REPORT=timing.txt SFH_PATHS=paths.txt /usr/bin/time -v -o repair.time \
-	  $(SYN_ORFS) SFH_BUILD=$* run RUN_SCRIPT=$(abspath syn/repair.tcl) > repair.log 2>&1 \
-	  || { tail -30 $(SYN_DIR)/$*/repair.log; exit 1; }
-	@! grep -E "^\[?ERROR|^Error" $(SYN_DIR)/$*/repair.log || { echo "synth: openroad errors in $*"; exit 1; }
-	@test -s $(SYN_DIR)/$*/paths.txt || { echo "synth: no path report for $*"; exit 1; }
-	python3 syn/summarize.py $(SYN_DIR)/$*/summary.txt $*=$(SYN_DIR)/$*
 
 # out-of-context units
 SYN_UNIT_DIR := build/syn/units
@@ -53,6 +35,7 @@ SYN_UNIT_PARAMS_ing_r := LINE 2
 syn-unit-module = $(or $(SYN_UNIT_MODULE_$(1)),$(1))
 syn-unit-flow = SFH_UNIT=$(call syn-unit-module,$(1))$(if $(SYN_UNIT_PARAMS_$(1)), VERILOG_TOP_PARAMS="$(SYN_UNIT_PARAMS_$(1))")
 SYN_UNIT_SETUP := $(wildcard syn/config.mk syn/constraint.sdc syn/canonicalize.tcl syn/asap7/*.v)
+SYN_TIMING_SETUP := syn/repair.tcl syn/sta.tcl syn/data_pins.tcl
 
 # another copy of the RTL, given as the folder that holds its rtl/, is timed under its own tag
 SYN_UNIT_SOURCE ?=
@@ -62,7 +45,7 @@ SYN_UNIT_TAG ?=
 
 syn-units:
 	@for build in $(SYN_BUILDS); do $(MAKE) --no-print-directory -j2 syn-units-$$build || exit 1; done
-	python3 syn/summarize.py --units $(SYN_UNIT_DIR)/summary.txt \
+	python3 syn/summarize.py $(SYN_UNIT_DIR)/summary.txt \
 	  $(foreach b,$(SYN_BUILDS),$(foreach u,$(SYN_UNITS_$(b)),$(b):$(u)=$(SYN_UNIT_DIR)/$(b)/$(u)))
 
 # arguments: folder, build, unit, unit synthesized before it, RTL folder
@@ -83,7 +66,7 @@ $(SYN_UNIT_DIR)/$(1)/$(3)/synth.done: $(wildcard $(5)/rtl/common/*.v $(5)/rtl/in
 	  tee -q -o stat.json stat -json $$$$(for lib in $$$$(cat libs.txt); do printf -- '-liberty %s ' $$$$lib; done)"
 	touch $$@
 
-$(SYN_UNIT_DIR)/$(1)/$(3)/timing.done: $(SYN_UNIT_DIR)/$(1)/$(3)/synth.done syn/repair.tcl
+$(SYN_UNIT_DIR)/$(1)/$(3)/timing.done: $(SYN_UNIT_DIR)/$(1)/$(3)/synth.done $(SYN_TIMING_SETUP)
 	rm -f $$@ $$(@D)/timing.txt $$(@D)/paths.txt $$(@D)/summary.txt $$(@D)/buffered.v
 	cd $$(@D) && SFH_REPORT=timing.txt SFH_PATHS=paths.txt SFH_NETLIST=buffered.v \
 	  SFH_LOOP_NETS="$(if $(filter fv,$(3)),fv_prev_s17* u_loop/fv_prev_s17*)" \
@@ -95,7 +78,7 @@ $(SYN_UNIT_DIR)/$(1)/$(3)/timing.done: $(SYN_UNIT_DIR)/$(1)/$(3)/synth.done syn/
 	touch $$@
 
 $(SYN_UNIT_DIR)/$(1)/$(3)/summary.txt: $(SYN_UNIT_DIR)/$(1)/$(3)/timing.done syn/summarize.py
-	python3 syn/summarize.py --units $$@ $(1):$(3)=$$(@D)
+	python3 syn/summarize.py $$@ $(1):$(3)=$$(@D)
 endef
 
 syn-unit-chain = $(if $(3),$(eval $(call syn-unit-rules,$(1),$(2),$(firstword $(3)),$(4),$(5)))$(call \
@@ -106,7 +89,7 @@ $(foreach b,$(SYN_BUILDS),$(call syn-unit-chain,$(b),$(b),$(SYN_UNITS_$(b)),,$(C
 $(addprefix syn-units-,$(SYN_BUILDS)): syn-units-%:
 	@$(if $(SYN_UNITS_$*),$(MAKE) --no-print-directory -j2 $(foreach u,$(SYN_UNITS_$*),$(SYN_UNIT_DIR)/$*/$(u)/summary.txt), \
 	  echo "synth: the $* build changes no unit, its units are those of the default build")
-	$(if $(SYN_UNITS_$*),python3 syn/summarize.py --units $(SYN_UNIT_DIR)/$*/summary.txt \
+	$(if $(SYN_UNITS_$*),python3 syn/summarize.py $(SYN_UNIT_DIR)/$*/summary.txt \
 	  $(foreach u,$(SYN_UNITS_$*),$*:$(u)=$(SYN_UNIT_DIR)/$*/$(u)))
 
 # the speculation controller of another RTL copy, both builds that change it
@@ -117,7 +100,7 @@ endif
 syn-units-tagged:
 	@test -n "$(SYN_UNIT_TAG)" && test -d "$(SYN_UNIT_SOURCE)/rtl/spc" || { echo "synth: SYN_UNIT_TAG and SYN_UNIT_SOURCE with rtl/spc are needed"; exit 1; }
 	@$(MAKE) --no-print-directory -j2 $(foreach b,default no_spec,$(SYN_UNIT_DIR)/$(SYN_UNIT_TAG)-$(b)/spc/summary.txt)
-	python3 syn/summarize.py --units $(SYN_UNIT_DIR)/$(SYN_UNIT_TAG)-summary.txt \
+	python3 syn/summarize.py $(SYN_UNIT_DIR)/$(SYN_UNIT_TAG)-summary.txt \
 	  $(foreach b,default no_spec,$(SYN_UNIT_TAG)-$(b):spc=$(SYN_UNIT_DIR)/$(SYN_UNIT_TAG)-$(b)/spc)
 
 # hierarchical block: sfh_top synthesized with every unit a black box, then each unit's buffered netlist,
@@ -150,3 +133,29 @@ $(addprefix syn-top-,$(SYN_BUILDS)): syn-top-%: syn-check-tools
 	@! grep -E "^\[?ERROR|^Error" $(SYN_TOP_DIR)/$*/top.log || { echo "synth: openroad errors in the $* block"; exit 1; }
 	@test -s $(SYN_TOP_DIR)/$*/paths.txt || { echo "synth: no path report for the $* block"; exit 1; }
 	python3 syn/summarize.py --top $(SYN_TOP_DIR)/$*/summary.txt $*=$(SYN_TOP_DIR)/$* $(call syn-top-units,$*)
+
+# layout in the stock flow, one unit and one build per run
+PNR_DIR := build/pnr
+PNR_BUILD ?= default
+PNR_CORES ?= 2
+PNR_SOURCE ?= $(CURDIR)
+# the larger units stop after global and detailed placement
+PNR_ROUTED := ing ing_r arb sym msx
+PNR_PLACED := spc fv out
+PNR_FLOW = nice $(MAKE) --no-print-directory -j1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+  NUM_CORES=$(PNR_CORES) SFH_BUILD=$(PNR_BUILD) SFH_SOURCE=$(abspath $(PNR_SOURCE))
+
+.PHONY: pnr $(addprefix pnr-,$(PNR_ROUTED) $(PNR_PLACED))
+
+pnr:
+	@status=0; for unit in $(PNR_ROUTED) $(PNR_PLACED); do $(MAKE) --no-print-directory pnr-$$unit || status=1; done; \
+	python3 syn/pnr.py --release $(PNR_DIR)/$(PNR_BUILD)/summary.txt \
+	  $(foreach u,$(PNR_ROUTED) $(PNR_PLACED),$(u)=$(PNR_DIR)/$(PNR_BUILD)/$(u)) || status=1; exit $$status
+
+$(addprefix pnr-,$(PNR_ROUTED) $(PNR_PLACED)): pnr-%: syn-check-tools
+	@mkdir -p $(PNR_DIR)/$(PNR_BUILD)/$*
+	cd $(PNR_DIR)/$(PNR_BUILD)/$* && $(PNR_FLOW) $(call syn-unit-flow,$*) \
+	  $(if $(filter $*,$(PNR_ROUTED)),finish,place) > flow.log 2>&1 || { tail -30 flow.log; exit 1; }
+	$(if $(filter $*,$(PNR_PLACED)),cd $(PNR_DIR)/$(PNR_BUILD)/$* && $(PNR_FLOW) $(call syn-unit-flow,$*) \
+	  run RUN_SCRIPT=$(abspath syn/pnr.tcl) > report.log 2>&1 || { tail -30 report.log; exit 1; })
+	python3 syn/pnr.py $(PNR_DIR)/$(PNR_BUILD)/$*/summary.txt $*=$(PNR_DIR)/$(PNR_BUILD)/$*
