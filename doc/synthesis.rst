@@ -258,11 +258,11 @@ The target for a release is every net routed, no violation from the detailed rou
      - Make target
    * - ``sfh_ing``
      - ``default``
-     - Clock tree (routing not finished)
-     - 170.1
-     - 0.0
-     - 8,965.9
-     - 26,108
+     - Global routing (detailed routing not finished)
+     - 106.8
+     - 16.9
+     - 9,003.3
+     - 26,352
      - 22
      - ``pnr-ing``
    * - ``sfh_ing`` (``LINE`` 2, ``ing_r``)
@@ -440,12 +440,13 @@ The target for a release is every net routed, no violation from the detailed rou
 Layout runs
 -----------
 
-``make pnr-ing`` and ``make pnr-arb`` were run side by side. Neither had finished global routing when this was written, so the table gives their figures after clock tree synthesis and hold repair, from the flow's ``4_1_cts`` metrics with estimated wires. There the setup and hold figures are the worst over both corners, not the slow and fast corner alone. Their figures after detailed routing will be in ``build/pnr/default/UNIT/summary.txt``.
+``make pnr-ing`` and ``make pnr-arb`` were run side by side. When this was written, ``sfh_ing`` was in detailed routing and ``sfh_arb`` in global routing, so the table gives the last figures of each from the flow's own metrics, with estimated wires: ``sfh_ing`` after global routing (``5_1_grt``), ``sfh_arb`` after clock tree synthesis and hold repair (``4_1_cts``). Those setup and hold figures are the worst over both corners, not the slow and the fast corner alone. The figures after detailed routing will be in ``build/pnr/default/UNIT/summary.txt``.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
+     - Step
      - Setup slack (ps)
      - Hold slack (ps)
      - Hold buffers
@@ -453,13 +454,15 @@ Layout runs
      - Worst setup path
      - Depth
    * - ``sfh_ing``
-     - 170.1
-     - 0.0
+     - Global routing
+     - 106.8
+     - 16.9
      - 1,196
-     - 41.7 %
-     - ``u_hdr/rx_m1_q[9]`` to ``u_desc/free_words[10]``
+     - 41.8 %
+     - ``u_hdr/rx_m1_q[8]`` to ``u_desc/free_words[10]``
      - 31
    * - ``sfh_arb``
+     - Clock tree
      - 15.9
      - 0.0
      - 3,150
@@ -467,7 +470,7 @@ Layout runs
      - ``u_sel/sel_count[3]`` through ``u_sel/u_keep`` to the output ``a_hd_pop``
      - 20
 
-Every path meets the clock after clock tree synthesis. With wires, the worst slack of ``sfh_ing`` drops from 580.5 ps without placement to 46.1 ps after detailed placement, before clock tree synthesis, on paths from the configuration input ``cfg_hdr_len`` that reach the frame FIFO macros. ``sfh_arb`` keeps 15.9 ps on a flop-to-output path that has 1,792 ps of budget, so it is the first to watch after routing. The hold repair of both units also buffers ``rst_n`` to meet the removal checks, because its minimum input delay of 128 ps arrives ahead of the propagated clock.
+No path fails at these steps. With wires, the worst slack of ``sfh_ing`` drops from 580.5 ps without placement to 46.1 ps after detailed placement, on paths from the configuration input ``cfg_hdr_len`` to the frame FIFO macros, and those paths recover once the clock tree and the post-route repair are in. Its global routing needed extra iterations to remove overflow and converged. ``sfh_arb`` keeps 15.9 ps on a flop-to-output path with 1,792 ps of budget, so it is the first path to watch after routing. The hold repair of both units also buffers ``rst_n`` for the removal checks, because its minimum input delay of 128 ps arrives ahead of the propagated clock.
 
 Synthesis
 ---------
@@ -485,7 +488,8 @@ Not run
 
 The host has 8 cores and 23 GB shared with other builds, and while the layout runs above were made its load average stayed between 35 and 55 with less than 4 GB available, so each flow step ran several times slower than the tool notes give.
 
-* ``make pnr-spc``, ``make pnr-fv`` and ``make pnr-out`` (placement and timing with placement parasitics) were not run, because the two flow runs allowed at a time were taken by the routed units. ``sfh_spc`` alone took 61 minutes to synthesize on an idle host, and its pipelined RTL had not landed.
-* ``make syn-top-no_spec`` and the block repair of ``make syn-top-no_lineb`` were not run. Both need the unit runs of ``make syn-units`` (about four hours of flow time, of which ``sfh_spc`` takes 100 minutes in each of two builds) and a block run of about 23 minutes and 6.2 GB.
+* ``make pnr-ing_r``, ``make pnr-sym`` and ``make pnr-msx`` had not started when this was written. Only two flow runs fit on the host at a time, and each waits for ``make pnr-ing`` or ``make pnr-arb`` to end. ``sfh_msx`` has about 93,000 cells after buffering, so by the tool notes its routing needs more memory than the host has.
+* ``make pnr-spc``, ``make pnr-fv`` and ``make pnr-out`` (placement and timing with placement parasitics) were not run, for the same reason. ``sfh_spc`` took 61 minutes to synthesize in an earlier run, and its pipelined RTL had not landed.
+* ``make syn-top-no_spec`` and the block repair of ``make syn-top-no_lineb`` were not run. Both need the unit runs of ``make syn-units`` (about four hours of flow time in earlier runs, of which ``sfh_spc`` took 99 minutes in ``default`` and 43 in ``no_spec``) and a block run of about 23 minutes and 6.2 GB each.
 * ``make synth`` and ``make pnr`` have not been run end to end.
 * Hold timing, placement and routing of the stitched block were not run. The block has about 950,000 cells, far beyond what this host routes.
