@@ -555,7 +555,7 @@ A snapshot record is decided at its place in the message order, after every fram
 
 #. If its symbol is not stale, the record is ignored and counted in ``LATE_SNAPS``.
 #. If ``N`` is below ``L``, the highest last sequence number of any lost interval of the current session, the record is late. It is discarded and counted in ``LATE_SNAPS``. The highest, not the one reported last, is compared because gaps can be declared lost out of order. ``L`` is zero after reset, and a session change sets it to the new session's first sequence number minus one, which is the last number of the session change's own lost interval.
-#. If ``N`` is older than the oldest message the replay buffer still holds, the record is late, discarded and counted in ``LATE_SNAPS``. The oldest message held, ``O``, is the larger of the first sequence number of the current session and ``H - 8192``, where ``H`` is one past the highest sequence number passed on in the current session (a message of a bad cut-through frame counts, because its row has replaced the message 8,192 below it). ``N`` is older than ``O`` when ``N + 1 < O``, because a message above ``N`` may then have been overwritten.
+#. If ``N`` is older than the oldest message the replay buffer still holds, the record is late, discarded and counted in ``LATE_SNAPS``. The oldest message held, ``O``, is the larger of the first sequence number of the current session and ``H - 8192``, where ``H`` is one past the highest sequence number passed on in the current session (a message of a bad cut-through frame counts, because its row has replaced the message 8,192 below it). ``N`` is older than ``O`` when ``N + 1 < O``, because a message above ``N`` may then have been overwritten. Sequence numbers are compared here, as in the other rules, as unsigned 64-bit values without wrapping. ``N + 1`` is therefore ``2^64`` for a snapshot as of ``2^64 - 1``, and that snapshot is never late by this rule.
 #. Otherwise the record restores its symbol.
 
 A restore sets the symbol's committed state from the record as described in `Fair value`_, with applied point ``N``, makes the symbol restoring, and sends a ``RESTORE`` record. In the same step the scan pointer moves back to ``N + 1`` if it is above ``N + 1``, so that the messages the symbol logged above ``N`` and below ``C`` are applied by the scan, and ``T`` becomes at least ``expected``, so that every message the symbol logged while it was stale is scanned. A restore with no gap open starts a scan if none is running, and that scan ends as described in `Message handling`_.
@@ -649,6 +649,13 @@ Every applied message, correction, verdict, commit, walk completion, lost interv
      - A session change. Sequence is the new session, value bits 47:0 the new ``expected`` low bits. Every symbol is stale.
 
 The committed value of a sequence number is carried by the last message record (kinds 0 to 3) for it. A ``LOST`` or ``SESSION`` record voids every ``SPECULATIVE`` record that is not yet final, because every symbol is then stale. Per symbol, the committed records are in increasing sequence order. The record stream is backpressured by ``m_rec_tready``. A stalled consumer fills the line FIFOs, which then drop frames that are recovered as ordinary gaps.
+
+Latency
+-------
+
+The latency of a frame runs from the cycle its first beat is sampled on the line that delivers its first message to the cycle the record of that message is taken at the record port. It is at most 48 cycles for a frame that finds no gap open or in B-wait and no earlier frame waiting in the line FIFOs, while ``m_rec_tready`` is high.
+
+A B-wait hold delays the frames that arrive during it, and the frames that arrive while the held ones drain queue behind them. Neither group is bound to 48 cycles. Because held frames are forwarded faster than the line delivers new ones, from the frame that reveals the gap on, the latency of each frame of the line is no greater than that of the frame before it until one frame meets 48 cycles. Every later frame of the line then meets 48 cycles until the next gap or stall of the record stream. This holds while the line carries at most one message per cycle and the other line delivers nothing but the missing range and duplicates.
 
 Hedge gate
 ==========

@@ -819,6 +819,11 @@ static uint64_t oldest_held(const sfh_model_t *m, int64_t margin) {
   return end > m->start + REPLAY_ROWS ? end - REPLAY_ROWS : m->start;
 }
 
+/* N + 1 is taken without wrapping, so a snapshot as of 2^64 - 1 is never older than the buffer */
+static int older_than_held(const sfh_model_t *m, uint64_t n, int64_t margin) {
+  return n != UINT64_MAX && n + 1 < oldest_held(m, margin);
+}
+
 static void classify_snapshot(sfh_model_t *m, const sfh_frame_t *fr) {
   unsigned i;
   uint64_t n = fr->first;
@@ -831,11 +836,11 @@ static void classify_snapshot(sfh_model_t *m, const sfh_frame_t *fr) {
       m->undecided_snaps++;
       continue;
     }
-    if (!y->stale_now || (m->lost_seen && n < m->newest_lost_last) || n + 1 < oldest_held(m, -BUFFER_MARGIN)) {
+    if (!y->stale_now || (m->lost_seen && n < m->newest_lost_last) || older_than_held(m, n, -BUFFER_MARGIN)) {
       m->late_snaps++;
       continue;
     }
-    if (n + 1 < oldest_held(m, BUFFER_MARGIN)) {
+    if (older_than_held(m, n, BUFFER_MARGIN)) {
       m->undecided_snaps++;
       continue;
     }
@@ -1057,7 +1062,7 @@ int sfh_model_restore(sfh_model_t *m, unsigned symbol, uint64_t n, uint64_t *val
   if (i == m->n_restores) return SFH_M_ERR_NOT_STALE;
   m->restores[i] = m->restores[--m->n_restores];
 
-  sfh_model_advance(m, n + 1, NULL);
+  sfh_model_advance(m, n == UINT64_MAX ? n : n + 1, NULL);
   y = &m->sym[symbol];
 
   sfh_model_snap(&y->st, &sn->rec);

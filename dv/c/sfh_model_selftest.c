@@ -503,6 +503,14 @@ static void test_restore_rules(void) {
   sfh_venue_build_snapshot(r->v, one, 1, r->end - 9000, 1);
   rig_recovery(r);
   check(r->end > 9000 + r->hole_end[0] && rig_late(r, 1, NULL) == late + 1, "snapshot_older_than_buffer_late", "N + 1 below H - 8192 must be late");
+
+  /* N + 1 of the last sequence number does not wrap to zero */
+  late = rig_late(r, 1, NULL);
+  sfh_venue_build_snapshot(r->v, one, 1, UINT64_MAX, 1);
+  rig_recovery(r);
+  ok = rig_late(r, 1, &due) == late && due == 1;
+  ok = ok && sfh_model_restore(r->m, 1, UINT64_MAX, &value, &fv_valid) == SFH_M_OK;
+  check(ok, "snapshot_at_last_number_restores", "N = 2^64 - 1 is never older than the replay buffer");
   rig_free(r);
 
   /* a later gap lost while an earlier one is open: every symbol is stale from the earlier gap on */
