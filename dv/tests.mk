@@ -84,8 +84,14 @@ TOP_TESTS_SPC := \
   walk_close_latency:53 \
   walk_finish_after_stall:54
 
+# review rows: the last sequence number, latency after a hold, a full locator table
+TOP_TESTS_REVIEW := \
+  dr42_snapshot_last_number:60 \
+  bwait_hold_latency:61 \
+  locator_full_load:62
+
 TOP_TESTS_default := $(TOP_TESTS) $(TOP_TESTS_RECOVERY) $(TOP_TESTS_LOAD) $(TOP_TESTS_OPERATION) \
-  $(TOP_TESTS_SPC)
+  $(TOP_TESTS_SPC) $(TOP_TESTS_REVIEW)
 
 # without speculation: every test that needs no SPECULATIVE, REPLAY or SYM_COMMIT record, same seeds
 TOP_TESTS_no_spec := \

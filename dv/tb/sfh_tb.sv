@@ -1738,6 +1738,7 @@ module sfh_tb;
   `include "sfh_tb_tests_load.svh"
   `include "sfh_tb_tests_operation.svh"
   `include "sfh_tb_tests_spc.svh"
+  `include "sfh_tb_tests_review.svh"
 
   `SFH_TOP_TEST(smoke)
   `SFH_TOP_TEST(random_a)
