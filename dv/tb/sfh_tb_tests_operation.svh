@@ -664,6 +664,34 @@
   bit stall_on = 1'b0;
   int unsigned stall_spells = 0;
   int unsigned stall_spells_in_replay = 0;
+  int unsigned spells_in_bad_frames = 0;
+  localparam int unsigned BAD_FRAME_TRIES = 8;
+
+  // A planned bad frame that waits in the FIFO through a stall ends before any of its messages
+  // is sent, so it gives no CORRECTION. Some spells therefore start inside a corrupted line A
+  // frame, once the record of one of its messages has been taken.
+  task automatic stall_inside_bad_frame();
+    rec_ready_ppm = 1000000;
+    for (int tries = 0; tries < BAD_FRAME_TRIES && stall_on; tries++) begin
+      int unsigned frame = a_frames_started + 1;
+      longint unsigned first, count;
+      bit sent = 1'b0;
+      corrupt_a_frame = frame;
+      while (a_frames_started < frame && stall_on) @(posedge clk);
+      do begin
+        @(posedge clk);
+        parse_header(0, first, count);
+      end while (count == 0 && frame_open[0] && a_frames_started == frame);
+      while (!sent && frame_open[0] && a_frames_started == frame) begin
+        for (longint unsigned q = first; q < first + count; q++) if (u_sb.record_cycle.exists(q)) sent = 1'b1;
+        if (!sent) @(posedge clk);
+      end
+      if (sent) begin
+        spells_in_bad_frames++;
+        return;
+      end
+    end
+  endtask
 
   task automatic stall_driver();
     while (stall_on) begin
@@ -673,6 +701,7 @@
         repeat (50 + $urandom_range(200)) @(posedge clk);
         continue;
       end
+      if ($urandom_range(1) == 0) stall_inside_bad_frame();
       rec_ready_ppm = 0;
       stall_spells++;
       repeat (200 + $urandom_range(1800)) @(posedge clk);
@@ -682,6 +711,38 @@
     end
     rec_ready_ppm = 1000000;
   endtask
+
+  // bad cut-through frames with a long stall between their first PROVISIONAL record and VERDICT
+  localparam int unsigned LONG_STALL = 200;
+  bit rec_in_frame = 1'b0;
+  bit rec_frame_stalled = 1'b0;
+  bit rec_after_stalled_bad = 1'b0;
+  int unsigned rec_low_run = 0;
+  int unsigned stalled_bad_frames = 0;
+  int unsigned corrections_after_stall = 0;
+
+  always @(posedge clk)
+    if (!monitors_on) begin
+      rec_in_frame = 1'b0;
+      rec_frame_stalled = 1'b0;
+      rec_after_stalled_bad = 1'b0;
+      rec_low_run = 0;
+    end else begin
+      rec_low_run = m_rec_tready ? 0 : rec_low_run + 1;
+      if (rec_in_frame && rec_low_run >= LONG_STALL) rec_frame_stalled = 1'b1;
+      if (m_rec_tvalid && m_rec_tready)
+        case (m_rec_tdata[127:124])
+          SFH_RK_MSG_PROVISIONAL: rec_in_frame = 1'b1;
+          SFH_RK_VERDICT: begin
+            rec_after_stalled_bad = rec_in_frame && rec_frame_stalled && !m_rec_tdata[64+47];
+            if (rec_after_stalled_bad) stalled_bad_frames++;
+            rec_in_frame = 1'b0;
+            rec_frame_stalled = 1'b0;
+          end
+          SFH_RK_CORRECTION: if (rec_after_stalled_bad) corrections_after_stall++;
+          default: ;
+        endcase
+    end
 
   task automatic test_backpressure_replay();
     logic [31:0] value, gaps;
@@ -741,6 +802,11 @@
       fail($sformatf("LATE_FILLS reads %0d above %0d good recovery frames", value, good_recovery));
     require_kind(SFH_RK_MSG_REPLAY, "REPLAY");
     require_kind(SFH_RK_CORRECTION, "CORRECTION");
+    $display("backpressure: %0d spells started inside a bad frame, %0d bad frames stalled for %0d cycles after their first record, %0d CORRECTION records after them",
+             spells_in_bad_frames, stalled_bad_frames, LONG_STALL, corrections_after_stall);
+    if (stalled_bad_frames == 0 || corrections_after_stall == 0)
+      fail($sformatf("no bad cut-through frame had its records stalled for %0d cycles and then corrected",
+                     LONG_STALL));
   endtask
 
   // apb access attempted while rst_n is low, abandoned before the release as by a master in reset
