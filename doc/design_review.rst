@@ -67,7 +67,7 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - At one beat per cycle a one-frame backlog took about 27 frames to clear, and a four-frame fill could not finish inside the window.
      - missed target
      - The FIFO read and splitter path is 128 bits wide.
-     - planned: latency histogram after a hold
+     - ``bwait_hold_latency`` (passes). Five line A losses filled by line B in B-wait at full rate hold 7 to 9 frames each for about 335 cycles. From the frame beyond each loss, the latency falls from frame to frame and is back within 48 cycles 14 to 16 frames later, 277 to 307 cycles after the loss closed, and every later frame meets 48 cycles (worst 47), as the interface specification requires (section Latency).
    * - DR-12
      - Same cause as DR-04, computed with full frames at a lag of 390 cycles (suppression of lag plus 177 cycles).
      - missed target
@@ -222,7 +222,7 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - The registered offsets were 64-bit differences, so a snapshot record whose ``N`` lies 2^63 or more above the scan pointer read as far below it. The restore moved the scan pointer forward past ``C``, the scan never ended, and the arbiter dropped every frame once ``expected`` passed ``C + 8,192``.
      - hang
      - Offsets are 65-bit differences saturated to -4..3. The bound checker compares every narrow compare of the decision stage with the full-width compare it replaces.
-     - ``spc_snapshot_far_ahead`` (top level, passes, a stale symbol restored as of ``expected`` + 2^63 + 5 near 1,000,000; ``N`` = 2^64 - 1 is left out because the specification does not say whether the third late rule rejects it)
+     - ``spc_snapshot_far_ahead`` (top level, passes, a stale symbol restored as of ``expected`` + 2^63 + 5 near 1,000,000). The specification now takes ``N + 1`` without wrapping, so the third late rule never rejects a snapshot as of 2^64 - 1 (section Snapshots), and the reference model follows. ``dr42_snapshot_last_number`` (top level) restores a stale symbol as of 2^64 - 1 and fails: the bound checker's full-width reference reads that snapshot as late while the decision stage reads it as not late, so the run stops at the checker and the case is a listed known failure.
    * - DR-43
      - The chapter stated that the decision stage compares nothing wider than 3 bits. The finish step (chain tail against the slot it carries) and the undo entry (head against the rejected frame) compare 13 bits on the pointer RAM output in the decision cycle. The closing hold would hang if its symbol compare were moved into the read-ahead stage with the present closing flags, because a held message can wait for the ``FRAME_END`` queued behind it.
      - missed clock

@@ -278,6 +278,9 @@ Each target is measured by its test and a miss fails the test. The limits are th
    * - Latency
      - 48 cycles
      - ``latency``: for every good line A frame whose first message has a record, the cycle that record is taken at the port less the cycle the frame's first beat is sampled. The worst frame counts.
+   * - Latency after a B-wait hold
+     - no growth, then 48 cycles
+     - ``bwait_hold_latency``: the latency of every line A frame from the one that reveals a loss to the next loss, measured as in ``latency`` whatever the record kind. It must not grow from frame to frame until a frame meets 48 cycles, and no later frame before the next loss may exceed 48 cycles.
    * - Replay rate
      - 0.6 per cycle
      - ``replay_rate``: ``REPLAY`` records divided by the cycles from the first to the last of them, with live traffic running. At least 100 records are needed for a measurement.
@@ -381,7 +384,7 @@ The operation tests cover the corruption campaign, table loading under traffic, 
      - Lines A and B with 1% loss and the agent answering, then ``rst_n`` alone in mid-traffic, asserted at a recovery frame boundary. From the release on, both lines present a beat every cycle, the recovery stream holds a beat valid, and ``m_rec_tready`` and ``m_gap_tready`` are high. In the first cycles out of reset ``BWAIT`` and ``REQ_TIMEOUT`` are written, ``ID`` is read and one locator is written through ``LOC_CMD``. Checks: no transfer on any port until 4,096 cycles after the release and ``pready`` never high while ``rst_n`` is low, both register writes read back, ``STATUS`` shows the sweep running and the table write pending, the sweep ends no earlier than 4,096 cycles after the release, the recovery beat is taken within 64 cycles of the sweep's end with ``ENABLE`` clear, the table write is done, and every counter of the three lines reads zero. A second run of 150 frames on a fresh venue then gets every check, and the symbol whose locator was written in the first cycles must have records.
    * - ``backpressure_replay``
      - 44
-     - Line A only, 8 symbols, up to 16 messages per frame, 400 frames, frames 70, 130 and so on every 60 dropped and answered after 1,500 cycles, frames 40, 100 and so on every 60 with a bad FCS on line A. Once ``REPLAY`` records flow, ``m_rec_tready`` is held low for 200 to 2,000 cycles and then toggled at random for 100 to 500 cycles, and high 70% of cycles between spells. FIFO overflow is allowed and the strict lost check is off. At least three spells must fall while replay is running. Counters below.
+     - Line A only, 8 symbols, up to 16 messages per frame, 400 frames, frames 70, 130 and so on every 60 dropped and answered after 1,500 cycles, frames 40, 100 and so on every 60 with a bad FCS on line A. Once ``REPLAY`` records flow, ``m_rec_tready`` is held low for 200 to 2,000 cycles and then toggled at random for 100 to 500 cycles, and high 70% of cycles between spells. A planned bad frame that waits in the FIFO through a spell ends before any of its messages is sent, so every other spell starts inside a line A frame that the testbench gives a bad FCS, once the record of one of its messages has been taken with ``m_rec_tready`` held high, trying up to eight frames. FIFO overflow is allowed and the strict lost check is off. At least three spells must fall while replay is running. A ``CORRECTION`` record is required, and at least one bad ``VERDICT`` must follow a ``PROVISIONAL`` record of its frame with ``m_rec_tready`` low for 200 cycles in a row between them, and be followed by a ``CORRECTION`` record. Counters below.
    * - ``apb_in_reset``
      - 46
      - Line A only, 8 symbols. After the configuration ``BWAIT`` is written, then ``rst_n`` is asserted and writes of ``BWAIT`` and ``TS_SHIFT`` and a read of ``ID`` are attempted, each with ``penable`` held for 8 to 16 cycles and then abandoned before the release, as a master reset with the block would. ``pready`` must read low in every one of those cycles. After the sweep both registers must read their reset values, and a run of 30 frames then gets every check.
@@ -508,6 +511,28 @@ Not run
 A locator rewritten to another symbol while lookups of that same locator are in flight is not run. The specification defines the outcome by the lookup's issue time, which is not visible at the ports, and the model resolves every message of a frame when the frame ends, so it cannot follow a changeover inside a frame. The moves and rewrites above keep the symbol, so their outcome does not depend on that time.
 
 In ``undo_after_scan_pop`` the pop of the saved tail before the bad verdict is inside the block. The test sweeps the scan length and checks the outcome of every run, but it cannot show which runs reached the pop.
+
+Review tests
+============
+
+These tests cover rows of the design review document. They are listed in ``TOP_TESTS_REVIEW`` of ``dv/tests.mk`` and run in the default build with the rest of ``make test-top``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - Test
+     - Seed
+     - Stimulus and checks beyond the invariants
+   * - ``dr42_snapshot_last_number``
+     - 60
+     - DR-42. Line A only, eight symbols, ``BWAIT`` 150, ``REQ_TIMEOUT`` 2,000, ``RETRY_LIMIT`` 1, the first loss never answered. After the ``LOST`` record the lines pause and symbols 0 to 6 are restored as of the last delivered number. With no gap open, symbol 7 is restored as of 2^64 - 1, which the third late rule does not reject (interface specification, section Snapshots). ``LATE_SNAPS`` must not move, and eight ``RESTORE`` records are required, symbol 7's as of 2^64 - 1. Traffic then resumes up to 400 frames with the agent answering. Symbol 7 must receive messages and have no record for them, and the other symbols must keep committing.
+   * - ``bwait_hold_latency``
+     - 61
+     - DR-11. Lines A and B, 16 symbols, line A at full rate with up to 16 messages per frame, every message known, no heartbeats, line B lagging 300 cycles, default ``BWAIT`` (470). Frames 20, 60, 100, 140 and 180 are sent on line B only, so each loss holds line A in B-wait until line B fills it. No gap request may go out. For every loss, from the line A frame that reveals it to the next loss, the latency of each frame's first message is measured as in ``latency``, whatever the record kind. It must not grow from frame to frame until a frame meets 48 cycles, and every frame after that one must meet 48 cycles, as the interface specification states (section Latency). Each hold must hold at least two frames.
+   * - ``locator_full_load``
+     - 62
+     - DR-16. 4,096 symbols, line A only at full rate, up to 16 messages per frame, 0.5% unknown locators, every counter exact, bands zero, watchdog at 2,000,000 cycles. The venue's placement (load 1.0, two-choice with relocation and the stash) is written before traffic and checked against the candidate sets. Under traffic, the free stash entries are filled by moves of random locators, 256 more relocations run (into a free way of the other set or a free stash entry), the stash is filled again, and every stash entry and 64 random entries are rewritten. Every move writes the new place before it clears the old one. After the last write the stash must be full and every locator inside its candidate places, and every one of the 4,096 symbols must have a final record taken after the last table write, within 120,000 cycles.
 
 Cover points
 ============
