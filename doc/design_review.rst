@@ -92,7 +92,7 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - 4,096 arbitrary locators in 1,024 sets of 4 ways is a load of 1.0, and with one hashed set about 800 would not fit.
      - missed capacity
      - Two candidate sets read in the same cycle, host placement with relocation, and a 128-entry stash for what two-choice placement leaves.
-     - planned: ``locator_full_load``
+     - ``locator_full_load`` (passes). The venue's placement of 4,096 locators at load 1.0 leaves 97 in the stash. Under full-rate traffic the stash is filled to 128, 519 moves and 192 rewrites follow (every stash entry rewritten), and every one of the 4,096 symbols has a final record taken after the last table write. ``locators_under_traffic`` loads and moves the same table under traffic but requires neither a full stash nor a lookup after the last move.
    * - DR-17
      - The platform's 1R1W macro model is single-port unlike its Liberty and LEF views, and its RAM models OR write data into the old word.
      - wrong simulation

@@ -532,7 +532,7 @@ These tests cover rows of the design review document. They are listed in ``TOP_T
      - DR-11. Lines A and B, 16 symbols, line A at full rate with up to 16 messages per frame, every message known, no heartbeats, line B lagging 300 cycles, default ``BWAIT`` (470). Frames 20, 60, 100, 140 and 180 are sent on line B only, so each loss holds line A in B-wait until line B fills it. No gap request may go out. For every loss, from the line A frame that reveals it to the next loss, the latency of each frame's first message is measured as in ``latency``, whatever the record kind. It must not grow from frame to frame until a frame meets 48 cycles, and every frame after that one must meet 48 cycles, as the interface specification states (section Latency). Each hold must hold at least two frames.
    * - ``locator_full_load``
      - 62
-     - DR-16. 4,096 symbols, line A only at full rate, up to 16 messages per frame, 0.5% unknown locators, every counter exact, bands zero, watchdog at 2,000,000 cycles. The venue's placement (load 1.0, two-choice with relocation and the stash) is written before traffic and checked against the candidate sets. Under traffic, the free stash entries are filled by moves of random locators, 256 more relocations run (into a free way of the other set or a free stash entry), the stash is filled again, and every stash entry and 64 random entries are rewritten. Every move writes the new place before it clears the old one. After the last write the stash must be full and every locator inside its candidate places, and every one of the 4,096 symbols must have a final record taken after the last table write, within 120,000 cycles.
+     - DR-16. 4,096 symbols, line A only at full rate, up to 16 messages per frame, 0.5% unknown locators, every counter exact, bands zero, watchdog at 2,000,000 cycles. The venue's placement (load 1.0, two-choice with relocation and the stash) is written before traffic and checked against the candidate sets. Under traffic, the free stash entries are filled by moves of random locators, relocations (into a free way of the other set or a free stash entry) bring the moves to 512, the stash is filled again, and every stash entry and 64 random entries are rewritten. Every move writes the new place before it clears the old one. After the last write the stash must be full and every locator inside its candidate places, and every one of the 4,096 symbols must have a final record taken after the last table write, within 120,000 cycles.
 
 Cover points
 ============
