@@ -555,7 +555,7 @@ A snapshot record is decided at its place in the message order, after every fram
 
 #. If its symbol is not stale, the record is ignored and counted in ``LATE_SNAPS``.
 #. If ``N`` is below ``L``, the highest last sequence number of any lost interval of the current session, the record is late. It is discarded and counted in ``LATE_SNAPS``. The highest, not the one reported last, is compared because gaps can be declared lost out of order. ``L`` is zero after reset, and a session change sets it to the new session's first sequence number minus one, which is the last number of the session change's own lost interval.
-#. If ``N`` is older than the oldest message the replay buffer still holds, the record is late, discarded and counted in ``LATE_SNAPS``. The oldest message held, ``O``, is the larger of the first sequence number of the current session and ``H - 8192``, where ``H`` is one past the highest sequence number passed on in the current session (a message of a bad cut-through frame counts, because its row has replaced the message 8,192 below it). ``N`` is older than ``O`` when ``N + 1 < O``, because a message above ``N`` may then have been overwritten. Sequence numbers are compared here, as in the other rules, as unsigned 64-bit values without wrapping. ``N + 1`` is therefore ``2^64`` for a snapshot as of ``2^64 - 1``, and that snapshot is never late by this rule.
+#. If ``N`` is older than the oldest message the replay buffer still holds, the record is late, discarded and counted in ``LATE_SNAPS``. The oldest message held, ``O``, is the larger of the first sequence number of the current session and ``H - 8192``, where ``H`` is one past the highest sequence number passed on in the current session (a message of a bad cut-through frame counts, because its row has replaced the message 8,192 below it). ``N`` is older than ``O`` when ``N + 1 < O``, because a message above ``N`` may then have been overwritten. Sequence numbers are compared here, as in the other rules, as unsigned integers, and ``N + 1`` does not wrap. For a snapshot as of ``2^64 - 1`` it is ``2^64``, and that snapshot is never late by this rule.
 #. Otherwise the record restores its symbol.
 
 A restore sets the symbol's committed state from the record as described in `Fair value`_, with applied point ``N``, makes the symbol restoring, and sends a ``RESTORE`` record. In the same step the scan pointer moves back to ``N + 1`` if it is above ``N + 1``, so that the messages the symbol logged above ``N`` and below ``C`` are applied by the scan, and ``T`` becomes at least ``expected``, so that every message the symbol logged while it was stale is scanned. A restore with no gap open starts a scan if none is running, and that scan ends as described in `Message handling`_.
