@@ -10,7 +10,11 @@ NPROC := $(shell nproc 2>/dev/null || echo 2)
 TB_BUILD_JOBS ?= $(NPROC)
 TOP_JOBS ?= $(NPROC)
 
-TB_VFLAGS := --binary --timing --assert -j $(TB_BUILD_JOBS) \
+# The model's evaluation code is compiled at -O1 and its construction and settle code, which runs
+# once, at -O0. Verilator's default of -Os compiles the generated code four times slower.
+TB_OPT_VFLAGS := -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
+
+TB_VFLAGS := --binary --timing --assert -j $(TB_BUILD_JOBS) $(TB_OPT_VFLAGS) \
   --x-assign unique --x-initial unique \
   -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
   --top-module sfh_tb -LDFLAGS -lm -Idv/tb

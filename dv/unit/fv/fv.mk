@@ -6,7 +6,7 @@ UNIT_FV_VFLAGS ?=
 UNIT_FV_C := dv/c/sfh_model.c dv/c/sfh_venue.c dv/c/sfh_dpi.c dv/unit/fv/tb_sfh_fv_dpi.c
 
 # the C files are built with gcc as C11, because Verilator would compile them as C++
-UNIT_FV_FLAGS := --binary --assert --timing -j $(NPROC) --top-module tb_sfh_fv --timescale 1ns/1ps \
+UNIT_FV_FLAGS := --binary --assert --timing -j $(NPROC) $(TB_OPT_VFLAGS) --top-module tb_sfh_fv --timescale 1ns/1ps \
 	--x-assign unique --x-initial unique -Irtl/include
 
 .PHONY: unit-fv

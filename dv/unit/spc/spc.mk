@@ -11,7 +11,7 @@ UNIT_SPC_CHECKERS := $(wildcard dv/checkers/sfh_spc_*.sv dv/checkers/sfh_fv_*.sv
 UNIT_SPC_SV := dv/tb/sfh_dpi_pkg.sv dv/unit/spc/sfh_spc_arb_pkg.sv dv/unit/spc/tb_sfh_spc.sv
 
 # the C files are built with gcc as C11, because Verilator would compile them as C++
-UNIT_SPC_FLAGS := --binary --assert --timing -j $(NPROC) --top-module tb_sfh_spc --timescale 1ns/1ps \
+UNIT_SPC_FLAGS := --binary --assert --timing -j $(NPROC) $(TB_OPT_VFLAGS) --top-module tb_sfh_spc --timescale 1ns/1ps \
 	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -Irtl/include
 
 .PHONY: unit-spc
