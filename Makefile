@@ -48,6 +48,7 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 # simulation
 test: test-top unit-fv unit-spc model-selftest accuracy
 
+include dv/coverage/coverage.mk
 include dv/tests.mk
 include dv/unit/fv/fv.mk
 include dv/unit/spc/spc.mk

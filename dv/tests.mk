@@ -14,7 +14,10 @@ TOP_JOBS ?= $(NPROC)
 # once, at -O0. Verilator's default of -Os compiles the generated code four times slower.
 TB_OPT_VFLAGS := -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
 
-TB_VFLAGS := --binary --timing --assert -j $(TB_BUILD_JOBS) $(TB_OPT_VFLAGS) \
+# the testbenches are coverage builds, so the test runs give the coverage data
+TB_COV_VFLAGS ?= $(COV_VFLAGS)
+
+TB_VFLAGS = --binary --timing --assert -j $(TB_BUILD_JOBS) $(TB_OPT_VFLAGS) $(TB_COV_VFLAGS) \
   --x-assign unique --x-initial unique \
   -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
   --top-module sfh_tb -LDFLAGS -lm -Idv/tb
@@ -189,7 +192,8 @@ test-top-$(1):
 	@mkdir -p build/tb/$(1)
 	@$$(MAKE) --no-print-directory tb-build-$(1) >build/tb/$(1)/build.log 2>&1 || \
 	  { rm -f $$($(1)_TB_BIN); tail -n 20 build/tb/$(1)/build.log; echo "testbench build $(1) failed"; }
-	@dv/tb/run_top.sh $$($(1)_TB_BIN) dv/tests/known_failures.txt '$(if $(filter default,$(1)),,$(1)/)' \
+	@SFH_COV_DIR=$(if $(TB_COV_VFLAGS),build/tb/$(1)/cov) dv/tb/run_top.sh $$($(1)_TB_BIN) \
+	  dv/tests/known_failures.txt '$(if $(filter default,$(1)),,$(1)/)' \
 	  build/tb/$(1)/logs $$(TOP_TIME_LIMIT) $$(TOP_JOBS) $$(TOP_TESTS_$(1))
 endef
 

@@ -12,12 +12,22 @@ shift 6
 
 mkdir -p "$logs"
 
+# a coverage build writes one data file per test
+cov_dir=${SFH_COV_DIR:-}
+[ -z "$cov_dir" ] || mkdir -p "$cov_dir"
+
 run_one() {
   local name=$1 seed=$2 log=$logs/$1.log code line
   if [ ! -x "$bin" ]; then
     line="FAIL $name: testbench binary $bin missing"
   else
-    timeout "$limit" "$bin" +test="$name" +seed="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed" >"$log" 2>&1
+    cov_arg=()
+    if [ -n "$cov_dir" ]; then
+      rm -f "$cov_dir/$name.dat"
+      cov_arg=(+verilator+coverage+file+"$cov_dir/$name.dat")
+    fi
+    timeout "$limit" "$bin" +test="$name" +seed="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+      "${cov_arg[@]}" >"$log" 2>&1
     code=$?
     line=$(grep -E "^(PASS $name\$|FAIL $name: )" "$log" | tail -n 1)
     if [ -z "$line" ]; then

@@ -1,7 +1,7 @@
 UNIT_FV_BUILD ?= build/unit_fv
 UNIT_FV_RUNS ?= random:101 random:102 burst:201 flip:301 snap:401 exp:501 wide:601 venue:1:400000
 UNIT_FV_ITEMS ?= 20000
-UNIT_FV_VFLAGS ?=
+UNIT_FV_VFLAGS ?= $(COV_VFLAGS)
 
 UNIT_FV_C := dv/c/sfh_model.c dv/c/sfh_venue.c dv/c/sfh_dpi.c dv/unit/fv/tb_sfh_fv_dpi.c
 
@@ -12,7 +12,7 @@ UNIT_FV_FLAGS := --binary --assert --timing -j $(NPROC) $(TB_OPT_VFLAGS) --top-m
 .PHONY: unit-fv
 unit-fv:
 	@test -f rtl/fv/fv.f || { echo "FAIL unit_fv: rtl/fv/fv.f not found"; exit 1; }
-	@mkdir -p $(UNIT_FV_BUILD)/lib
+	@mkdir -p $(UNIT_FV_BUILD)/lib $(UNIT_FV_BUILD)/cov
 	@vltstd=$$(verilator --getenv VERILATOR_ROOT)/include/vltstd; \
 	for src in $(UNIT_FV_C); do \
 		gcc -std=c11 -O2 -Wall -Wextra -Idv/c -I$$vltstd -c $$src -o $(UNIT_FV_BUILD)/lib/$$(basename $$src .c).o \
@@ -26,8 +26,10 @@ unit-fv:
 	@status=0; \
 	for run in $(UNIT_FV_RUNS); do \
 		test=$${run%%:*}; rest=$${run#*:}; seed=$${rest%%:*}; items=$(UNIT_FV_ITEMS); case "$$rest" in *:*) items=$${rest#*:} ;; esac; \
+		rm -f $(UNIT_FV_BUILD)/cov/$$test.$$seed.dat; \
 		timeout 300 $(UNIT_FV_BUILD)/obj/tb_sfh_fv +test=$$test +seed=$$seed +items=$$items \
-			+verilator+rand+reset+2 +verilator+seed+$$seed > $(UNIT_FV_BUILD)/$$test.$$seed.log 2>&1; \
+			+verilator+rand+reset+2 +verilator+seed+$$seed +verilator+coverage+file+$(UNIT_FV_BUILD)/cov/$$test.$$seed.dat \
+			> $(UNIT_FV_BUILD)/$$test.$$seed.log 2>&1; \
 		line=$$(grep -E '^(PASS|FAIL) ' $(UNIT_FV_BUILD)/$$test.$$seed.log | tail -1); \
 		if [ -z "$$line" ]; then line="FAIL unit_fv_$$test: seed $$seed: no result line"; fi; \
 		echo "$$line"; \

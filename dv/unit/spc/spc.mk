@@ -4,7 +4,7 @@ UNIT_SPC_RUNS ?= cut_through:1 gap_in_order:2 gap_reverse_partial:3 walk_live:4 
 	replay_rate:11 replay_chain:12 busy_finish:13 dr41_held_input:14 dr41_closing_gap:15
 UNIT_SPC_TIME_LIMIT ?= 300
 UNIT_SPC_KNOWN ?= dv/tests/known_failures.txt
-UNIT_SPC_VFLAGS ?=
+UNIT_SPC_VFLAGS ?= $(COV_VFLAGS)
 
 UNIT_SPC_C := dv/c/sfh_model.c dv/c/sfh_venue.c dv/c/sfh_dpi.c dv/unit/spc/sfh_spc_arb.c
 UNIT_SPC_CHECKERS := $(wildcard dv/checkers/sfh_spc_*.sv dv/checkers/sfh_fv_*.sv)
@@ -18,7 +18,7 @@ UNIT_SPC_FLAGS := --binary --assert --timing -j $(NPROC) $(TB_OPT_VFLAGS) --top-
 unit-spc:
 	@test -f rtl/spc/spc.f || { echo "FAIL unit_spc: rtl/spc/spc.f not found"; exit 1; }
 	@test -f rtl/fv/fv.f || { echo "FAIL unit_spc: rtl/fv/fv.f not found"; exit 1; }
-	@mkdir -p $(UNIT_SPC_BUILD)/lib $(UNIT_SPC_BUILD)/logs
+	@mkdir -p $(UNIT_SPC_BUILD)/lib $(UNIT_SPC_BUILD)/logs $(UNIT_SPC_BUILD)/cov
 	@vltstd=$$(verilator --getenv VERILATOR_ROOT)/include/vltstd; \
 	for src in $(UNIT_SPC_C); do \
 		gcc -std=c11 -O2 -Wall -Wextra -Idv/c -I$$vltstd -c $$src -o $(UNIT_SPC_BUILD)/lib/$$(basename $$src .c).o \
@@ -32,8 +32,10 @@ unit-spc:
 	@pass=0; fail=0; status=0; \
 	for run in $(UNIT_SPC_RUNS); do \
 		test=$${run%%:*}; seed=$${run##*:}; log=$(UNIT_SPC_BUILD)/logs/$$test.$$seed.log; \
+		rm -f $(UNIT_SPC_BUILD)/cov/$$test.$$seed.dat; \
 		timeout $(UNIT_SPC_TIME_LIMIT) $(UNIT_SPC_BUILD)/obj/tb_sfh_spc +test=$$test +seed=$$seed \
-			+verilator+rand+reset+2 +verilator+seed+$$seed > $$log 2>&1; \
+			+verilator+rand+reset+2 +verilator+seed+$$seed +verilator+coverage+file+$(UNIT_SPC_BUILD)/cov/$$test.$$seed.dat \
+			> $$log 2>&1; \
 		line=$$(grep -E '^(PASS|FAIL) ' $$log | tail -1); \
 		if [ -z "$$line" ]; then line="FAIL spc_$$test: seed $$seed: no result line (crash or time-out, see $$log)"; fi; \
 		echo "$$line"; \
