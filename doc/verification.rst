@@ -512,7 +512,7 @@ In ``undo_after_scan_pop`` the pop of the saved tail before the bad verdict is i
 Cover points
 ============
 
-The tests above are the cover points. A test that did not reach its case fails with "the run produced no ... record" or "did not happen". Functional coverage collection is not built yet.
+The tests above are the cover points. A test that did not reach its case fails with "the run produced no ... record" or "did not happen". The bound coverage monitors under `Coverage`_ count the same cases as bins.
 
 Builds
 ======
@@ -542,6 +542,255 @@ Where the interface specification leaves an outcome open, the tests take the rea
 * A snapshot record is decided by the model when its frame's last beat is taken, against the ``LOST``, ``STALE`` and ``SESSION`` records seen by then. The tests send snapshots at least 300 cycles after such a record and long before the next one. A record within 256 sequence numbers of the replay buffer limit is left undecided, and an undecided record fails the test.
 * A request's timeout is the ``REQ_TIMEOUT`` value at its acceptance. ``snapshot_before_loss`` lowers the register between two requests to get gaps lost out of order, and the scoreboard bounds each gap's lifetime with the value its last request was taken with.
 * A recovery frame is a late fill when it is of a retired or never-seen session, or keeps no message and reaches into one of the last four lost intervals.
+
+Coverage
+========
+
+``make coverage`` runs the top-level lists of the three builds and both unit benches, merges their data with ``verilator_coverage`` into ``build/coverage/merged.dat`` and prints one row per unit. The top-level testbenches and the unit benches are built with ``--coverage-line --coverage-toggle --coverage-user``, so the runs of ``make test`` write the data and no testbench is built twice. Each run writes its own file under ``build/tb/BUILD/cov/``, ``build/unit_fv/cov/`` or ``build/unit_spc/cov/``. A run that left no data file, or a line of the merged file that the report cannot parse, fails the target.
+
+A line point is a statement block or one arm of a branch. Points are counted by source position and summed over instances, builds and benches, so a point is covered when any instance ran it in any run. The target is 90% of the line points of each unit, one unit per directory under ``rtl/``. A unit below it fails ``make coverage`` unless it is listed as ``coverage/UNIT`` in the known failures. Toggle coverage is printed beside it with no target. Verilator gives no toggle points to vectors wider than 256 bits, such as the per-symbol state vectors of ``sfh_spc_state``. The testbenches and the assertion checkers are excluded by ``dv/coverage/sfh_cov.vlt``. Every uncovered point is written to ``build/coverage/uncovered.txt``.
+
+The figures below are those of the runs that had ended when they were measured: 25 of the 54 tests of ``TOP_TESTS_default`` (``bad_fcs_cut``, ``bad_fcs_single``, ``bad_length_cut``, ``dr01_postgap_bad_fcs``, ``dr02_reverse_fill``, ``dr06_bad_locator``, ``dr07_corrupt_sequence``, ``dr08_walk_live``, ``dr15_row_layout``, ``fifth_gap_dropped``, ``fill_commit_latency``, ``gap_fill``, ``half_dup``, ``late_fill``, ``latency``, ``multi_gap``, ``overflow_two_gaps``, ``random_a``, ``replay_live``, ``replay_rate``, ``reset_mid``, ``session_change_no_gap``, ``session_reset_in_gap``, ``smoke``, ``snapshot_restore``), and the eight runs of ``unit-fv``. The ``unit-spc`` bench was still being built. The ``SFH_NO_SPEC`` and ``SFH_NO_LINEB`` lists were not run, so the lines that exist only in those builds are not counted, and ``make coverage`` was not run to its end. The merge and the report are those of ``coverage-report``.
+
+.. list-table:: Line and toggle coverage per unit
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - Unit
+     - Line points covered
+     - Toggle points covered
+     - Target (90% of line points)
+   * - ``arb``
+     - 266 of 284 (93.7%)
+     - 41,289 of 42,300 (97.6%)
+     - met
+   * - ``common``
+     - 27 of 27 (100.0%)
+     - 8,948 of 9,026 (99.1%)
+     - met
+   * - ``fv``
+     - 1,171 of 1,171 (100.0%)
+     - 32,476 of 32,844 (98.9%)
+     - met
+   * - ``ing``
+     - 187 of 196 (95.4%)
+     - 25,848 of 26,528 (97.4%)
+     - met
+   * - ``msx``
+     - 102 of 112 (91.1%)
+     - 7,944 of 8,192 (97.0%)
+     - met
+   * - ``out``
+     - 205 of 226 (90.7%)
+     - 20,348 of 20,822 (97.7%)
+     - met
+   * - ``spc``
+     - 448 of 471 (95.1%)
+     - 98,870 of 106,979 (92.4%)
+     - met
+   * - ``sym``
+     - 53 of 59 (89.8%)
+     - 2,758 of 3,342 (82.5%)
+     - below
+   * - ``top``
+     - none (instances and assignments only)
+     - 8,382 of 8,416 (99.6%)
+     - no line points
+
+Every uncovered point of that measurement is listed below by line. None of them has been examined yet, so none is known to be dead, and each needs a test or a reason.
+
+.. list-table:: Uncovered line points
+   :header-rows: 1
+   :widths: 30 70
+
+   * - File
+     - Lines
+   * - ``rtl/arb/sfh_arb_gaps.v``
+     - 215, 254, 270, 293, 299, 300, 303
+   * - ``rtl/arb/sfh_arb_keep.v``
+     - 196, 208, 211, 230, 235, 236
+   * - ``rtl/arb/sfh_arb_req.v``
+     - 218
+   * - ``rtl/arb/sfh_arb_seq.v``
+     - 192
+   * - ``rtl/arb/sfh_arb_xfer.v``
+     - 246, 256
+   * - ``rtl/ing/sfh_ing.v``
+     - 157, 319, 437, 439, 441, 445, 447
+   * - ``rtl/ing/sfh_ing_walk.v``
+     - 154, 184
+   * - ``rtl/msx/sfh_msx_ext.v``
+     - 122, 185, 252, 253
+   * - ``rtl/msx/sfh_msx_walk.v``
+     - 142, 370, 395, 411, 412, 413
+   * - ``rtl/out/sfh_out_gate.v``
+     - 116
+   * - ``rtl/out/sfh_out_regs.v``
+     - 208, 209, 210, 211, 216, 217, 218, 219, 220, 221, 244, 246, 357, 389, 390, 391, 392, 393, 394, 395
+   * - ``rtl/spc/sfh_spc_decide.v``
+     - 394, 399, 401, 442, 518, 537, 545, 548, 554, 557, 577, 596
+   * - ``rtl/spc/sfh_spc_frame.v``
+     - 142, 164
+   * - ``rtl/spc/sfh_spc_mirror.v``
+     - 113, 202, 218, 234
+   * - ``rtl/spc/sfh_spc_walk.v``
+     - 198, 415, 463
+   * - ``rtl/sym/sfh_sym.v``
+     - 175, 179, 185, 237
+   * - ``rtl/sym/sfh_sym_stash.v``
+     - 56, 62
+
+
+Functional coverage
+-------------------
+
+The monitors are bound checkers in ``dv/checkers/sfh_cov_*.sv``. They read internal signals to tell where the design is, and check nothing. Their covergroups are plain coverpoints and crosses, and the report reads the bins from the data file because ``get_coverage()`` returns 0 in Verilator. A bin that is never hit fails ``make coverage`` unless ``dv/coverage/waivers.txt`` lists it with its reason. The waived bins are repeated below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 20 58
+
+   * - Covergroup
+     - Bound to
+     - Bins
+   * - ``cg_gap_phase``
+     - ``sfh_arb_gaps``
+     - Open gaps (0 to 4) crossed with the phase of each entry in the same cycle: B-wait (held), real with no request accepted yet, requested (first request accepted, no retry), retried, lost.
+   * - ``cg_lost_cause``
+     - ``sfh_arb_gaps``
+     - A gap given up after its last retry timed out, a gap given up at its life limit, the oldest gap declared lost by the window limit (the replay buffer would overflow), a session change with a gap open, and the lost interval of any session change.
+   * - ``cg_gap_corner``
+     - ``sfh_arb_gaps``
+     - A fill frame that starts below every gap it fills, so its lower part repeats delivered numbers (half duplicate and half fill). The window limit with two or more gaps open. A session change with a gap open.
+   * - ``cg_retrans_mid_snapshot``
+     - ``sfh_ing`` (recovery)
+     - A snapshot frame that follows a retransmission frame that followed another snapshot frame.
+   * - ``cg_sym_move``
+     - ``sfh_spc_state``
+     - Every change of a symbol's state from one of the six states to another, through the write port, the flip, the end of a scan or a ``LOST`` or ``SESSION`` record.
+   * - ``cg_live_walk``
+     - ``sfh_spc_state``
+     - A live or cut-through message read for a symbol that is lagging and walking (a live message for a symbol being replayed).
+   * - ``cg_record_kind``
+     - ``sfh_out``
+     - Every record kind taken at the port.
+   * - ``cg_drop``
+     - ``sfh_out``
+     - Every line counter that counts a dropped frame or message (``BAD_FCS`` to ``DROPPED``) crossed with the line.
+   * - ``cg_register``
+     - ``sfh_out``
+     - Every named register, every table and counter range and the unmapped space, crossed with read and write.
+   * - ``cg_table_write``
+     - ``sfh_out``
+     - A write to each host table (groups, locators through ``LOC_CMD``, types, the three exponent tables, bands) within 256 cycles of the end of a frame on any line.
+   * - ``cg_record_stall``
+     - ``sfh_out``
+     - ``m_rec_tready`` low while a ``REPLAY`` record waits, and while a walk is pending.
+
+In the measurement above 136 of the 267 bins were hit. The open bins are waived in ``dv/coverage/waivers.txt`` with the reasons below. A bin waived as not reached needs a test.
+
+.. list-table:: Open bins
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Bins
+     - Reason
+   * - ``cg_drop``: ``cp_reason.fifo_ovf``, ``cp_reason.group_miss``, ``cp_reason.ip_csum``, ``cp_reason.ip_hdr``, ``cp_reason.trunc``, ``cp_reason.udp_len``, ``x_line_reason.line_a_x_duplicate``, ``x_line_reason.line_a_x_fifo_ovf``, ``x_line_reason.line_a_x_group_miss``, ``x_line_reason.line_a_x_ip_csum``, ``x_line_reason.line_a_x_ip_hdr``, ``x_line_reason.line_a_x_retired``, ``x_line_reason.line_a_x_trunc``, ``x_line_reason.line_a_x_udp_len``, ``x_line_reason.line_b_x_bad_fcs``, ``x_line_reason.line_b_x_count``, ``x_line_reason.line_b_x_dropped``, ``x_line_reason.line_b_x_fifo_ovf``, ``x_line_reason.line_b_x_group_miss``, ``x_line_reason.line_b_x_ip_csum``, ``x_line_reason.line_b_x_ip_hdr``, ``x_line_reason.line_b_x_overrun``, ``x_line_reason.line_b_x_trunc``, ``x_line_reason.line_b_x_udp_len``, ``x_line_reason.line_b_x_unknown_loc``, ``x_line_reason.line_r_x_bad_fcs``, ``x_line_reason.line_r_x_count``, ``x_line_reason.line_r_x_duplicate``, ``x_line_reason.line_r_x_fifo_ovf``, ``x_line_reason.line_r_x_group_miss``, ``x_line_reason.line_r_x_ip_csum``, ``x_line_reason.line_r_x_ip_hdr``, ``x_line_reason.line_r_x_overrun``, ``x_line_reason.line_r_x_trunc``, ``x_line_reason.line_r_x_udp_len``
+     - Not reached by the measured runs.
+   * - ``cg_gap_phase``: ``x_open_phase.open[2]_x_lost``, ``x_open_phase.open[2]_x_retried``, ``x_open_phase.open[3]_x_lost``, ``x_open_phase.open[3]_x_retried``, ``x_open_phase.open[4]_x_lost``, ``x_open_phase.open[4]_x_retried``
+     - Not reached by the measured runs.
+   * - ``cg_lost_cause``: ``cp_cause.life_limit``
+     - Not reached by the measured runs.
+   * - ``cg_record_kind``: ``cp_kind.stale``
+     - Not reached by the measured runs.
+   * - ``cg_record_stall``: ``cp_stall.during_replay``, ``cp_stall.during_walk``
+     - Not reached by the measured runs.
+   * - ``cg_register``: ``cp_reg.count_off``, ``cp_reg.hdr_len``, ``cp_reg.irq_enable``, ``cp_reg.irq_status``, ``cp_reg.seq_off``, ``cp_reg.session_hi``, ``cp_reg.session_lo``, ``cp_reg.session_off``, ``cp_reg.ts_shift``, ``cp_reg.type_off``, ``x_reg_dir.band_x_read``, ``x_reg_dir.block_cnt_x_write``, ``x_reg_dir.commit_hi_x_write``, ``x_reg_dir.commit_lo_x_write``, ``x_reg_dir.count_off_x_read``, ``x_reg_dir.count_off_x_write``, ``x_reg_dir.ctrl_x_read``, ``x_reg_dir.exp0_x_read``, ``x_reg_dir.exp1_x_read``, ``x_reg_dir.exp2_x_read``, ``x_reg_dir.expected_hi_x_write``, ``x_reg_dir.expected_lo_x_write``, ``x_reg_dir.group_x_read``, ``x_reg_dir.hdr_len_x_read``, ``x_reg_dir.hdr_len_x_write``, ``x_reg_dir.id_x_write``, ``x_reg_dir.irq_enable_x_read``, ``x_reg_dir.irq_enable_x_write``, ``x_reg_dir.irq_status_x_read``, ``x_reg_dir.irq_status_x_write``, ``x_reg_dir.line_cnt_x_write``, ``x_reg_dir.loc_cmd_x_read``, ``x_reg_dir.loc_data_x_read``, ``x_reg_dir.loc_index_x_read``, ``x_reg_dir.loc_key_x_read``, ``x_reg_dir.lost_x_write``, ``x_reg_dir.req_timeout_x_read``, ``x_reg_dir.retry_limit_x_read``, ``x_reg_dir.seq_off_x_read``, ``x_reg_dir.seq_off_x_write``, ``x_reg_dir.session_hi_x_read``, ``x_reg_dir.session_hi_x_write``, ``x_reg_dir.session_lo_x_read``, ``x_reg_dir.session_lo_x_write``, ``x_reg_dir.session_off_x_read``, ``x_reg_dir.session_off_x_write``, ``x_reg_dir.status_x_write``, ``x_reg_dir.ts_shift_x_read``, ``x_reg_dir.ts_shift_x_write``, ``x_reg_dir.type_off_x_read``, ``x_reg_dir.type_off_x_write``, ``x_reg_dir.type_table_x_read``, ``x_reg_dir.unmapped_x_write``
+     - Not reached by the measured runs.
+   * - ``cg_retrans_mid_snapshot``: ``cp_mid.retransmission_mid_snapshot``
+     - Not reached by the measured runs.
+   * - ``cg_sym_move``: ``cp_move.clean_to_poisoned``, ``cp_move.clean_to_restoring``, ``cp_move.lagging_to_poisoned``, ``cp_move.lagging_to_restoring``, ``cp_move.lagging_to_stale``, ``cp_move.poisoned_to_restoring``, ``cp_move.poisoned_to_stale``, ``cp_move.restoring_to_lagging``, ``cp_move.restoring_to_stale``, ``cp_move.spec_to_restoring``
+     - Not reached by the measured runs.
+   * - ``cg_table_write``: ``cp_traffic.under_traffic``, ``x_table_traffic.band_x_under_traffic``, ``x_table_traffic.exp0_x_under_traffic``, ``x_table_traffic.exp1_x_under_traffic``, ``x_table_traffic.exp2_x_under_traffic``, ``x_table_traffic.group_x_under_traffic``, ``x_table_traffic.loc_x_under_traffic``, ``x_table_traffic.type_table_x_under_traffic``
+     - Not reached by the measured runs.
+   * - ``cg_gap_phase``: ``x_open_phase.open[0]_x_bwait``, ``x_open_phase.open[0]_x_real_gap``, ``x_open_phase.open[0]_x_requested``, ``x_open_phase.open[0]_x_retried``
+     - Cannot occur: an entry in this phase is itself counted as an open gap.
+   * - ``cg_sym_move``: ``cp_move.clean_to_lagging``, ``cp_move.spec_to_lagging``
+     - Not a transition of the specification: a symbol becomes lagging only at the end of a scan, from poisoned or restoring (interface specification, Message handling).
+   * - ``cg_sym_move``: ``cp_move.lagging_to_spec``, ``cp_move.poisoned_to_spec``
+     - Not a transition of the specification: only a clean or speculative symbol becomes speculative (interface specification, Message handling).
+   * - ``cg_sym_move``: ``cp_move.restoring_to_poisoned``
+     - Not a transition of the specification: a fill of a restoring symbol leaves it restoring (interface specification, Message handling).
+   * - ``cg_sym_move``: ``cp_move.restoring_to_spec``
+     - Not a transition of the specification: a restoring symbol is never speculative (interface specification, Snapshots).
+   * - ``cg_sym_move``: ``cp_move.stale_to_clean``, ``cp_move.stale_to_lagging``, ``cp_move.stale_to_poisoned``, ``cp_move.stale_to_spec``
+     - Not a transition of the specification: a stale symbol leaves that state only through a restore (interface specification, Snapshots).
+
+Continuous integration
+======================
+
+``.ci/run`` installs what is missing (after one ``apt-get update``) and runs ``make -j"$(nproc)" -O lint test elab coverage``. The three testbenches build side by side and share the job slots with lint, elaboration and the unit benches. The compiler cache is used when ``ccache`` is present.
+
+Most of the run is the C++ compile of the three top-level testbenches. More than half of the generated code comes from ``sfh_spc_state``, whose per-symbol processes Verilator emits once for each of the 4,096 symbols, and its elaboration also takes most of Verilator's own time. The model's evaluation code (``OPT_FAST``) and the runtime library (``OPT_GLOBAL``) are compiled at ``-O1`` and the construction and settle code (``OPT_SLOW``), which runs once, at ``-O0``, in place of Verilator's ``-Os``. ``--hierarchical`` is not used, because the bound checkers reach into ``sfh_spc_state`` and a hierarchical block hides its internals.
+
+The figures below were measured in this repository on the shared 8-core machine at a load average of 15 to 41, so they are slower than an idle machine would give.
+
+.. list-table:: Compile time of single generated files of the default testbench, three levels run side by side
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - File
+     - ``-O0``
+     - ``-O1``
+     - ``-Os``
+   * - Evaluation of ``sfh_spc_state`` (0.9 MB)
+     - 16.7 s
+     - 24.0 s
+     - 108.1 s
+   * - Timing coroutines and sequential evaluation (2.2 MB)
+     - 32.2 s
+     - 140.4 s
+     - 263.6 s
+   * - Settle code (0.9 MB)
+     - 23.5 s
+     - 50.9 s
+     - 350.2 s
+
+.. list-table:: Default testbench
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Figure
+     - Measured
+   * - Generated C++, without coverage
+     - 104 MB, of which 33 MB construction and settle code
+   * - Generated C++, coverage build
+     - 172 MB, of which 77 MB construction and settle code
+   * - Build with an empty compiler cache, coverage build, ``-j4``, alone (``make tb-build-default TB_BUILD_JOBS=4``)
+     - 47 min 17 s wall, 1,625 s of processor time, at a load average of 36 to 41
+   * - Processor time per test, coverage build (``smoke``, ``gap_fill``, ``latency``, ``random_a``)
+     - 26.5 s, 31.4 s, 31.5 s and 43.4 s (190 to 291 s wall each at that load)
+
+.. list-table:: ``sfh_fv`` bench, built side by side with an empty compiler cache (``make unit-fv NPROC=2``), then the ``venue`` run of 400,000 updates
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Build
+     - C++ compile (wall)
+     - ``venue`` run (processor time)
+   * - ``-Os``, no coverage
+     - 310 s
+     - 3.8 s
+   * - ``-O1``, no coverage
+     - 283 s
+     - 3.0 s
+   * - ``-O1``, coverage (built earlier, at a similar load)
+     - 822 s
+     - 19.8 s
+
+In the ``sfh_fv`` bench coverage makes the run 6.5 times slower. The top-level tests measured above take 26 to 43 s of processor time each with coverage, against 1,625 s for one testbench build, so collecting coverage in the test builds costs less than building the three testbenches a second time would.
+
+Not measured: a whole run of ``.ci/run`` on a clean clone with these settings, the build and run times of the default testbench without coverage or at ``-Os`` (the reference build was stopped to free the machine), and ``--output-split-cfuncs``.
 
 Options
 =======

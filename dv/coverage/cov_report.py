@@ -97,7 +97,12 @@ def main():
         line_pct = 100.0 * hit / total if total else 0.0
         tog_hit, tog_total = toggles[unit]
         tog_pct = 100.0 * tog_hit / tog_total if tog_total else 0.0
-        verdict = "met" if total and line_pct >= LINE_TARGET else "below"
+        if not total:
+            verdict = "no line points"
+        elif line_pct >= LINE_TARGET:
+            verdict = "met"
+        else:
+            verdict = "below"
         if verdict == "below":
             if f"coverage/{unit}" in known:
                 verdict += " (known issue)"

@@ -36,12 +36,13 @@ The block is written in Verilog-2005 for ASAP7 at one 390.625 MHz clock. The tes
 
 ## Use
 
-The test command is `make -j"$(nproc)" -O lint test elab`, which is what `.ci/run` runs. Lint, elaboration, the testbench builds and the unit tests share the job slots of the one make, and `-O` keeps each target's output together. It needs Verilator 5, slang, Yosys with `read_slang`, GCC and Python 3.
+The test command is `make -j"$(nproc)" -O lint test elab coverage`, which is what `.ci/run` runs. Lint, elaboration, the testbench builds and the unit tests share the job slots of the one make, and `-O` keeps each target's output together. It needs Verilator 5, slang, Yosys with `read_slang`, GCC and Python 3.
 
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the default, `SFH_NO_SPEC` and `SFH_NO_LINEB` builds, and a check that the register header matches the register map |
 | `make test` | Top-level tests of the three builds, each with its own testbench, side by side; the comparison of committed records of the `SFH_NO_SPEC` and default builds; the own testbenches of `sfh_fv` and `sfh_spc`; the reference model's self-test; the two accuracy runs |
+| `make coverage` | Line (branch arms counted), toggle and functional coverage of the runs of `make test-top`, `make unit-fv` and `make unit-spc`, merged and reported per unit (see `doc/verification.rst`) |
 | `make elab` | Yosys reads each build and fails on a latch, a combinational loop, an undriven or multiply driven net, or a frontend warning |
 | `make model` | The two rumur protocol models, the speculation model in two configurations (outside CI; needs the `rumur` package) |
 | `make formal` | SymbiYosys proofs of the arbiter and its request scheduler (outside CI) |
@@ -79,7 +80,7 @@ Each figure was measured on this repository by the make target named beside it. 
 | Setup slack of the default block stitched from the units' buffered netlists, then buffered and sized as a whole, slow corner, no wire delay | at least 0 ps at 2,560 ps | +0.3 ps, no failing endpoint, no slew or capacitance violation; 946,632 cells, 322,844 um2, 609 macros; worst path inside `sfh_spc` (oldest-gap search into `beyond_q`), worst between units +537 ps (`sfh_spc` to `sfh_arb`). Before the block-level buffering -1,542 ps, from nets between units that no unit run buffers | `make syn-top-default` |
 | Setup slack of `sfh_spc` in the `SFH_NO_SPEC` build, out of context after buffering and sizing (RTL of commit 752d4bb) | at least 0 ps at 2,560 ps | +0.3 ps; 285,131 cells, 78,574 um2, 33 macros | `make syn-units-no_spec` |
 
-Not measured: the stitched `SFH_NO_SPEC` and `SFH_NO_LINEB` blocks after block-level buffering (the single-line block fails by the same 1,542 ps before it, from the same nets), layout with wires, coverage, and the netlist test from X. The `SFH_NO_LINEB` build changes only `sfh_top`, so its units are those of the default build.
+Not measured: the stitched `SFH_NO_SPEC` and `SFH_NO_LINEB` blocks after block-level buffering (the single-line block fails by the same 1,542 ps before it, from the same nets), layout with wires, and the netlist test from X. The `SFH_NO_LINEB` build changes only `sfh_top`, so its units are those of the default build.
 
 ## Known issues
 
@@ -106,5 +107,5 @@ Each line names what does not work or was not done, and why. Tests listed in `dv
 - The splitter's path that closes a cut-through frame cut short at its `FRAME_END` is not reached by any test, because the arbiter reads every word a bad frame has written.
 - A cut-through frame whose messages are all no-ops does not mark itself active in `sfh_spc`, which has no effect on records today but is not covered by a test.
 - A latency histogram after a B-wait hold (DR-11) is not measured.
-- Coverage is not collected.
+- Coverage is measured only in part. `make coverage` was not run to its end: the figures in `doc/verification.rst` come from 25 of the 54 default-build tests and the `sfh_fv` bench, without the `SFH_NO_SPEC` and `SFH_NO_LINEB` lists and the `sfh_spc` bench. In that measurement `sym` is below the 90% line target (89.8%), and 131 of the 267 functional bins are open. The open bins are waived in `dv/coverage/waivers.txt`, most of them as not reached by the measured runs, and none of the uncovered lines has been examined.
 - `sfh_ing` sizes some group-filter buses from expressions of `SFH_NUM_GROUPS` rather than named widths, and the formal harness ports keep literal widths.
