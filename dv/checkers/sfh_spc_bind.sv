@@ -78,8 +78,9 @@ bind sfh_spc sfh_spc_chk u_chk (
     .wide_input       ({
       u_ahead.s1_at_seq == commit_q,
       u_ahead.s1_at_seq <= commit_q,
-      s1_next_q < restore_low_q,
-      s1_next_q < scan_q
+      // N + 1 of a record as of 2^64 - 1 carries out, and the decision stage compares in 65 bits
+      {s1_next_q == {SFH_SEQ_W{1'b0}}, s1_next_q} < {1'b0, restore_low_q},
+      {s1_next_q == {SFH_SEQ_W{1'b0}}, s1_next_q} < {1'b0, scan_q}
     }),
     .wide_replay      ({rp_seq == scan_q, any_gap && rp_seq >= oldest_q}),
     .narrow_scan      ({scan_behind, u_decide.scan_left}),
