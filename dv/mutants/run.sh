@@ -15,6 +15,7 @@ TOP_LIMIT=${MUTANT_TOP_LIMIT:-900}
 UNIT_LIMIT=${MUTANT_UNIT_LIMIT:-300}
 BUILD_LIMIT=${MUTANT_BUILD_LIMIT:-3600}
 BUILD_JOBS=${MUTANT_BUILD_JOBS:-2}
+MOVE_WINDOW=${MUTANT_MOVE_WINDOW:-40}
 
 while getopts "cj:u:b:" option; do
   case $option in
@@ -214,9 +215,9 @@ one() {
 
   copy_tree "$tree"
 
-  # a moved line is taken only when the old text occurs once in the file, because a nearer copy
-  # of a common statement can sit in another branch
-  local found count
+  # a moved line is taken only when exactly one copy of the old text lies within MOVE_WINDOW
+  # lines of the recorded line, because a common statement recurs in nearby branches
+  local found count near moved=""
   found=$(OLD_TEXT=$old awk '
     {
       text = $0
@@ -230,11 +231,14 @@ one() {
     return
   fi
   if ! printf '%s\n' "$found" | grep -qx "$line"; then
-    if [ "$count" -ne 1 ]; then
-      echo "$id NOT-RUN line $line of $file no longer holds the old text, which is on lines $(echo $found | tr ' ' ,)" >"$dir/result"
+    near=$(printf '%s\n' "$found" | awk -v line="$line" -v window="$MOVE_WINDOW" \
+      '$1 >= line - window && $1 <= line + window')
+    if [ "$(printf '%s' "$near" | grep -c .)" -ne 1 ]; then
+      echo "$id NOT-RUN line $line of $file no longer holds the old text, and not exactly one copy lies within $MOVE_WINDOW lines (copies on lines $(echo $found | tr ' ' ,))" >"$dir/result"
       return
     fi
-    line=$found
+    moved=" (line $line moved to $near)"
+    line=$near
   fi
   OLD_TEXT=$old NEW_TEXT=$new awk -v target="$line" '
     NR == target {
@@ -271,7 +275,7 @@ one() {
       status="$status, $proof"
     fi
   fi
-  echo "$id $status" >"$dir/result"
+  echo "$id $status$moved" >"$dir/result"
 
   # a survivor's bench is kept for trying other tests on it
   if [[ $status != SURVIVED* ]]; then

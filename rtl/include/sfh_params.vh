@@ -43,7 +43,12 @@ localparam integer SFH_MSG_INDEX_W = 16;
 localparam integer SFH_MSG_MAX_PER_FRAME = 512;
 
 // symbols and messages
+// the unit benches may build with fewer symbols, the field width stays at SFH_SYM_W
+`ifdef SFH_BENCH_SYMBOLS
+localparam integer SFH_NUM_SYMBOLS = `SFH_BENCH_SYMBOLS;
+`else
 localparam integer SFH_NUM_SYMBOLS = 4096;
+`endif
 localparam integer SFH_SYM_W = 12;
 localparam integer SFH_LOC_W = 32;
 localparam integer SFH_PRICE_W = 32;

@@ -629,6 +629,11 @@ static void symbols_in(uint64_t a, uint64_t b, uint8_t *mark) {
   }
 }
 
+/* symbols of the RTL build, the venue draws symbols 0 to symbols - 1 */
+static unsigned sym_limit = MAX_SYMS;
+
+void spc_arb_symbols(int n) { sym_limit = n < 1 ? 1 : n > MAX_SYMS ? MAX_SYMS : (unsigned)n; }
+
 /* scenarios */
 
 static void setup(unsigned seed, unsigned symbols, unsigned max_msgs) {
@@ -636,6 +641,7 @@ static void setup(unsigned seed, unsigned symbols, unsigned max_msgs) {
   unsigned i;
   uint32_t a, d;
 
+  if (symbols > sym_limit) symbols = sym_limit;
   sfh_venue_defaults(&cfg);
   cfg.seed = seed;
   cfg.symbols = symbols;

@@ -1,6 +1,7 @@
 package sfh_spc_arb_pkg;
 
   // scenario build, item list and exp table writes
+  import "DPI-C" function void spc_arb_symbols(input int symbols);
   import "DPI-C" function int spc_arb_build(
     input string test,
     input int unsigned seed

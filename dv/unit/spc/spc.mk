@@ -5,6 +5,7 @@ UNIT_SPC_RUNS ?= cut_through:1 gap_in_order:2 gap_reverse_partial:3 walk_live:4 
 UNIT_SPC_TIME_LIMIT ?= 300
 UNIT_SPC_KNOWN ?= dv/tests/known_failures.txt
 UNIT_SPC_VFLAGS ?=
+UNIT_SPC_SYMBOLS ?= 256
 
 UNIT_SPC_C := dv/c/sfh_model.c dv/c/sfh_venue.c dv/c/sfh_dpi.c dv/unit/spc/sfh_spc_arb.c
 UNIT_SPC_CHECKERS := $(wildcard dv/checkers/sfh_spc_*.sv dv/checkers/sfh_fv_*.sv)
@@ -13,6 +14,7 @@ UNIT_SPC_SV := dv/tb/sfh_dpi_pkg.sv dv/unit/spc/sfh_spc_arb_pkg.sv dv/unit/spc/t
 # the C files are built with gcc as C11, because Verilator would compile them as C++
 UNIT_SPC_FLAGS := --binary --assert --timing -j $(NPROC) --top-module tb_sfh_spc --timescale 1ns/1ps \
 	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -Irtl/include
+UNIT_SPC_SIZES := +define+SFH_BENCH_SYMBOLS=$(UNIT_SPC_SYMBOLS)
 
 .PHONY: unit-spc
 unit-spc:
@@ -25,7 +27,7 @@ unit-spc:
 			|| { echo "FAIL unit_spc: $$src does not compile"; exit 1; }; \
 	done
 	@rm -f $(UNIT_SPC_BUILD)/lib/libsfh_spc_dv.a && ar rcs $(UNIT_SPC_BUILD)/lib/libsfh_spc_dv.a $(UNIT_SPC_BUILD)/lib/*.o
-	@verilator $(UNIT_SPC_FLAGS) $(UNIT_SPC_VFLAGS) -LDFLAGS "$(CURDIR)/$(UNIT_SPC_BUILD)/lib/libsfh_spc_dv.a -lm" \
+	@verilator $(UNIT_SPC_FLAGS) $(UNIT_SPC_SIZES) $(UNIT_SPC_VFLAGS) -LDFLAGS "$(CURDIR)/$(UNIT_SPC_BUILD)/lib/libsfh_spc_dv.a -lm" \
 		--Mdir $(UNIT_SPC_BUILD)/obj -o tb_sfh_spc \
 		-f rtl/common/common.f -f rtl/spc/spc.f -f rtl/fv/fv.f $(UNIT_SPC_CHECKERS) $(UNIT_SPC_SV) \
 		> $(UNIT_SPC_BUILD)/build.log 2>&1 || { tail -n 40 $(UNIT_SPC_BUILD)/build.log; echo "FAIL unit_spc: build"; exit 1; }

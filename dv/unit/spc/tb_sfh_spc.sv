@@ -3,7 +3,7 @@ module tb_sfh_spc;
 
   `include "sfh_params.vh"
 
-  localparam int SWEEP_CYCLES = 4096;
+  localparam int SWEEP_CYCLES = SFH_NUM_SYMBOLS;
   localparam int QUIET_CYCLES = 400;
   localparam int QUIET_LIMIT = 200000;
   localparam int SLOT_WINDOW = 8;
@@ -1198,6 +1198,7 @@ module tb_sfh_spc;
       host_req_per_mille = urand(10);
     end
 
+    spc_arb_symbols(SFH_NUM_SYMBOLS);
     if (spc_arb_build(scenario, seed) != 0) begin
       $display("FAIL spc_%s: seed %0d: scenario not built: %s", test_name, seed, spc_arb_error());
       $finish;
