@@ -87,7 +87,7 @@ Running
 
 ``dv/mutants/run.sh all`` first builds the unmutated tree once per bench named by the selected rows and runs every named test there. A row whose test does not pass on the unmutated tree is reported as not run, because its result would mean nothing. The rows then run three at a time (``-j``). For each row the runner copies the tree (without ``build`` and ``.git``), finds the line that reads as the ``old`` text, replaces it with the ``new`` text, builds the bench with its own make rule (``tb-build``, or ``unit-fv`` and ``unit-spc`` with an empty run list, two compile jobs each unless ``MUTANT_BUILD_JOBS`` says otherwise, through ``ccache`` when it is installed) and runs the test with the seed and plusargs of its suite. ``-u`` selects rows by unit and ``-b`` by the bench of their test. ``run.sh ID...`` runs single rows against the unmutated results already in the build directory, and ``run.sh baseline`` runs only the unmutated tree.
 
-The fault is applied to the row's own line when that line still reads as the ``old`` text. Otherwise it is applied to the one line of the file that does, and when the file holds the text on several other lines the row is not run. A common statement such as ``issue = 1'b1;`` appears in many branches, and the copy nearest a stale line number can sit in another branch, which would test a different fault. A row whose line has moved gets its new line number in the table, and its ``old`` and ``new`` text stay as drawn.
+The fault is applied to the row's own line when that line still reads as the ``old`` text. Otherwise it is applied to the copy of the ``old`` text within 40 lines of the recorded line (``MUTANT_MOVE_WINDOW``), and the row is not run when no copy or more than one copy lies there. A common statement such as ``issue = 1'b1;`` appears in many branches, and a copy farther away can sit in another branch, which would test a different fault. The result line of a moved row gives the old and the new line number, and the row then gets its new line number in the table. Its ``old`` and ``new`` text stay as drawn. A row whose file no longer holds the ``old`` text at all is reported as ``LINE-GONE`` and fails the run until it leaves the table.
 
 The benches are compiled with the optimisation of the ordinary ``unit-fv`` and ``unit-spc`` builds. The ``unit-fv`` and ``unit-spc`` builds of the runner pass ``--output-groups 0`` to Verilator (through ``UNIT_FV_VFLAGS`` and ``UNIT_SPC_VFLAGS``), so every generated C++ file is compiled on its own. A one-line fault changes few of them (3 of the 68 files of the ``unit-spc`` bench for m10), and ``ccache`` takes the others from the unmutated build. Every row builds in its own copy, so the runner sets ``CCACHE_BASEDIR`` to the copy and ``CCACHE_NOHASHDIR``, which lets the copies share cache entries.
 

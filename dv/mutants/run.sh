@@ -55,13 +55,14 @@ copy_tree() {
 build_bench() {
   local tree=$1 log=$2 bench=$3
   local flags=(-C "$tree" --no-print-directory NPROC="$BUILD_JOBS")
-  # the unit benches keep one object per generated file, so that ccache rebuilds only the few
-  # files a one-line fault changes rather than two concatenated halves of the model
+  # every bench keeps one object per generated file, so that ccache rebuilds only the few files
+  # a one-line fault changes rather than a concatenated part of the model
   local separate="--output-groups 0"
   # every row builds in its own copy, so paths below the copy are hashed as relative paths
   export CCACHE_BASEDIR=$tree CCACHE_NOHASHDIR=true
   case $bench in
-    top) timeout "$BUILD_LIMIT" make "${flags[@]}" TB_BUILD_JOBS="$BUILD_JOBS" tb-build >"$log" 2>&1 ;;
+    top) timeout "$BUILD_LIMIT" make "${flags[@]}" TB_BUILD_JOBS="$BUILD_JOBS" VERILATOR="verilator $separate" \
+      tb-build >"$log" 2>&1 ;;
     fv) timeout "$BUILD_LIMIT" make "${flags[@]}" unit-fv UNIT_FV_RUNS= UNIT_FV_VFLAGS="$separate" >"$log" 2>&1 ;;
     spc) timeout "$BUILD_LIMIT" make "${flags[@]}" unit-spc UNIT_SPC_RUNS= UNIT_SPC_VFLAGS="$separate" >"$log" 2>&1 ;;
     *) echo "unknown bench $bench" >"$log"; return 1 ;;
@@ -164,7 +165,7 @@ prove_equivalent() {
       done
       printf '\nprep -top %s\nflatten\n\n' "$top"
     done
-    printf '[collect *]\n\n[strategy sby]\nuse sby\ndepth 2\nengine smtbmc bitwuzla\n'
+    printf '[collect *]\n\n[strategy sat]\nuse sat\ndepth 3\n'
   } >"$dir/equivalence.eqy"
   rm -rf "$dir/eqy"
   if ! command -v eqy >/dev/null 2>&1; then
@@ -215,8 +216,9 @@ one() {
 
   copy_tree "$tree"
 
-  # a moved line is taken only when exactly one copy of the old text lies within MOVE_WINDOW
-  # lines of the recorded line, because a common statement recurs in nearby branches
+  # a moved line is taken when the file holds the old text once, or when exactly one copy lies
+  # within MOVE_WINDOW lines of the recorded line, because a common statement recurs in nearby
+  # branches
   local found count near moved=""
   found=$(OLD_TEXT=$old awk '
     {
@@ -231,10 +233,13 @@ one() {
     return
   fi
   if ! printf '%s\n' "$found" | grep -qx "$line"; then
-    near=$(printf '%s\n' "$found" | awk -v line="$line" -v window="$MOVE_WINDOW" \
-      '$1 >= line - window && $1 <= line + window')
+    near=$found
+    if [ "$count" -ne 1 ]; then
+      near=$(printf '%s\n' "$found" | awk -v line="$line" -v window="$MOVE_WINDOW" \
+        '$1 >= line - window && $1 <= line + window')
+    fi
     if [ "$(printf '%s' "$near" | grep -c .)" -ne 1 ]; then
-      echo "$id NOT-RUN line $line of $file no longer holds the old text, and not exactly one copy lies within $MOVE_WINDOW lines (copies on lines $(echo $found | tr ' ' ,))" >"$dir/result"
+      echo "$id NOT-RUN line $line of $file no longer holds the old text, and not exactly one of its copies lies within $MOVE_WINDOW lines (lines $(echo $found | tr ' ' ,))" >"$dir/result"
       return
     fi
     moved=" (line $line moved to $near)"
@@ -300,19 +305,17 @@ main() {
     ids="$*"
   fi
 
-  running=0
   for id in $ids; do
     row=$(rows | awk -F '\t' -v id="$id" '$1 == id')
     if [ -z "$row" ]; then
       echo "$id NOT-RUN no such row"
       continue
     fi
-    one "$row" &
-    running=$((running + 1))
-    if [ $running -ge "$jobs" ]; then
+    # wait -n can return for a job that ended earlier, so the running jobs are counted
+    while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
       wait -n
-      running=$((running - 1))
-    fi
+    done
+    one "$row" &
   done
   wait
 
