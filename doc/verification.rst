@@ -528,7 +528,7 @@ Unit benches
 
 ``make unit-spc`` runs the speculation controller with the fair-value unit behind it (``tb_sfh_spc``), and ``make unit-fv`` runs the fair-value unit alone (``tb_sfh_fv``). Both take their stimulus from the venue generator and their expected values from the reference model.
 
-The ``unit-spc`` bench is built with 256 symbols instead of 4,096, through the define ``SFH_BENCH_SYMBOLS`` that ``UNIT_SPC_SYMBOLS`` in ``dv/unit/spc/spc.mk`` sets. The per-symbol state flops of ``sfh_spc_state`` make up most of the generated model at the full count. The symbol field keeps its 12 bits, the venue draws symbols below 256 only, and the reset sweep covers the 256 entries. A ``random`` scenario that draws 4,096 symbols runs with 256, which changes the stimulus of ``random_a:101``. The replay buffer keeps its 8,192 rows, because the reference model's replay buffer limit is fixed at that depth and the array costs no build time. The ``unit-fv`` bench, the top-level testbench and synthesis use the full sizes of ``sfh_params.vh``.
+The ``unit-spc`` bench is built with 256 symbols instead of 4,096, through the define ``SFH_BENCH_SYMBOLS`` that ``UNIT_SPC_SYMBOLS`` in ``dv/unit/spc/spc.mk`` sets. The per-symbol state flops of ``sfh_spc_state`` make up most of the generated model at the full count. The symbol field keeps its 12 bits, the venue draws symbols below 256 only, the reset sweep covers the 256 entries, and the pick of ``sfh_spc_pick`` searches 4 groups of 64 symbols instead of 64 groups. A ``random`` scenario that draws 4,096 symbols runs with 256, which changes the stimulus of ``random_a:101``. The replay buffer keeps its 8,192 rows, because the reference model's replay buffer limit is fixed at that depth and the array costs no build time. The ``unit-fv`` bench, the top-level testbench and synthesis use the full sizes of ``sfh_params.vh``.
 
 Limits of the checks
 ====================
