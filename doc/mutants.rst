@@ -89,7 +89,7 @@ Running
 
 The fault is applied to the row's own line when that line still reads as the ``old`` text. Otherwise it is applied to the copy of the ``old`` text within 40 lines of the recorded line (``MUTANT_MOVE_WINDOW``), and the row is not run when no copy or more than one copy lies there. A common statement such as ``issue = 1'b1;`` appears in many branches, and a copy farther away can sit in another branch, which would test a different fault. The result line of a moved row gives the old and the new line number, and the row then gets its new line number in the table. Its ``old`` and ``new`` text stay as drawn. A row whose file no longer holds the ``old`` text at all is reported as ``LINE-GONE`` and fails the run until it leaves the table.
 
-The benches are compiled with the optimisation and the sizes of the ordinary builds, so ``unit-spc`` has 256 symbols and ``unit-fv`` and the top-level testbench the full 4,096 (see the test plan, section Unit benches). Every build of the runner passes ``--output-groups 0`` to Verilator (through ``UNIT_FV_VFLAGS``, ``UNIT_SPC_VFLAGS`` and ``VERILATOR`` for ``tb-build``), so every generated C++ file is compiled on its own. A one-line fault changes few of them, and ``ccache`` takes the others from the unmutated build. The default grouping of the top-level testbench puts the model in three files of which a fault changes at least one, and each of them compiles for more than 30 minutes on the shared machine. Every row builds in its own copy, so the runner sets ``CCACHE_BASEDIR`` to the copy and ``CCACHE_NOHASHDIR``, which lets the copies share cache entries.
+The benches are compiled with the optimisation and the sizes of the ordinary builds, so ``unit-spc`` has 256 symbols and ``unit-fv`` and the top-level testbench the full 4,096 (see the test plan, section Unit benches). Every build of the runner passes ``--output-groups 0`` to Verilator (through ``UNIT_FV_VFLAGS``, ``UNIT_SPC_VFLAGS`` and ``VERILATOR`` for ``tb-build``), so every generated C++ file is compiled on its own. A one-line fault changes few of them, and ``ccache`` takes the others from the unmutated build. The default grouping of the top-level testbench puts the model in three files of which a fault changes at least one, and each of them compiles for more than 30 minutes on the shared machine. ``MUTANT_TOP_OPT`` sets another C++ optimisation for the top-level testbench (for example ``-O0``, which compiles the 100 MB of generated C++ faster and simulates more slowly), and the unmutated build of the same run uses the same one. Every row builds in its own copy, so the runner sets ``CCACHE_BASEDIR`` to the copy and ``CCACHE_NOHASHDIR``, which lets the copies share cache entries.
 
 A survivor whose note reads ``equivalent: MODULE`` is compared with ``eqy`` against the unmutated tree, with ``MODULE`` as the top of both sides, the file lists of its unit and of ``rtl/common``, and the ``sat`` strategy of ``eqy`` at depth 3 on every partition. The row counts as equivalent only when ``eqy`` passes, and otherwise it stays a survivor.
 
@@ -188,7 +188,147 @@ Every row ran through ``make mutants-ci``, and m09 ran again through ``dv/mutant
      - SURVIVED
      - Waived (see `Waivers`_).
 
-TOP_RESULTS_PLACEHOLDER
+Top-level rows
+--------------
+
+The top-level rows were started on this RTL through ``dv/mutants/run.sh -j 2`` with ``MUTANT_TOP_OPT=-O0``, ``MUTANT_TOP_LIMIT=2400`` and ``MUTANT_BUILD_JOBS=3``, in the order m01, m14, m20, m17, m16, m18, m19, m02, m15, m29 and m30, the rows of units that no other change touched at the time. The unmutated testbench was built the same way (1,376 s, of which 525 s in Verilator) and passed ``agent_random:25``. The other rows and the other unmutated runs did not finish in the time of this run. m03, m04 and m05 left the table because ``sfh_arb.v`` no longer holds their lines (the statements moved to ``sfh_arb_seq.v`` and ``sfh_arb_keep.v``, two of them rewritten as ``assign``), and m21 because ``split_parent = g[1:0];`` now reads ``split_parent = g[SFH_GAP_ID_W-1:0];``.
+
+The test of m01 was changed from ``random_a:12`` to ``corruption_campaign:40``, because ``random_a`` offers no frame that misses the group filter and ``corruption_campaign`` draws corruption kind 8 (a destination port that misses the filter) and compares the line counters, ``GROUP_MISS`` among them, with the corruptions injected. The column for commit f3e2b4f gives the earlier result of each row, with the earlier test for m01.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 7 20 12 12 42
+
+   * - Row
+     - Unit
+     - Test
+     - Commit f3e2b4f
+     - This RTL
+     - Detail
+   * - m01
+     - ing
+     - ``corruption_campaign:40``
+     - SURVIVED
+     - NOT-RUN
+     - Not run on this RTL.
+   * - m02
+     - ing
+     - ``smoke:11``
+     - SURVIVED
+     - NOT-RUN
+     - Not run on this RTL.
+   * - m06
+     - arb
+     - ``dr02_reverse_fill:19``
+     - SURVIVED
+     - NOT-RUN
+     - Not run on this RTL.
+   * - m07
+     - arb
+     - ``gap_fill:14``
+     - KILLED
+     - NOT-RUN
+     - Not run on this RTL.
+   * - m08
+     - arb
+     - ``bad_fcs_cut:17``
+     - SURVIVED
+     - NOT-RUN
+     - Not run on this RTL.
+   * - m14
+     - out
+     - ``bad_fcs_cut:17``
+     - SURVIVED
+     - NOT-RUN
+     - Not run on this RTL.
+   * - m15
+     - out
+     - ``fill_commit_latency:22``
+     - KILLED
+     - NOT-RUN
+     - Not run on this RTL.
+   * - m16
+     - ing
+     - ``smoke:11``
+     - KILLED
+     - NOT-RUN
+     - Not run on this RTL.
+   * - m17
+     - ing
+     - ``random_a:12``
+     - SURVIVED
+     - NOT-RUN
+     - Not run on this RTL.
+   * - m18
+     - ing
+     - ``smoke:11``
+     - KILLED
+     - NOT-RUN
+     - Not run on this RTL.
+   * - m19
+     - ing
+     - ``random_a:12``
+     - KILLED
+     - NOT-RUN
+     - Not run on this RTL.
+   * - m20
+     - ing
+     - ``reset_mid:24``
+     - SURVIVED
+     - NOT-RUN
+     - Not run on this RTL.
+   * - m22
+     - arb
+     - ``late_fill:26``
+     - SURVIVED
+     - NOT-RUN
+     - Not run on this RTL.
+   * - m23
+     - arb
+     - ``agent_random:25``
+     - KILLED
+     - NOT-RUN
+     - Not run on this RTL.
+   * - m24
+     - arb
+     - ``gap_fill:14``
+     - KILLED
+     - NOT-RUN
+     - Not run on this RTL.
+   * - m29
+     - out
+     - ``smoke:11``
+     - KILLED
+     - NOT-RUN
+     - Not run on this RTL.
+   * - m30
+     - out
+     - ``smoke:11``
+     - KILLED
+     - NOT-RUN
+     - Not run on this RTL.
+
+m02 survived on commit f3e2b4f, and ``eqy`` now proves it equivalent in ``sfh_ing_walk`` (210 partitions, the ``sat`` strategy at depth 3), so its note reads ``equivalent: sfh_ing_walk``. The runner repeats the proof when the row survives its test. The other earlier survivors (m06, m08, m14, m17, m20 and m22) have no new test and no proof. The equivalence reasoning of m06, m17 and m20 given with commit f3e2b4f still holds for their lines, but ``eqy`` cannot prove a changed reset value unobservable, and m17 changes the output of ``sfh_ing_store`` past the frame's last byte, so none of the three is equivalent at its module's ports.
+
+Open survivors
+--------------
+
+The unit-bench row m13 is the only open survivor listed in ``dv/mutants/known_survivors.txt``. It needs a sequential proof that the reset value of ``clast_seq_q`` is never read, with the invariant that a set ``cbuilt_q`` bit implies a loaded ``clast_seq_q``, at the level of ``sfh_spc`` where ``rp_last_seq`` is used only with ``rp_built``. The top-level survivors of commit f3e2b4f need these tests, unless a run on this RTL kills them:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Row
+     - Test needed
+   * - m08
+     - A checker assertion in the arbiter that a ``GAP_SET`` never reports an entry in the held state.
+   * - m14
+     - Line A only with exact hedges and bad cut-through frames whose messages would move a fair value past its band, so that a hedge fired before the bad ``VERDICT`` fails the run.
+   * - m22
+     - A run against ``late_fill:26``, which compares the lost interval that the ``GAP_SET`` count sets.
+   * - m06, m17, m20
+     - A proof at the level of the unit, or a waiver.
 
 Waivers
 =======
@@ -202,4 +342,4 @@ At most two survivors may be waived, each with its reason in the ``note`` column
    * - Row
      - Reason
    * - m28
-     - Only bit 0 of the final sum of ``sfh_fv_prefix_add`` changes, and its one user, ``sfh_fv_loop``, keeps the sum from bit ``SFH_ALPHA_FRAC`` (24) up. M28_EQY_PLACEHOLDER
+     - Only bit 0 of the final sum of ``sfh_fv_prefix_add`` changes, and its one user, ``sfh_fv_loop``, keeps the sum from bit ``SFH_ALPHA_FRAC`` (24) up. ``eqy`` with the ``sat`` strategy on ``sfh_fv_loop`` proved 7,439 of its 7,440 partitions and failed only the partition of ``total``, the adder's sum, because it matches that net in both trees and bit 0 differs there. The row is therefore waived on this reasoning rather than proved.

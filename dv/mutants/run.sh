@@ -16,6 +16,7 @@ UNIT_LIMIT=${MUTANT_UNIT_LIMIT:-300}
 BUILD_LIMIT=${MUTANT_BUILD_LIMIT:-3600}
 BUILD_JOBS=${MUTANT_BUILD_JOBS:-2}
 MOVE_WINDOW=${MUTANT_MOVE_WINDOW:-40}
+TOP_OPT=${MUTANT_TOP_OPT:-}
 
 while getopts "cj:u:b:" option; do
   case $option in
@@ -58,10 +59,15 @@ build_bench() {
   # every bench keeps one object per generated file, so that ccache rebuilds only the few files
   # a one-line fault changes rather than a concatenated part of the model
   local separate="--output-groups 0"
+  # MUTANT_TOP_OPT sets the C++ optimisation of the top-level testbench, the ordinary one if empty
+  local top_opt=""
+  if [ -n "$TOP_OPT" ]; then
+    top_opt=" -MAKEFLAGS OPT_FAST=$TOP_OPT -MAKEFLAGS OPT_SLOW=$TOP_OPT -MAKEFLAGS OPT_GLOBAL=$TOP_OPT"
+  fi
   # every row builds in its own copy, so paths below the copy are hashed as relative paths
   export CCACHE_BASEDIR=$tree CCACHE_NOHASHDIR=true
   case $bench in
-    top) timeout "$BUILD_LIMIT" make "${flags[@]}" TB_BUILD_JOBS="$BUILD_JOBS" VERILATOR="verilator $separate" \
+    top) timeout "$BUILD_LIMIT" make "${flags[@]}" TB_BUILD_JOBS="$BUILD_JOBS" VERILATOR="verilator $separate$top_opt" \
       tb-build >"$log" 2>&1 ;;
     fv) timeout "$BUILD_LIMIT" make "${flags[@]}" unit-fv UNIT_FV_RUNS= UNIT_FV_VFLAGS="$separate" >"$log" 2>&1 ;;
     spc) timeout "$BUILD_LIMIT" make "${flags[@]}" unit-spc UNIT_SPC_RUNS= UNIT_SPC_VFLAGS="$separate" >"$log" 2>&1 ;;
