@@ -89,7 +89,7 @@ Running
 
 The fault is applied to the row's own line when that line still reads as the ``old`` text. Otherwise it is applied to the copy of the ``old`` text within 40 lines of the recorded line (``MUTANT_MOVE_WINDOW``), and the row is not run when no copy or more than one copy lies there. A common statement such as ``issue = 1'b1;`` appears in many branches, and a copy farther away can sit in another branch, which would test a different fault. The result line of a moved row gives the old and the new line number, and the row then gets its new line number in the table. Its ``old`` and ``new`` text stay as drawn. A row whose file no longer holds the ``old`` text at all is reported as ``LINE-GONE`` and fails the run until it leaves the table.
 
-The benches are compiled with the optimisation and the sizes of the ordinary builds, so ``unit-spc`` has 256 symbols and ``unit-fv`` and the top-level testbench the full 4,096 (see the test plan, section Unit benches). Every build of the runner passes ``--output-groups 0`` to Verilator (through ``UNIT_FV_VFLAGS``, ``UNIT_SPC_VFLAGS`` and ``VERILATOR`` for ``tb-build``), so every generated C++ file is compiled on its own. A one-line fault changes few of them, and ``ccache`` takes the others from the unmutated build. The default grouping of the top-level testbench puts the model in three files of which a fault changes at least one, and each of them compiles for more than 30 minutes on the shared machine. ``MUTANT_TOP_OPT`` sets another C++ optimisation for the top-level testbench (for example ``-O0``, which compiles the 100 MB of generated C++ faster and simulates more slowly), and the unmutated build of the same run uses the same one. Every row builds in its own copy, so the runner sets ``CCACHE_BASEDIR`` to the copy and ``CCACHE_NOHASHDIR``, which lets the copies share cache entries.
+The benches are compiled with the optimisation and the sizes of the ordinary builds, so ``unit-spc`` has 256 symbols and ``unit-fv`` and the top-level testbench the full 4,096 (see the test plan, section Unit benches). Every build of the runner passes ``--output-groups 0`` to Verilator (through ``UNIT_FV_VFLAGS``, ``UNIT_SPC_VFLAGS`` and ``VERILATOR`` for ``tb-build``), so every generated C++ file is compiled on its own. In a unit bench a one-line fault changes few of them, and ``ccache`` takes the others from the unmutated build. The default grouping of the top-level testbench puts the model in three files of which a fault changes at least one, and each of them compiles for more than 30 minutes on the shared machine. ``MUTANT_TOP_OPT`` sets another C++ optimisation for the top-level testbench (for example ``-O0``, which compiles the 100 MB of generated C++ faster and simulates more slowly), and the unmutated build of the same run uses the same one. Every row builds in its own copy, so the runner sets ``CCACHE_BASEDIR`` to the copy and ``CCACHE_NOHASHDIR``, which lets the copies share cache entries.
 
 A survivor whose note reads ``equivalent: MODULE`` is compared with ``eqy`` against the unmutated tree, with ``MODULE`` as the top of both sides, the file lists of its unit and of ``rtl/common``, and the ``sat`` strategy of ``eqy`` at depth 3 on every partition. The row counts as equivalent only when ``eqy`` passes, and otherwise it stays a survivor.
 
@@ -191,7 +191,7 @@ Every row ran through ``make mutants-ci``, and m09 ran again through ``dv/mutant
 Top-level rows
 --------------
 
-The top-level rows were started on this RTL through ``dv/mutants/run.sh -j 2`` with ``MUTANT_TOP_OPT=-O0``, ``MUTANT_TOP_LIMIT=2400`` and ``MUTANT_BUILD_JOBS=3``, in the order m01, m14, m20, m17, m16, m18, m19, m02, m15, m29 and m30, the rows of units that no other change touched at the time. The unmutated testbench was built the same way (1,376 s, of which 525 s in Verilator) and passed ``agent_random:25``. The other rows and the other unmutated runs did not finish in the time of this run. m03, m04 and m05 left the table because ``sfh_arb.v`` no longer holds their lines (the statements moved to ``sfh_arb_seq.v`` and ``sfh_arb_keep.v``, two of them rewritten as ``assign``), and m21 because ``split_parent = g[1:0];`` now reads ``split_parent = g[SFH_GAP_ID_W-1:0];``.
+The top-level rows were started on this RTL through ``dv/mutants/run.sh -j 2`` with ``MUTANT_TOP_OPT=-O0``, ``MUTANT_TOP_LIMIT=2400`` and ``MUTANT_BUILD_JOBS=3``, in the order m01, m14, m20, m17, m16, m18, m19, m02, m15, m29 and m30, the rows of units that no other change touched at the time. The unmutated testbench was built the same way (1,376 s, of which 525 s in Verilator) and passed ``agent_random:25``, ``bad_fcs_cut:17`` and ``corruption_campaign:40``. About 50 of the 127 generated files of a mutant came from the cache, because a fault shifts the generated code of every file after its module, so a mutant build took about 38 minutes. The other rows and the other unmutated runs did not finish in the time of this run. m03, m04 and m05 left the table because ``sfh_arb.v`` no longer holds their lines (the statements moved to ``sfh_arb_seq.v`` and ``sfh_arb_keep.v``, two of them rewritten as ``assign``), and m21 because ``split_parent = g[1:0];`` now reads ``split_parent = g[SFH_GAP_ID_W-1:0];``.
 
 The test of m01 was changed from ``random_a:12`` to ``corruption_campaign:40``, because ``random_a`` offers no frame that misses the group filter and ``corruption_campaign`` draws corruption kind 8 (a destination port that misses the filter) and compares the line counters, ``GROUP_MISS`` among them, with the corruptions injected. The column for commit f3e2b4f gives the earlier result of each row, with the earlier test for m01.
 
@@ -210,7 +210,7 @@ The test of m01 was changed from ``random_a:12`` to ``corruption_campaign:40``, 
      - ``corruption_campaign:40``
      - SURVIVED
      - NOT-RUN
-     - Not run on this RTL.
+     - The mutant testbench was built and ``corruption_campaign:40`` was running when this table was written. The unmutated testbench passed ``corruption_campaign:40`` in 1,262 s (a run of the unmutated binary by hand, with the runner's plusargs).
    * - m02
      - ing
      - ``smoke:11``
@@ -239,8 +239,8 @@ The test of m01 was changed from ``random_a:12`` to ``corruption_campaign:40``, 
      - out
      - ``bad_fcs_cut:17``
      - SURVIVED
-     - NOT-RUN
-     - Not run on this RTL.
+     - SURVIVED
+     - Open. ``bad_fcs_cut:17`` passes with the fault, as on commit f3e2b4f. The unmutated testbench passed it too.
    * - m15
      - out
      - ``fill_commit_latency:22``
