@@ -209,8 +209,8 @@ The test of m01 was changed from ``random_a:12`` to ``corruption_campaign:40``, 
      - ing
      - ``corruption_campaign:40``
      - SURVIVED
-     - NOT-RUN
-     - The mutant testbench was built and ``corruption_campaign:40`` was running when this table was written. The unmutated testbench passed ``corruption_campaign:40`` in 1,262 s (a run of the unmutated binary by hand, with the runner's plusargs).
+     - KILLED
+     - ``corruption_campaign:40`` fails with a good ``VERDICT`` at 1,050+8 that matches no good frame offered (1,872 errors). The unmutated testbench passed the test in 1,262 s (a run of the unmutated binary by hand, with the runner's plusargs).
    * - m02
      - ing
      - ``smoke:11``
