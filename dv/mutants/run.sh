@@ -15,6 +15,8 @@ TOP_LIMIT=${MUTANT_TOP_LIMIT:-900}
 UNIT_LIMIT=${MUTANT_UNIT_LIMIT:-300}
 BUILD_LIMIT=${MUTANT_BUILD_LIMIT:-3600}
 BUILD_JOBS=${MUTANT_BUILD_JOBS:-2}
+MOVE_WINDOW=${MUTANT_MOVE_WINDOW:-40}
+TOP_OPT=${MUTANT_TOP_OPT:-}
 
 while getopts "cj:u:b:" option; do
   case $option in
@@ -54,13 +56,19 @@ copy_tree() {
 build_bench() {
   local tree=$1 log=$2 bench=$3
   local flags=(-C "$tree" --no-print-directory NPROC="$BUILD_JOBS")
-  # the unit benches keep one object per generated file, so that ccache rebuilds only the few
-  # files a one-line fault changes rather than two concatenated halves of the model
+  # every bench keeps one object per generated file, so that ccache rebuilds only the few files
+  # a one-line fault changes rather than a concatenated part of the model
   local separate="--output-groups 0"
+  # MUTANT_TOP_OPT sets the C++ optimisation of the top-level testbench, the ordinary one if empty
+  local top_opt=""
+  if [ -n "$TOP_OPT" ]; then
+    top_opt=" -MAKEFLAGS OPT_FAST=$TOP_OPT -MAKEFLAGS OPT_SLOW=$TOP_OPT -MAKEFLAGS OPT_GLOBAL=$TOP_OPT"
+  fi
   # every row builds in its own copy, so paths below the copy are hashed as relative paths
   export CCACHE_BASEDIR=$tree CCACHE_NOHASHDIR=true
   case $bench in
-    top) timeout "$BUILD_LIMIT" make "${flags[@]}" TB_BUILD_JOBS="$BUILD_JOBS" tb-build >"$log" 2>&1 ;;
+    top) timeout "$BUILD_LIMIT" make "${flags[@]}" TB_BUILD_JOBS="$BUILD_JOBS" VERILATOR="verilator $separate$top_opt" \
+      tb-build >"$log" 2>&1 ;;
     fv) timeout "$BUILD_LIMIT" make "${flags[@]}" unit-fv UNIT_FV_RUNS= UNIT_FV_VFLAGS="$separate" >"$log" 2>&1 ;;
     spc) timeout "$BUILD_LIMIT" make "${flags[@]}" unit-spc UNIT_SPC_RUNS= UNIT_SPC_VFLAGS="$separate" >"$log" 2>&1 ;;
     *) echo "unknown bench $bench" >"$log"; return 1 ;;
@@ -163,7 +171,7 @@ prove_equivalent() {
       done
       printf '\nprep -top %s\nflatten\n\n' "$top"
     done
-    printf '[collect *]\n\n[strategy sby]\nuse sby\ndepth 2\nengine smtbmc bitwuzla\n'
+    printf '[collect *]\n\n[strategy sat]\nuse sat\ndepth 3\n'
   } >"$dir/equivalence.eqy"
   rm -rf "$dir/eqy"
   if ! command -v eqy >/dev/null 2>&1; then
@@ -214,9 +222,10 @@ one() {
 
   copy_tree "$tree"
 
-  # a moved line is taken only when the old text occurs once in the file, because a nearer copy
-  # of a common statement can sit in another branch
-  local found count
+  # a moved line is taken when the file holds the old text once, or when exactly one copy lies
+  # within MOVE_WINDOW lines of the recorded line, because a common statement recurs in nearby
+  # branches
+  local found count near moved=""
   found=$(OLD_TEXT=$old awk '
     {
       text = $0
@@ -230,11 +239,17 @@ one() {
     return
   fi
   if ! printf '%s\n' "$found" | grep -qx "$line"; then
+    near=$found
     if [ "$count" -ne 1 ]; then
-      echo "$id NOT-RUN line $line of $file no longer holds the old text, which is on lines $(echo $found | tr ' ' ,)" >"$dir/result"
+      near=$(printf '%s\n' "$found" | awk -v line="$line" -v window="$MOVE_WINDOW" \
+        '$1 >= line - window && $1 <= line + window')
+    fi
+    if [ "$(printf '%s' "$near" | grep -c .)" -ne 1 ]; then
+      echo "$id NOT-RUN line $line of $file no longer holds the old text, and not exactly one of its copies lies within $MOVE_WINDOW lines (lines $(echo $found | tr ' ' ,))" >"$dir/result"
       return
     fi
-    line=$found
+    moved=" (line $line moved to $near)"
+    line=$near
   fi
   OLD_TEXT=$old NEW_TEXT=$new awk -v target="$line" '
     NR == target {
@@ -271,7 +286,7 @@ one() {
       status="$status, $proof"
     fi
   fi
-  echo "$id $status" >"$dir/result"
+  echo "$id $status$moved" >"$dir/result"
 
   # a survivor's bench is kept for trying other tests on it
   if [[ $status != SURVIVED* ]]; then
@@ -296,19 +311,17 @@ main() {
     ids="$*"
   fi
 
-  running=0
   for id in $ids; do
     row=$(rows | awk -F '\t' -v id="$id" '$1 == id')
     if [ -z "$row" ]; then
       echo "$id NOT-RUN no such row"
       continue
     fi
-    one "$row" &
-    running=$((running + 1))
-    if [ $running -ge "$jobs" ]; then
+    # wait -n can return for a job that ended earlier, so the running jobs are counted
+    while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
       wait -n
-      running=$((running - 1))
-    fi
+    done
+    one "$row" &
   done
   wait
 
