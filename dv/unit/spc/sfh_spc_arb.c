@@ -917,8 +917,10 @@ static void sc_held_input(void) {
   live(200, 0, 0);
 }
 
-/* a second gap opens while two busy symbols walk, so a closing walk can end at the new gap and
-   leave its symbol poisoned while a message of it waits at the input */
+/* Two busy symbols walk far behind the input, and a second gap opens with one post-gap frame. The
+   frame's end waits until every running walk has read all its rows below the gap (tag 4), so the
+   walks close at that end, read the post-gap rows first and end at the new gap, while the next
+   frame's first message of a closing symbol waits at the input. */
 static void sc_closing_gap(void) {
   uint64_t gf, gc;
   start(1000);
@@ -929,14 +931,66 @@ static void sc_closing_gap(void) {
   gc = last_gap_count;
   live(300, 0, 0);
   fill_chunks(gf, gc, 2, 1, 0);
+  live(30, 0, 0);
   hold_gap = 1;
   gap(2);
+  items[n_items - 1].tag = 4;
   gf = last_gap_first;
   gc = last_gap_count;
   live(200, 0, 0);
   fill_chunks(gf, gc, 3, 1, 0);
   pace = 3;
   live(100, 0, 0);
+}
+
+/* A bad cut-through frame whose messages are all no-ops, its first item tagged 3, then its good
+   copy from line B or the recovery stream. */
+static void deliver_noop_bad(void) {
+  const src_t *f;
+  unsigned i;
+  if (failed) return;
+  if (next_src >= n_src || any_real()) {
+    fail("arbiter: no cut-through frame possible at %llu", (unsigned long long)expected);
+    return;
+  }
+  f = &src[next_src];
+  if (f->first != expected) {
+    fail("arbiter: frame at %llu is not expected %llu", (unsigned long long)f->first, (unsigned long long)expected);
+    return;
+  }
+  for (i = 0; i < f->n; i++) {
+    sfh_msg_t m = msgs[f->base + i];
+    m.action = SFH_M_ACT_NOOP;
+    msg_item(&m, CLASS_PROV, 0, LINE_A, i == 0, i + 1 == f->n);
+    if (i == 0) items[n_items - 1].tag = 3;
+  }
+  frame_end(0, 1, LINE_A, f->n, f->first);
+  deliver(chance(50) ? MODE_VERIFIED : MODE_CUT, 0);
+}
+
+/* all-no-op bad frames with no gap, then each one right after the last gap has closed, slowly
+   enough that the scan can end inside it */
+static void sc_noop_cut(void) {
+  uint64_t gf, gc;
+  unsigned i;
+  start(800);
+  live(10, 0, 0);
+  for (i = 0; i < 10 && !failed; i++) {
+    deliver_noop_bad();
+    live(1 + below(3), 20, 10);
+  }
+  for (i = 0; i < 8 && !failed; i++) {
+    gap(1 + below(3));
+    gf = last_gap_first;
+    gc = last_gap_count;
+    live(10 + below(30), 0, 0);
+    fill_chunks(gf, gc, 4, (int)below(3), 0);
+    pace = 6;
+    deliver_noop_bad();
+    pace = -1;
+    live(5 + below(10), 20, 10);
+  }
+  live(20, 20, 5);
 }
 
 /* DPI */
@@ -970,6 +1024,7 @@ int spc_arb_build(const char *test, unsigned seed) {
   else if (!strcmp(test, "busy_finish")) setup(seed, 2, 8), sc_busy_finish();
   else if (!strcmp(test, "dr41_held_input")) setup(seed, 2, 8), sc_held_input();
   else if (!strcmp(test, "dr41_closing_gap")) setup(seed, 2, 8), sc_closing_gap();
+  else if (!strcmp(test, "noop_cut_bad")) setup(seed, 16, 8), sc_noop_cut();
   else fail("unknown test %s", test);
   if (!failed) finish_epoch();
   if (!failed) {

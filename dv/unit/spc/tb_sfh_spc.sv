@@ -14,6 +14,7 @@ module tb_sfh_spc;
   localparam real MIN_REPLAY_RATE = 0.6;
   localparam real MIN_LIVE_RATE = 0.2;
   localparam int FINISH_SLACK = 40;
+  localparam int CAUGHT_LIMIT = 20000;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -159,6 +160,7 @@ module tb_sfh_spc;
   bit random_knobs;
   bit need_held_linked;
   bit need_closing_linked;
+  bit need_noop_cut;
 
   longint unsigned cycle = 0;
   longint unsigned max_cycles;
@@ -216,6 +218,10 @@ module tb_sfh_spc;
   int unsigned live_in_walk;
   int unsigned bad_in_walk;
   int unsigned gap_in_walk;
+  bit noop_frame_open;
+  int unsigned noop_plain;
+  int unsigned noop_in_scan;
+  int unsigned noop_scan_end;
 
   function automatic int open_gap_count();
     int n = 0;
@@ -248,6 +254,11 @@ module tb_sfh_spc;
       cls = d[SFH_ITEM_CLASS_LSB+:3];
       if (!frame_open) frame_first = d[SFH_ITEM_SEQ_LSB+:64];
       frame_open = 1'b1;
+      if (tag == 3) begin
+        noop_frame_open = 1'b1;
+        if (u_spc.scanning_q === 1'b1 && open_gap_count() == 0) noop_in_scan++;
+        else if (u_spc.scanning_q === 1'b0 && spc_walks_pending === 1'b0) noop_plain++;
+      end
       if ((cls == SFH_CLASS_PROV || cls == SFH_CLASS_LIVE) && spc_walks_pending === 1'b1)
         live_in_walk++;
       if ((rate_state == 1 || rate_state == 2) && cls == SFH_CLASS_LIVE) rate_live++;
@@ -269,6 +280,7 @@ module tb_sfh_spc;
           if (!mk[SFH_MK_GOOD_BIT] && spc_walks_pending === 1'b1) bad_in_walk++;
         end
         frame_open = 1'b0;
+        noop_frame_open = 1'b0;
       end
       SFH_MK_GAP_SET: begin
         int id;
@@ -756,6 +768,20 @@ module tb_sfh_spc;
     end
   end
 
+  // scan ends decided while an all-no-op frame is being taken
+  always @(negedge clk) if (running && rst_n && noop_frame_open && u_spc.scan_end) noop_scan_end++;
+
+  // every running walk context has read its rows below expected, and one runs
+  function automatic bit walks_caught();
+    bit any = 1'b0;
+    for (int c = 0; c < 4; c++)
+      if (u_spc.u_replay.u_walk.cst_q[c] == u_spc.u_replay.u_walk.CST_RUN) begin
+        if (!u_spc.u_replay.u_walk.caught[c]) return 1'b0;
+        any = 1'b1;
+      end
+    return any;
+  endfunction
+
   // out_accept in spells, and host band-write requests
   bit accept_low;
   always @(negedge clk) begin
@@ -783,6 +809,10 @@ module tb_sfh_spc;
       if (tag == 2) begin
         since = cycle;
         while (spc_walks_pending !== 1'b1 && cycle - since < HOLD_LIMIT) @(negedge clk);
+      end
+      if (tag == 4) begin
+        since = cycle;
+        while (!walks_caught() && cycle - since < CAUGHT_LIMIT) @(negedge clk);
       end
       in_valid = 1'b1;
       in_data = d;
@@ -1003,6 +1033,12 @@ module tb_sfh_spc;
       fail("no held message linked while another symbol waited at the input");
     if (go() && need_closing_linked && closing_linked == 0)
       fail("no message linked after waiting behind a walk that ended at a new gap");
+    if (go() && need_noop_cut && (noop_plain == 0 || noop_in_scan == 0))
+      fail($sformatf(
+           "all-no-op bad frames: %0d with no gap, scan or walk, %0d while the scan ran after the last gap, one of each needed",
+           noop_plain,
+           noop_in_scan
+           ));
     if (go() && check_finish && finish_met == 0)
       fail("no walk caught up with a cut-through frame before it finished");
   endtask
@@ -1016,7 +1052,7 @@ module tb_sfh_spc;
     random_knobs = 1'b0;
     {need_bad_verdict, need_correction, need_commit, need_walk, need_lost, need_session} = '0;
     {need_live_in_walk, need_bad_in_walk, need_gap_in_walk, check_finish} = '0;
-    {need_held_linked, need_closing_linked} = '0;
+    {need_held_linked, need_closing_linked, need_noop_cut} = '0;
     scenario = test_name;
   endtask
 
@@ -1125,6 +1161,12 @@ module tb_sfh_spc;
     host_req_per_mille = 0;
   endfunction
 
+  function automatic void test_noop_cut_bad();
+    need_bad_verdict = 1'b1;
+    need_commit = 1'b1;
+    need_noop_cut = 1'b1;
+  endfunction
+
   // one process per test, and the main process checks that a test claimed the name
   bit test_go = 1'b0;
   int unsigned tests_claimed = 0;
@@ -1155,6 +1197,7 @@ module tb_sfh_spc;
   `SFH_SPC_TEST(busy_finish)
   `SFH_SPC_TEST(dr41_held_input)
   `SFH_SPC_TEST(dr41_closing_gap)
+  `SFH_SPC_TEST(noop_cut_bad)
 
   initial begin
     string reason;
@@ -1249,7 +1292,7 @@ module tb_sfh_spc;
     if (failed) $display("FAIL spc_%s: seed %0d: %s", test_name, seed, fail_reason);
     else
       $display(
-          "PASS spc_%s (seed %0d, %0d items, %0d records, %0d commits, %0d walks, %0d corrections%s%s)",
+          "PASS spc_%s (seed %0d, %0d items, %0d records, %0d commits, %0d walks, %0d corrections%s%s%s%s)",
           test_name,
           seed,
           n_items,
@@ -1259,7 +1302,14 @@ module tb_sfh_spc;
           n_kind[SFH_RK_CORRECTION],
           measure_rate ? {", ", reason} : "",
           check_finish ? $sformatf(", %0d finishes bounded, least margin %0d cycles", finish_met,
-                                   finish_margin) : ""
+                                   finish_margin) : "",
+          need_closing_linked ? $sformatf(", %0d messages linked after a closing walk", closing_linked) : "",
+          need_noop_cut ? $sformatf(
+              ", all-no-op bad frames: %0d plain, %0d in a scan, %0d scan ends inside one",
+              noop_plain,
+              noop_in_scan,
+              noop_scan_end
+          ) : ""
       );
     $finish;
   end
