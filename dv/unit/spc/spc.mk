@@ -1,7 +1,8 @@
 UNIT_SPC_BUILD ?= build/unit_spc
 UNIT_SPC_RUNS ?= cut_through:1 gap_in_order:2 gap_reverse_partial:3 walk_live:4 dr02_reverse_fill:5 \
 	dr06_bad_append:6 dr08_gap_in_walk:7 lost_gap:8 session_change:9 random_a:101 random_b:102 random_c:103 \
-	replay_rate:11 replay_chain:12 busy_finish:13 dr41_held_input:14 dr41_closing_gap:15
+	replay_rate:11 replay_chain:12 busy_finish:13 dr41_held_input:14 dr41_closing_gap:15 \
+	noop_cut_bad:16
 UNIT_SPC_TIME_LIMIT ?= 300
 UNIT_SPC_KNOWN ?= dv/tests/known_failures.txt
 UNIT_SPC_VFLAGS ?=
