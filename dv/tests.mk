@@ -64,7 +64,8 @@ TOP_TESTS_LOAD := \
   busy_symbol_walk:42 \
   bwait_hold_min_frames:43 \
   split_gap_lower_silent:44 \
-  pending_hedge_load:45
+  pending_hedge_load:45 \
+  lineb_fill_behind_close:46
 
 # operation tests: corruption campaign, table loading, statistics, resets and backpressure
 TOP_TESTS_OPERATION := \

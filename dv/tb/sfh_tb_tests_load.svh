@@ -597,3 +597,109 @@
   `SFH_TOP_TEST(bwait_hold_min_frames)
   `SFH_TOP_TEST(split_gap_lower_silent)
   `SFH_TOP_TEST(pending_hedge_load)
+
+  // line B fills behind a closing walk
+  localparam int unsigned CLOSE_LAG = 390;
+  localparam int unsigned CLOSE_ROUNDS = 4;
+  localparam int unsigned CLOSE_ROUND_FRAMES = 100;
+
+  longint unsigned hot_commit_cycles[$];
+
+  always @(posedge clk)
+    if (monitors_on && m_rec_tvalid && m_rec_tready &&
+        m_rec_tdata[SFH_REC_KIND_LSB+:SFH_RK_W] == SFH_RK_SYM_COMMIT &&
+        m_rec_tdata[SFH_REC_SYM_LSB+:SFH_SYM_W] == HOT_SYMBOL)
+      hot_commit_cycles.push_back(cycle);
+
+  // A line A hole counts when good line B frames alone carry it. Its suppression runs from the
+  // first beat of the line A frame that revealed it to the last record of the hole, as in
+  // lineb_loss. A hole is behind a close when a walk of the hot symbol ends between the first
+  // and the last record of the hole and a message of the hot symbol in the hole is recorded
+  // after that end.
+  task automatic test_lineb_fill_behind_close();
+    longint signed worst = -1, worst_close = -1;
+    longint unsigned worst_seq = 0;
+    int unsigned measured = 0, behind = 0;
+    venue_directed(8, 1'b1);
+    knob("lag_b", CLOSE_LAG);
+    knob("max_payload", 1400);
+    knob("min_msgs", 2);
+    knob("max_msgs", 40);
+    knob("heartbeat_ppm", 0);
+    knob("hot_symbols", 1);
+    knob("hot_share_ppm", 500000);
+    knob("loss_a_ppm", 10000);
+    knob("loss_b_ppm", 10000);
+    knob("loss_exclusive", 1);
+    for (int r = 0; r < CLOSE_ROUNDS; r++) begin
+      int unsigned base = 10 + r * CLOSE_ROUND_FRAMES;
+      plan(base, PLAN_DROP, 0);
+      for (int unsigned f = base + 8; f < base + 56; f += 6) begin
+        plan(f, PLAN_B_ONLY, 0);
+        plan(f + 1, PLAN_B_ONLY, 0);
+      end
+    end
+    expect_tail = 1'b1;
+    u_agent.mode = AG_FULL;
+    u_agent.delay_min = 1500;
+    u_agent.delay_max = 1500;
+    bring_up();
+    start_traffic();
+    finish_run(10 + CLOSE_ROUNDS * CLOSE_ROUND_FRAMES);
+
+    find_line_a_holes();
+    foreach (hole_first[h]) begin
+      longint unsigned first_record = 0, last_record = 0;
+      longint signed sup;
+      bit by_b = 1'b1, closed = 1'b0;
+      for (longint unsigned q = hole_first[h]; q < hole_end[h] && by_b; q++) begin
+        bit on_b = 1'b0;
+        foreach (u_sb.frames[i])
+          if (u_sb.frames[i].verdict == 0 && u_sb.frames[i].first <= q &&
+              q < u_sb.frames[i].first + u_sb.frames[i].count) begin
+            if (u_sb.frames[i].line == 1) on_b = 1'b1;
+            else by_b = 1'b0;
+          end
+        if (!on_b) by_b = 1'b0;
+      end
+      if (!by_b) continue;
+      for (longint unsigned q = hole_first[h]; q < hole_end[h]; q++)
+        if (u_sb.record_cycle.exists(q)) begin
+          if (first_record == 0 || u_sb.record_cycle[q] < first_record) first_record = u_sb.record_cycle[q];
+          if (u_sb.record_cycle[q] > last_record) last_record = u_sb.record_cycle[q];
+        end
+      if (last_record == 0) continue;
+      foreach (hot_commit_cycles[i])
+        if (hot_commit_cycles[i] > first_record && hot_commit_cycles[i] < last_record)
+          for (longint unsigned q = hole_first[h]; q < hole_end[h]; q++)
+            if (u_sb.entries.exists(q) && u_sb.entries[q].symbol == HOT_SYMBOL &&
+                u_sb.record_cycle[q] > hot_commit_cycles[i])
+              closed = 1'b1;
+      sup = longint'(last_record) - longint'(hole_beat[h]);
+      if (sup < 0) sup = 0;
+      measured++;
+      if (closed) begin
+        behind++;
+        if (sup > worst_close) worst_close = sup;
+      end
+      if (sup > worst) begin
+        worst = sup;
+        worst_seq = hole_first[h];
+      end
+      if (closed || sup > longint'(CLOSE_LAG + SUPPRESSION_SLACK))
+        $display("lineb_fill_behind_close: hole %0d+%0d revealed at %0d, records %0d to %0d, suppression %0d%s",
+                 hole_first[h], hole_end[h] - hole_first[h], hole_beat[h], first_record, last_record,
+                 sup, closed ? ", behind a close" : "");
+    end
+    $display("lineb_fill_behind_close: %0d holes filled by line B, %0d behind a close of sym %0d, %0d walks ended, worst %0d cycles at seq %0d (%0d behind a close), lag %0d, limit %0d",
+             measured, behind, HOT_SYMBOL, hot_commit_cycles.size(), worst, worst_seq, worst_close,
+             CLOSE_LAG, CLOSE_LAG + SUPPRESSION_SLACK);
+    if (measured == 0) fail("no line A hole filled by line B");
+    else if (worst > longint'(CLOSE_LAG + SUPPRESSION_SLACK))
+      fail($sformatf("hedge suppression %0d cycles for the hole at seq %0d, limit lag %0d plus %0d",
+                     worst, worst_seq, CLOSE_LAG, SUPPRESSION_SLACK));
+    if (behind == 0)
+      fail($sformatf("no hole filled by line B was recorded across the end of a walk of sym %0d", HOT_SYMBOL));
+  endtask
+
+  `SFH_TOP_TEST(lineb_fill_behind_close)
