@@ -139,10 +139,10 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - The finish step carries the slot it was issued for and is decided only against that slot.
      - speculation model, both configurations (``make model``)
    * - DR-26
-     - While a caught-up walk closes, the held message of its symbol blocks every item behind it. A frame behind it can miss the 48-cycle latency, and a B-wait fill behind it can stretch suppression past the lag plus 32 cycles.
+     - While a caught-up walk closes, the held message of its symbol blocks every item behind it until the walk has replayed the ended frame's rows of that symbol, which can take up to 2n + 40 cycles for a frame of n kept messages. A frame behind it can miss the 48-cycle latency, and a B-wait fill behind it can stretch suppression past the lag plus 32 cycles.
      - missed target
-     - None yet. The hold is limited to items of the closing symbol and to the few cycles of the close.
-     - ``walk_close_latency`` measures the latency of the frame that starts with the held message and of the frame behind it (passes). Suppression behind a held B-wait fill: open
+     - None yet. Only a message of a closing symbol is held. Letting later items of other symbols pass it up to the next marker would need a second input register with its own read-ahead of state bits and chain pointers, which is not designed.
+     - ``walk_close_latency`` measures the latency of the frame that starts with the held message and of the frame behind it (passes). ``lineb_fill_behind_close`` (default top level) lags line B by 390 cycles with 1% loss per line and, after each of four real gaps, loses two adjacent frames on line A every six frames, so that a walk of the busy symbol can close at the end of the first fill frame while the second waits. It measures suppression per hole that line B fills against the lag plus 32 cycles, and requires a hole whose records straddle the end of a walk of the busy symbol. It fails at seed 46: of 33 such holes the worst was suppressed for 891 cycles (limit 422). The one hole recorded across the end of a walk took 373 cycles, and the seven holes over the limit lie outside any close, so their cause is not found and the case stays open.
    * - DR-27
      - The walk-finish bound allows 40 cycles after a stall of the record stream, which no test checks, because ``busy_symbol_walk`` never stalls ``m_rec_tready``.
      - unverified bound
