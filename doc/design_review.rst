@@ -217,7 +217,7 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - An input item held in the input register, for an empty slot for a host table write, for ``out_accept`` or behind the closing walk of its own symbol, was decided with chain pointers read for the item then on the input, or read before the hold. With two speculative symbols drained at one message a cycle, a held message of symbol a was linked with b's head, so a's walk later applied b's rows. A message held while its symbol's walk ended at a new gap restored the old head, and the walk later applied an old row again.
      - data corruption
      - The input pointer RAM is read in every cycle for the item that the input register holds in the next cycle, so a held item reads its own pointers before every decision attempt. The write of the read cycle is forwarded with a registered select. The bound checker compares the pointers used by every input message, undo entry and replay candidate of a symbol with a chain against a copy of the pointer RAM.
-     - ``spc_table_write_drain`` and ``spc_hold_during_close`` (top level, pass), ``dr41_held_input`` (speculation unit testbench, passes). ``dr41_closing_gap`` fails at seed 15 because its run never links a message that waited behind a walk ended at a new gap, so that case has no passing test and is a listed known failure. ``make model`` passes with the read-ahead check of the speculation model, in which every clock compares each symbol's state bits and chain pointers with the next-state function of its read-ahead copy, including a held live message read again while other decisions run. The model does not check which symbol the copy is read for.
+     - ``spc_table_write_drain`` and ``spc_hold_during_close`` (top level, pass), ``dr41_held_input`` (speculation unit testbench, passes). ``dr41_closing_gap`` (speculation unit testbench, seed 15, passes) lets two busy symbols fall behind, opens a second gap with one post-gap frame and sends that frame's end only once every running walk has read its rows below the gap, so the walks close there and end at the new gap while a message of a closing symbol waits. One such message is linked, and every data check passes. ``make model`` passes with the read-ahead check of the speculation model, in which every clock compares each symbol's state bits and chain pointers with the next-state function of its read-ahead copy, including a held live message read again while other decisions run. The model does not check which symbol the copy is read for.
    * - DR-42
      - The registered offsets were 64-bit differences, so a snapshot record whose ``N`` lies 2^63 or more above the scan pointer read as far below it. The restore moved the scan pointer forward past ``C``, the scan never ended, and the arbiter dropped every frame once ``expected`` passed ``C + 8,192``.
      - hang
@@ -228,3 +228,8 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - missed clock
      - The chapter lists the three compares that stay in the decision stage. The closing hold compares the symbol in the input register with the symbols of the closing contexts, both registers, in the decision cycle. The path from the pointer RAM through the forward select and the 13-bit compare into the state flops remains in one cycle.
      - The closing hold with its compare in the decision cycle passes ``spc_hold_during_close``, ``walk_close_latency`` and ``walk_finish_after_stall`` (default top level). Out of context, buffered and sized, ``sfh_spc`` meets the clock by 2.7 ps, and its worst path is the oldest-gap search into ``beyond_q``, not these compares
+   * - DR-50
+     - A cut-through frame whose messages are all no-ops never marks itself active in ``sfh_spc``, so the scan can end inside it, against the chapter's rule that the scan ends only while no cut-through frame is active.
+     - none found
+     - None. Such a frame links no row, so nothing of it is left for the scan.
+     - ``noop_cut_bad`` (speculation unit testbench, seed 16, passes) sends 16 bad all-no-op cut-through frames, each followed by its good copy, 11 with no gap, scan or walk and 5 just after the last gap closed while the scan ran. The scan ended inside 4 of them, and every record and final symbol state matches the reference model. A real gap cannot be open under a cut-through frame, and a gap in B-wait is not seen by ``sfh_spc``. No top-level test sends such a frame.
