@@ -139,10 +139,10 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - The finish step carries the slot it was issued for and is decided only against that slot.
      - speculation model, both configurations (``make model``)
    * - DR-26
-     - While a caught-up walk closes, the held message of its symbol blocks every item behind it. A frame behind it can miss the 48-cycle latency, and a B-wait fill behind it can stretch suppression past the lag plus 32 cycles.
+     - While a caught-up walk closes, the held message of its symbol blocks every item behind it until the walk has replayed the ended frame's rows of that symbol, which can take up to 2n + 40 cycles for a frame of n kept messages. A frame behind it can miss the 48-cycle latency, and a B-wait fill behind it can stretch suppression past the lag plus 32 cycles.
      - missed target
-     - None yet. The hold is limited to items of the closing symbol and to the few cycles of the close.
-     - ``walk_close_latency`` measures the latency of the frame that starts with the held message and of the frame behind it (passes). Suppression behind a held B-wait fill: open
+     - None yet. Only a message of a closing symbol is held. Letting later items of other symbols pass it up to the next marker would need a second input register with its own read-ahead of state bits and chain pointers, which is not designed.
+     - ``walk_close_latency`` measures the latency of the frame that starts with the held message and of the frame behind it (passes). ``lineb_fill_behind_close`` (default top level) lags line B by 390 cycles with 1% loss per line and, after each of four real gaps, loses two adjacent frames on line A every six frames, so that a walk of the busy symbol can close at the end of the first fill frame while the second waits. It measures suppression per hole that line B fills against the lag plus 32 cycles, and requires a hole whose records straddle the end of a walk of the busy symbol. It fails at seed 46: of 33 such holes the worst was suppressed for 891 cycles (limit 422). The one hole recorded across the end of a walk took 373 cycles, and the seven holes over the limit lie outside any close, so their cause is not found and the case stays open.
    * - DR-27
      - The walk-finish bound allows 40 cycles after a stall of the record stream, which no test checks, because ``busy_symbol_walk`` never stalls ``m_rec_tready``.
      - unverified bound
@@ -217,7 +217,7 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - An input item held in the input register, for an empty slot for a host table write, for ``out_accept`` or behind the closing walk of its own symbol, was decided with chain pointers read for the item then on the input, or read before the hold. With two speculative symbols drained at one message a cycle, a held message of symbol a was linked with b's head, so a's walk later applied b's rows. A message held while its symbol's walk ended at a new gap restored the old head, and the walk later applied an old row again.
      - data corruption
      - The input pointer RAM is read in every cycle for the item that the input register holds in the next cycle, so a held item reads its own pointers before every decision attempt. The write of the read cycle is forwarded with a registered select. The bound checker compares the pointers used by every input message, undo entry and replay candidate of a symbol with a chain against a copy of the pointer RAM.
-     - ``spc_table_write_drain`` and ``spc_hold_during_close`` (top level, pass), ``dr41_held_input`` (speculation unit testbench, passes). ``dr41_closing_gap`` fails at seed 15 because its run never links a message that waited behind a walk ended at a new gap, so that case has no passing test and is a listed known failure. ``make model`` passes with the read-ahead check of the speculation model, in which every clock compares each symbol's state bits and chain pointers with the next-state function of its read-ahead copy, including a held live message read again while other decisions run. The model does not check which symbol the copy is read for.
+     - ``spc_table_write_drain`` and ``spc_hold_during_close`` (top level, pass), ``dr41_held_input`` (speculation unit testbench, passes). ``dr41_closing_gap`` (speculation unit testbench, seed 15, passes) lets two busy symbols fall behind, opens a second gap with one post-gap frame and sends that frame's end only once every running walk has read its rows below the gap, so the walks close there and end at the new gap while a message of a closing symbol waits. One such message is linked, and every data check passes. ``make model`` passes with the read-ahead check of the speculation model, in which every clock compares each symbol's state bits and chain pointers with the next-state function of its read-ahead copy, including a held live message read again while other decisions run. The model does not check which symbol the copy is read for.
    * - DR-42
      - The registered offsets were 64-bit differences, so a snapshot record whose ``N`` lies 2^63 or more above the scan pointer read as far below it. The restore moved the scan pointer forward past ``C``, the scan never ended, and the arbiter dropped every frame once ``expected`` passed ``C + 8,192``.
      - hang
@@ -238,3 +238,8 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - missed clock
      - The chase copy of the link store is one bit wider. The bit says whether the link points to a higher slot and is computed from the slot and the link when the link is written, so a bit of the RAM output chooses the upper sequence bits. The link store and the banks are read whenever a walk row wins the read stage, and the range compares and the bank-conflict bit qualify only the read stage's valid bit and the context update. A chain still advances one row per cycle.
      - ``replay_rate`` and ``busy_symbol_walk`` (pass) and ``replay_rate_one_chain`` (0.761 ``REPLAY`` records per cycle, limit 0.6) at the top level, ``spc_replay_rate`` and ``spc_replay_chain`` of the speculation unit testbench (pass). ``sfh_spc`` was not synthesized again (``make syn-units-default``).
+   * - DR-50
+     - A cut-through frame whose messages are all no-ops never marks itself active in ``sfh_spc``, so the scan can end inside it, against the chapter's rule that the scan ends only while no cut-through frame is active.
+     - none found
+     - None. Such a frame links no row, so nothing of it is left for the scan.
+     - ``noop_cut_bad`` (speculation unit testbench, seed 16, passes) sends 16 bad all-no-op cut-through frames, each followed by its good copy, 11 with no gap, scan or walk and 5 just after the last gap closed while the scan ran. The scan ended inside 4 of them, and every record and final symbol state matches the reference model. A real gap cannot be open under a cut-through frame, and a gap in B-wait is not seen by ``sfh_spc``. No top-level test sends such a frame.
