@@ -51,6 +51,7 @@ test: test-top unit-fv unit-spc model-selftest accuracy
 include dv/tests.mk
 include dv/unit/fv/fv.mk
 include dv/unit/spc/spc.mk
+include dv/unit/msx/msx.mk
 include dv/formal/formal.mk
 include dv/accuracy/accuracy.mk
 include syn/synth.mk

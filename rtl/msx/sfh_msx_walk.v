@@ -132,21 +132,25 @@ module sfh_msx_walk (
   wire [POS_W-1:0] push_end_pos = {wr_count_q, {LANE_W{1'b0}}} + {{(POS_W - SFH_WORD_BYTES_W) {1'b0}}, frm_bytes};
   wire [WORD_IDX_W-1:0] push_next_word = wr_count_q + 1'b1;
 
-  // a bad cut-through frame that was cut short has no last word, so its FRAME_END closes it at
-  // the words received and the walker drops the message left incomplete
+  // A bad cut-through frame that was cut short has no last word, so its FRAME_END closes it at
+  // the last byte received and the walker drops the message left incomplete. The bytes past the
+  // count of that word are stale and must not be read as messages.
   reg frame_open_q;
+  reg [POS_W-1:0] open_end_q;
   wire frame_end_in = frm_accept && frm_marker &&
       (frm_data[SFH_MK_KIND_LSB+:SFH_MK_KIND_W] == SFH_MK_FRAME_END);
   wire cut_close = frame_end_in && frame_open_q;
   wire end_push = (word_accept && frm_last) || cut_close;
-  wire [END_W-1:0] end_push_data = cut_close ? {wr_count_q, {LANE_W{1'b0}}, wr_count_q} :
+  wire [END_W-1:0] end_push_data = cut_close ? {open_end_q, wr_count_q} :
       {push_end_pos, push_next_word};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frame_open_q <= 1'b0;
+      open_end_q   <= {POS_W{1'b0}};
     end else if (word_accept) begin
       frame_open_q <= !frm_last;
+      open_end_q   <= push_end_pos;
     end else if (frame_end_in) begin
       frame_open_q <= 1'b0;
     end
