@@ -217,10 +217,92 @@ module sfh_arb_seq (
     end
   end
 
-  // window base, two cycles behind the speculation controller
+  // snapshot hold on the window base
+  //
+  // A restore moves the scan pointer back to N + 1 only when its record reaches the speculation
+  // controller, after the frames behind the snapshot frame have been decided here. From the
+  // dispatch of a snapshot frame the base is therefore held at N + 1 until the controller shows a
+  // base at or below it once for every snapshot frame held, or has committed past the expected
+  // value of the last one, or a lost interval or session change has made every symbol stale.
+  localparam integer SNAP_PEND_W = 4;
+  localparam [SNAP_PEND_W-1:0] SNAP_PEND_MAX = {SNAP_PEND_W{1'b1}};
+  localparam [SNAP_PEND_W-1:0] SNAP_PEND_ONE = 1;
+  localparam [SNAP_PEND_W-1:0] SNAP_PEND_ZERO = 0;
+
+  reg snap_hold_q;
+  reg snap_fresh_q;
+  reg [SFH_SEQ_W-1:0] snap_base_q;
+  reg [SFH_SEQ_W-1:0] snap_mark_q;
+  reg [SNAP_PEND_W-1:0] snap_pend_q;
+  reg snap_above_q;
+  reg snap_passed_q;
+  reg [SFH_SEQ_W-1:0] base_q;
+
+  wire snap_take = d_dispatch && d_snap && session_valid_q && !session_change;
+  wire snap_dip = snap_hold_q && snap_above_q && (spc_base_q <= snap_base_q);
+  wire snap_last_dip = snap_dip && (snap_pend_q == SNAP_PEND_ONE);
+  wire snap_release = session_change || evt_lost || snap_passed_q || snap_last_dip;
+
+  // A fresh hold is dropped a cycle later when N + 1 wrapped or lies below expected minus the
+  // window, because such a record is late and a hold there would starve the lines.
+  wire snap_cancel = snap_fresh_q && ((snap_base_q == {SFH_SEQ_W{1'b0}}) ||
+      (snap_base_q + WINDOW < expected_q));
+
+  wire snap_keep = snap_hold_q && !snap_release && !snap_cancel;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snap_hold_q   <= 1'b0;
+      snap_fresh_q  <= 1'b0;
+      snap_base_q   <= {SFH_SEQ_W{1'b0}};
+      snap_mark_q   <= {SFH_SEQ_W{1'b0}};
+      snap_pend_q   <= SNAP_PEND_ZERO;
+      snap_above_q  <= 1'b0;
+      snap_passed_q <= 1'b0;
+    end else begin
+      snap_fresh_q  <= snap_take && !snap_keep;
+      snap_passed_q <= snap_hold_q && (spc_commit > snap_mark_q);
+
+      if (snap_hold_q && spc_base_q > snap_base_q) begin
+        snap_above_q <= 1'b1;
+      end
+      if (snap_dip) begin
+        snap_above_q <= 1'b0;
+        snap_pend_q  <= snap_pend_q - SNAP_PEND_ONE;
+      end
+
+      if (snap_release || snap_cancel) begin
+        snap_hold_q   <= 1'b0;
+        snap_pend_q   <= SNAP_PEND_ZERO;
+        snap_above_q  <= 1'b0;
+        snap_passed_q <= 1'b0;
+      end
+
+      // every snapshot frame held restarts the passed check, and a full count waits for it
+      if (snap_take) begin
+        snap_hold_q   <= 1'b1;
+        snap_mark_q   <= expected_q;
+        snap_above_q  <= 1'b0;
+        snap_passed_q <= 1'b0;
+        if (!snap_keep || sel_first < snap_base_q) begin
+          snap_base_q <= sel_first + ONE;
+        end
+        if (!snap_keep) begin
+          snap_pend_q <= SNAP_PEND_ONE;
+        end else if (snap_pend_q != SNAP_PEND_MAX && !snap_dip) begin
+          snap_pend_q <= snap_pend_q + SNAP_PEND_ONE;
+        end else begin
+          snap_pend_q <= snap_pend_q;
+        end
+      end
+    end
+  end
+
+  // window base, three cycles behind the speculation controller
   always @(posedge clk) begin
     spc_base_q <= (spc_walk_low < spc_commit) ? spc_walk_low : spc_commit;
-    spc_lim_q  <= spc_base_q + WINDOW;
+    base_q <= (snap_hold_q && snap_base_q < spc_base_q) ? snap_base_q : spc_base_q;
+    spc_lim_q <= base_q + WINDOW;
   end
 
   // counter events
