@@ -55,7 +55,9 @@ TOP_TESTS_RECOVERY := \
   retrans_mid_snapshot:42 \
   snapshot_before_loss:43 \
   fill_below_snapshot:44 \
-  give_up_cleanly:45
+  give_up_cleanly:45 \
+  dr30_restore_near_window:46 \
+  dr28_walk_window:47
 
 # load tests: busy symbols, long chains, FIFO holds and request scheduling
 TOP_TESTS_LOAD := \

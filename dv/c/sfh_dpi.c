@@ -111,6 +111,8 @@ void sfh_dpi_recovery_counts(int *late_fills, int *late_snaps, int *restores_due
 
 unsigned long long sfh_dpi_last_offered(int symbol) { return sfh_model_last_offered(the_model(), (unsigned)symbol); }
 
+void sfh_dpi_settled(void) { sfh_model_settled(the_model()); }
+
 /* in-order reference */
 
 int sfh_dpi_expect(unsigned long long seq, int *has_record, int *symbol, unsigned long long *value) {

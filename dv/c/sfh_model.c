@@ -105,6 +105,8 @@ struct sfh_model {
   lost_t reported[LOST_REGS];
   int n_reported;
   uint64_t offered_end;
+  uint64_t settled_end;
+  int settled;
 
   restore_t *restores;
   size_t n_restores, cap_restores;
@@ -701,6 +703,7 @@ static void seq_reset(sfh_model_t *m) {
   m->newest_lost_last = 0;
   m->n_reported = 0;
   m->offered_end = 0;
+  m->settled = 0;
   free(m->restores);
   m->restores = NULL;
   m->n_restores = m->cap_restores = 0;
@@ -815,6 +818,7 @@ static void classify_recovery(sfh_model_t *m, const sfh_frame_t *fr) {
    The replay buffer limit takes the highest sequence number offered for the highest one passed on,
    with a margin either side in which the outcome depends on timing and is left undecided. */
 static uint64_t oldest_held(const sfh_model_t *m, int64_t margin) {
+  if (m->settled && m->settled_end == m->offered_end) margin = 0;
   uint64_t end = margin < 0 && m->offered_end < (uint64_t)-margin ? 0 : m->offered_end + (uint64_t)margin;
   return end > m->start + REPLAY_ROWS ? end - REPLAY_ROWS : m->start;
 }
@@ -1114,4 +1118,11 @@ void sfh_model_recovery_counts(const sfh_model_t *m, uint32_t *late_fills, uint3
 uint64_t sfh_model_last_offered(const sfh_model_t *m, unsigned symbol) {
   const sym_t *y = &m->sym[symbol & 4095u];
   return y->n_seqs ? y->seqs[y->n_seqs - 1] : 0;
+}
+
+/* The lines are idle and every frame offered has been passed on, so the late rule of the next
+   snapshot is exact until another frame is offered. */
+void sfh_model_settled(sfh_model_t *m) {
+  m->settled = 1;
+  m->settled_end = m->offered_end;
 }

@@ -182,6 +182,8 @@ void sfh_model_stale(sfh_model_t *m, unsigned symbol);
 void sfh_model_recovery_counts(const sfh_model_t *m, uint32_t *late_fills, uint32_t *late_snaps, uint32_t *restores_due, uint32_t *undecided);
 /* highest sequence number of a symbol's messages offered in the current session, zero if none */
 uint64_t sfh_model_last_offered(const sfh_model_t *m, unsigned symbol);
+/* every frame offered has been passed on, so the replay buffer limit of the next snapshot is exact */
+void sfh_model_settled(sfh_model_t *m);
 
 /* in-order reference */
 int sfh_model_session_started(const sfh_model_t *m, uint64_t *session, uint64_t *start);

@@ -343,9 +343,107 @@
     if (u_sb.n_hedges == 0) fail("no hedge fired, the gate was never exercised");
   endtask
 
+  // DR-30: restores just inside the replay buffer, each followed at once by line A at full rate
+  task automatic test_dr30_restore_near_window();
+    int unsigned offsets[3] = '{8191, 8190, 8000};
+    logic [31:0] lo, hi;
+    longint unsigned commit_point, r_seen, limit;
+    venue_directed(16, 1'b0);
+    plan(10, PLAN_DROP, 0);
+    expect_tail = 1'b1;
+    check_late_counts = 1'b1;
+    knob("idle_ppm", 0);
+    knob("heartbeat_ppm", 0);
+    knob("min_msgs", 8);
+    knob("max_msgs", 16);
+    u_agent.mode = AG_NEVER;
+    extra_addr = '{SFH_REG_REQ_TIMEOUT, SFH_REG_RETRY_LIMIT};
+    extra_data = '{2000, 1};
+    bring_up();
+    start_traffic();
+    sfh_dpi_venue_set_limit(40);
+    wait_for("LOST record", COUNT_LOST, 1, 30000);
+
+    // every later gap is answered, with time for a rescan of the whole buffer
+    u_agent.mode = AG_FULL;
+    apb_write(SFH_REG_REQ_TIMEOUT, 40000);
+    u_sb.req_timeout = 40000;
+    knob("resume", 1);
+    limit = 1100;
+    sfh_dpi_venue_set_limit(limit);
+
+    foreach (offsets[k]) begin
+      wait_quiet(500);
+      apb_read(SFH_REG_COMMIT_LO, lo);
+      apb_read(SFH_REG_COMMIT_HI, hi);
+      commit_point = {hi, lo};
+      if (commit_point != sfh_dpi_venue_next_seq())
+        fail($sformatf("COMMIT %0d before the restore, the venue ends at %0d", commit_point,
+                       sfh_dpi_venue_next_seq()));
+      $display("dr30: restore of sym %0d+4 as of %0d, %0d below COMMIT %0d", 4 * k,
+               commit_point - offsets[k], offsets[k], commit_point);
+      sfh_dpi_settled();
+      shut_restoring(4 * k, 4);
+      r_seen = r_last_cycle;
+      snapshot(4 * k, 4, commit_point - offsets[k], 4);
+      while (r_last_cycle == r_seen) @(posedge clk);
+      knob("resume", 1);
+      limit = sfh_dpi_venue_frames() + 300;
+      sfh_dpi_venue_set_limit(limit);
+    end
+    finish_run(limit);
+    require_restores(12);
+  endtask
+
+  // DR-28: a walking symbol holds the window base while line A runs at full rate
+  longint unsigned walk_drops;
+
+  task automatic count_walk_drops();
+    forever begin
+      @(posedge clk);
+      if (u_dut.u_arb.d_dropped && u_dut.u_arb.spc_walk_low < u_dut.u_arb.spc_commit) walk_drops++;
+    end
+  endtask
+
+  task automatic test_dr28_walk_window();
+    logic [31:0] value;
+    venue_directed(8, 1'b0);
+    knob("idle_ppm", 0);
+    knob("min_msgs", 20);
+    knob("max_msgs", 40);
+    knob("heartbeat_ppm", 0);
+    knob("unknown_type_ppm", 0);
+    knob("unknown_loc_ppm", 0);
+    knob("hot_symbols", 1);
+    knob("hot_share_ppm", 900000);
+    plan(10, PLAN_DROP, 0);
+    expect_tail = 1'b1;
+    u_agent.mode = AG_FULL;
+    u_agent.delay_min = 16000;
+    u_agent.delay_max = 16000;
+    extra_addr = '{SFH_REG_REQ_TIMEOUT, SFH_REG_RETRY_LIMIT};
+    extra_data = '{60000, 2};
+    rec_ready_ppm = 450000;
+    walk_drops = 0;
+    bring_up();
+    fork
+      count_walk_drops();
+    join_none
+    start_traffic();
+    finish_run(1500);
+    read_line_counter(0, SFH_LC_DROPPED, value);
+    $display("dr28: %0d line A frames dropped, %0d of them while a walk held the window base",
+             value, walk_drops);
+    if (walk_drops == 0) fail("no frame was dropped while a walk held the window base");
+    require_kind(SFH_RK_MSG_REPLAY, "REPLAY");
+    require_kind(SFH_RK_SYM_COMMIT, "SYM_COMMIT");
+  endtask
+
   `SFH_TOP_TEST(dr05_snapshot_after_live)
   `SFH_TOP_TEST(dr10_restore_in_gap)
   `SFH_TOP_TEST(retrans_mid_snapshot)
   `SFH_TOP_TEST(snapshot_before_loss)
   `SFH_TOP_TEST(fill_below_snapshot)
   `SFH_TOP_TEST(give_up_cleanly)
+  `SFH_TOP_TEST(dr30_restore_near_window)
+  `SFH_TOP_TEST(dr28_walk_window)
