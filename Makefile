@@ -46,7 +46,7 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	@echo "elab $*: no latch, loop, undriven or multiply driven net"
 
 # simulation
-test: test-top unit-fv unit-spc model-selftest accuracy
+test: test-top unit-fv unit-spc unit-msx model-selftest accuracy
 
 include dv/tests.mk
 include dv/unit/fv/fv.mk

@@ -301,7 +301,9 @@ Every gap, and every part of a split gap, closes or is declared lost within ``RE
 Window limit and gap entries
 ----------------------------
 
-The replay buffer holds 8,192 rows, one per sequence number modulo 8,192. When a good frame would move ``expected`` past ``C + 8192``, where ``C`` is the commit point, the oldest open gap is declared lost until the frame fits. A walking symbol whose pending row would be overwritten becomes stale and produces a ``STALE`` record.
+The replay buffer holds 8,192 rows, one per sequence number modulo 8,192. When a good frame would move ``expected`` past ``C + 8192``, where ``C`` is the commit point, the oldest open gap is declared lost until the frame fits.
+
+Rows that the scan or a walk has still to read are protected as well. The window base is the lowest of ``C``, the scan pointer and the lowest row that a lagging symbol has still to replay. A good frame that would still move ``expected`` past the window base plus 8,192 once the gaps above have been declared lost is dropped, counted in ``DROPPED``, and its range is recovered later as a gap. A walking symbol therefore never loses a row to the window limit and is never made stale by it.
 
 A frame that would open a fifth gap is dropped and counted in the block counter ``NO_ENTRY``. The highest sequence number of such a frame is remembered, hedging stays suppressed until ``expected`` passes it, and its range is opened as a gap as soon as an entry is free.
 
@@ -562,7 +564,9 @@ A restore sets the symbol's committed state from the record as described in `Fai
 
 A restoring symbol is never speculative, and no flip changes it. Its post-gap, live and cut-through messages are logged and linked, and its fills are logged unlinked, so every message above ``N`` is applied in sequence order by the scan or, after the scan has ended, by a walk. A message of the symbol at or below ``N`` only consumes its sequence number. This covers fills older than ``N`` and, for a snapshot with ``N`` at or beyond ``expected``, the messages up to ``N`` that arrive later.
 
-While the scan pointer is below ``C``, the messages from the scan pointer up are protected as if ``C`` were there: a good frame that would move ``expected`` past the scan pointer plus 8,192 is dropped, counted in ``DROPPED``, and its range is recovered later as a gap.
+While the scan pointer is below ``C``, the messages from the scan pointer up are protected by the window limit (see `Window limit and gap entries`_).
+
+The rows above ``N`` are protected from the moment the snapshot frame is passed on, before its records are decided. Until then the window base is at most ``N + 1``, so a good frame that would move ``expected`` past ``N + 8193`` is dropped and recovered later as a gap. Records that do not restore can leave the hold in place after their decision, until ``C`` passes the value ``expected`` had when the snapshot frame was passed on, or until a ``LOST`` or ``SESSION`` record goes out. No hold is taken for a snapshot frame with ``N + 8193`` below ``expected``, whose records rule 3 makes late, nor for ``N`` equal to 2^64 - 1.
 
 A ``LOST`` or ``SESSION`` record makes every symbol stale, restoring symbols included and whatever their ``N``, and the scan pointer returns to ``C``. Such a symbol needs a new snapshot.
 

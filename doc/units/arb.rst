@@ -169,7 +169,40 @@ On a split the upper part takes the next-cycle request state of its parent, incl
 Window limit
 ============
 
-For a good frame that would move ``expected`` to its frame end ``E``, the limit is checked in two steps. If any real entry has first + 8,192 below ``E``, the oldest real entry is declared lost and the frame is decided again. Otherwise, if ``E`` is above min(``spc_commit``, ``spc_walk_low``) + 8,192, the frame is popped and counted in ``DROPPED``. The first step uses the gap table itself, so several gaps are not declared lost while the commit point is still catching up. The base of the second step is registered twice and so lags the speculation controller by two cycles.
+For a good frame that would move ``expected`` to its frame end ``E``, the limit is checked in two steps. If any real entry has first + 8,192 below ``E``, the oldest real entry is declared lost and the frame is decided again. Otherwise, if ``E`` is above the window base + 8,192, the frame is popped and counted in ``DROPPED``. The first step uses the gap table itself, so several gaps are not declared lost while the commit point is still catching up.
+
+The window base is min(``spc_commit``, ``spc_walk_low``), lowered to the snapshot hold while one is held. It is registered three times and so lags the speculation controller by three cycles. The fall of the base at a restore comes later still, when the snapshot record reaches ``sfh_spc``, and the snapshot hold covers it.
+
+Snapshot hold
+-------------
+
+A restore moves the scan pointer back to ``N + 1`` when its record is decided in ``sfh_spc``, several cycles after the snapshot frame has left the arbiter. The frames behind it are decided in that time, so the hold lowers the base to ``N + 1`` from the dispatch of the snapshot frame.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Width
+     - Meaning
+   * - ``snap_hold_q``
+     - 1
+     - a hold is in place
+   * - ``snap_base_q``
+     - 64
+     - lowest ``N + 1`` of the snapshot frames held
+   * - ``snap_mark_q``
+     - 64
+     - ``expected`` at the last snapshot frame held
+   * - ``snap_pend_q``
+     - 4
+     - snapshot frames held whose restore has not been seen, saturating
+   * - ``snap_above_q``
+     - 1
+     - the base from ``sfh_spc`` has been above ``snap_base_q`` since the last restore seen
+
+Every snapshot frame of the current session is held when it is dispatched. A frame taken into a new hold is released again a cycle later if ``N + 1`` wrapped to zero or ``N + 8193`` lies below ``expected``, because rule 3 of the snapshot decision makes its records late, and a hold there would drop every frame. A restore is seen when the registered base from ``sfh_spc`` falls from above ``snap_base_q`` to at or below it, and the hold is released when a restore has been seen for every frame held. It is also released when ``spc_commit`` passes ``snap_mark_q``, which proves that a later frame has passed the speculation controller and every held record has been decided, and by a lost report or a session change, which make every symbol stale.
+
+Only records that do not restore keep the hold after their decision. The hold then ends with the next frame that fits below ``N + 8193`` and commits. If no such frame comes, frames are dropped until a gap is declared lost.
 
 Dropped range and sessions
 ==========================

@@ -21,6 +21,9 @@ Storage
    * - frame end (end position, next frame's first word)
      - 4 x 22
      - ``sfh_fifo``, pushed with the last word of a frame or with the ``FRAME_END`` of a frame cut short
+   * - end of the open frame (position after the last byte received)
+     - 13
+     - flops
    * - markers (marker word, line, word tag)
      - 4 x 139
      - ``sfh_fifo``
@@ -53,7 +56,7 @@ The walker holds the position of the next message's length prefix and the index 
 
 A taken message whose end is the frame end, or one byte short of it, also moves the walker to the next frame in the same cycle. A message that is not kept is taken without a token and does not wait for the output. The walker therefore retires one message per cycle, and a frame change costs no cycle when the last message ends the frame.
 
-A bad cut-through frame that was cut short ends at its last written word, and then no word of it carries ``frm_last``. The splitter notes whether a frame is open on its input, and a ``FRAME_END`` marker that arrives while one is open pushes the frame end itself, at the end of the words received. The walker then treats a message that runs past those words as running past the frame end, drops it and moves to the next frame. Without this the walker would keep the frame's position and index and read the next frame's messages as the rest of it.
+A bad cut-through frame that was cut short ends at its last written word, and then no word of it carries ``frm_last``. The splitter notes whether a frame is open on its input and the position after the last byte received, counted with ``frm_bytes`` of the last word. A ``FRAME_END`` marker that arrives while a frame is open pushes that position as the frame end. The walker then treats a message that runs past it as running past the frame end, drops it and moves to the next frame. Without this the walker would keep the frame's position and index and read the next frame's messages as the rest of it. The end is not rounded up to the word, because the bytes past ``frm_bytes`` in the ring are stale and would be read as messages.
 
 The window is 72 bytes rather than 64 because a field may start at offset 63 and run for 8 bytes. Bytes of the window past the body are never used, because a field that reaches past the body makes the message of unknown type.
 
@@ -125,3 +128,8 @@ Checker
 -------
 
 ``sfh_msx_chk`` asserts the handshakes on both sides, one token per cycle and none during a stall, FIFO push and pop rules, that an issued message ends inside its frame, that markers keep their place among messages by end word, and that sequence numbers rise within a frame. It also asserts that every frame started before a ``FRAME_END`` has its end once the marker is taken, and that no message of a frame is issued after the frame's ``FRAME_END``.
+
+Unit testbench
+--------------
+
+``make unit-msx`` drives the splitter alone with frames cut short inside a message, inside a length prefix, at a word boundary and at a message boundary, each followed by a whole frame, with the bound checker in place. The type table is empty, so every kept message comes out as a ``NOOP`` item with its sequence number. The testbench expects exactly the messages that lie wholly inside the bytes received, each ``FRAME_END`` in its place, and four frames closed by their ``FRAME_END``.
