@@ -151,8 +151,8 @@ The plan was reviewed before design work by reviewers who had only the requireme
    * - DR-28
      - The specification says that a walking symbol hit by the window limit becomes stale, while the arbiter drops the frame past the lower of ``C`` and the lowest walk position plus 8,192, counts it, and recovers its range as a gap.
      - specification error
-     - None yet. The specification has to be brought in line with the arbiter.
-     - open
+     - The specification now gives the arbiter's behaviour (interface specification, section "Window limit and gap entries"). The window base is the lowest of ``C``, the scan pointer and the lowest row a lagging symbol has still to replay, and a good frame past the base plus 8,192 is dropped, counted in ``DROPPED`` and recovered as a gap, so the window limit makes no symbol stale. No RTL change.
+     - ``dr28_walk_window``: not run yet (see the known issues of the README)
    * - DR-29
      - A snapshot that moves the scan pointer back while a walk is closing restarts that walk at its chain head and drops its hold, so with a long chain and a message of the symbol in every frame the walk-finish bound is missed. Only a bad ``VERDICT``, ``LOST`` or ``SESSION`` record lifts the bound.
      - missed bound
@@ -161,8 +161,8 @@ The plan was reviewed before design work by reviewers who had only the requireme
    * - DR-30
      - The arbiter checks the window against the commit point before a snapshot record reaches the speculation controller. A frame dispatched just after a restore as of ``N`` near ``C - 8,191`` overwrites replay rows that the rescan from ``N + 1`` still needs.
      - data corruption
-     - None yet.
-     - open: a restore with ``N`` near ``C - 8,191`` followed at once by a frame on line A
+     - From the dispatch of a snapshot frame the arbiter holds its window base at ``N + 1`` until ``sfh_spc`` shows a restore for every snapshot frame held, commits past the ``expected`` of the last one, or a lost report or session change goes out. A snapshot frame with ``N + 8193`` below ``expected`` is late by rule 3 and takes no hold (arbiter chapter, section "Snapshot hold").
+     - ``dr30_restore_near_window`` (restores as of ``C - 8,191``, ``C - 8,190`` and ``C - 8,000``, each followed at once by line A at full rate): not run yet (see the known issues of the README)
    * - DR-31
      - The decision stage of ``sfh_spc`` reads the 4,096-way state multiplexer and the pointer RAM, makes several 64-bit sequence compares and writes back in one cycle, which will not meet 2,560 ps once buffered.
      - missed clock
@@ -228,3 +228,8 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - missed clock
      - The chapter lists the three compares that stay in the decision stage. The closing hold compares the symbol in the input register with the symbols of the closing contexts, both registers, in the decision cycle. The path from the pointer RAM through the forward select and the 13-bit compare into the state flops remains in one cycle.
      - The closing hold with its compare in the decision cycle passes ``spc_hold_during_close``, ``walk_close_latency`` and ``walk_finish_after_stall`` (default top level). Out of context, buffered and sized, ``sfh_spc`` meets the clock by 2.7 ps, and its worst path is the oldest-gap search into ``beyond_q``, not these compares
+   * - DR-60
+     - The splitter closed a frame cut short at its ``FRAME_END`` at the end of the last word received. Bytes past ``frm_bytes`` of that word are stale, and the walker read them as further messages of the frame (zero-length messages with the next indices in the unit testbench). The arbiter sends whole words before a cut, so no top-level input reaches the stale bytes, and no test reached the close path at all.
+     - latent data corruption
+     - The splitter keeps the position after the last byte received and closes the frame there.
+     - ``make unit-msx`` (frames cut inside a message, inside a length prefix, at a word boundary and at a message boundary, each followed by a whole frame). It fails on the previous RTL at the cut inside a length prefix and passes.
