@@ -401,8 +401,19 @@
   task automatic count_walk_drops();
     forever begin
       @(posedge clk);
-      if (u_dut.u_arb.d_dropped && u_dut.u_arb.spc_walk_low < u_dut.u_arb.spc_commit) walk_drops++;
+      if (u_dut.u_arb.d_dropped && u_dut.u_arb.spc_walks_pending &&
+          u_dut.u_arb.spc_walk_low < u_dut.u_arb.spc_commit)
+        walk_drops++;
     end
+  endtask
+
+  // The records are throttled from the COMMIT record on, so that the scan and then the walk of the
+  // busy symbol fall behind the line and the window base is the walk position.
+  task automatic throttle_after_commit();
+    while (u_sb.commit_cycles.size() == 0) @(posedge clk);
+    rec_ready_ppm = 300000;
+    while (!sfh_dpi_venue_idle()) @(posedge clk);
+    rec_ready_ppm = 1000000;
   endtask
 
   task automatic test_dr28_walk_window();
@@ -418,19 +429,20 @@
     knob("hot_share_ppm", 900000);
     plan(10, PLAN_DROP, 0);
     expect_tail = 1'b1;
+    overflow_ok = 1'b1;
     u_agent.mode = AG_FULL;
-    u_agent.delay_min = 16000;
-    u_agent.delay_max = 16000;
+    u_agent.delay_min = 12000;
+    u_agent.delay_max = 12000;
     extra_addr = '{SFH_REG_REQ_TIMEOUT, SFH_REG_RETRY_LIMIT};
     extra_data = '{60000, 2};
-    rec_ready_ppm = 450000;
     walk_drops = 0;
     bring_up();
     fork
       count_walk_drops();
+      throttle_after_commit();
     join_none
     start_traffic();
-    finish_run(1500);
+    finish_run(1000);
     read_line_counter(0, SFH_LC_DROPPED, value);
     $display("dr28: %0d line A frames dropped, %0d of them while a walk held the window base",
              value, walk_drops);
