@@ -162,7 +162,7 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - The arbiter checks the window against the commit point before a snapshot record reaches the speculation controller. A frame dispatched just after a restore as of ``N`` near ``C - 8,191`` overwrites replay rows that the rescan from ``N + 1`` still needs.
      - data corruption
      - From the dispatch of a snapshot frame the arbiter holds its window base at ``N + 1`` until ``sfh_spc`` shows a restore for every snapshot frame held, commits past the ``expected`` of the last one, or a lost report or session change goes out. A snapshot frame with ``N + 8193`` below ``expected`` is late by rule 3 and takes no hold (arbiter chapter, section "Snapshot hold").
-     - ``dr30_restore_near_window`` (restores as of ``C - 8,191``, ``C - 8,190`` and ``C - 8,000``, each followed at once by line A at full rate): not run yet (see the known issues of the README)
+     - ``dr30_restore_near_window`` (restores as of ``C - 8,191``, ``C - 8,190`` and ``C - 8,000``, each followed at once by line A at full rate, committed state against the model) passes, but it passes on the previous RTL as well, so the fault has no failing test and the fix rests on reasoning. Open.
    * - DR-31
      - The decision stage of ``sfh_spc`` reads the 4,096-way state multiplexer and the pointer RAM, makes several 64-bit sequence compares and writes back in one cycle, which will not meet 2,560 ps once buffered.
      - missed clock
