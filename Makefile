@@ -46,12 +46,13 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	@echo "elab $*: no latch, loop, undriven or multiply driven net"
 
 # simulation
-test: test-top unit-fv unit-spc model-selftest accuracy
+test: test-top unit-fv unit-spc unit-msx model-selftest accuracy
 
 include dv/coverage/coverage.mk
 include dv/tests.mk
 include dv/unit/fv/fv.mk
 include dv/unit/spc/spc.mk
+include dv/unit/msx/msx.mk
 include dv/formal/formal.mk
 include dv/accuracy/accuracy.mk
 include syn/synth.mk
