@@ -36,7 +36,7 @@ The block is written in Verilog-2005 for ASAP7 at one 390.625 MHz clock. The tes
 
 ## Use
 
-The test command is `make -j"$(nproc)" -O lint test elab coverage`, which is what `.ci/run` runs. Lint, elaboration, the testbench builds and the unit tests share the job slots of the one make, and `-O` keeps each target's output together. It needs Verilator 5, slang, Yosys with `read_slang`, GCC and Python 3.
+The test command is `make -j"$(nproc)" -O lint test elab coverage formal mutants-ci`, which is what `.ci/run` runs. Lint, elaboration, the testbench builds and the unit tests share the job slots of the one make, and `-O` keeps each target's output together. It needs Verilator 5, slang, Yosys with `read_slang`, GCC and Python 3.
 
 | Target | What it does |
 | --- | --- |
