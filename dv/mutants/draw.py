@@ -274,7 +274,8 @@ def main():
     taken = {(row[3], row[4]) for row in existing}
     pools = candidates()
     rows = []
-    next_id = len(existing) + 1
+    # ids of rows that left the table are not used again
+    next_id = max([int(row[0][1:]) for row in existing] + [0]) + 1
     shares = (("control", (total + 1) // 2), ("datapath", total // 2))
     if args.add and args.line_class:
         shares = ((args.line_class, total),)
