@@ -14,10 +14,12 @@ TOP_JOBS ?= $(NPROC)
 # once, at -O0. Verilator's default of -Os compiles the generated code four times slower.
 TB_OPT_VFLAGS := -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1
 
-# the testbenches are coverage builds, so the test runs give the coverage data
-TB_COV_VFLAGS ?= $(COV_VFLAGS)
+# make coverage builds the testbenches again with the coverage flags
+TB_COV_VFLAGS ?=
 
-TB_VFLAGS = --binary --timing --assert -j $(TB_BUILD_JOBS) $(TB_OPT_VFLAGS) $(TB_COV_VFLAGS) \
+# Verilator would otherwise concatenate the generated files into a few compile units, one of which
+# takes most of an hour alone, so every file is compiled on its own.
+TB_VFLAGS = --binary --timing --assert -j $(TB_BUILD_JOBS) --output-groups 0 $(TB_OPT_VFLAGS) $(TB_COV_VFLAGS) \
   --x-assign unique --x-initial unique \
   -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
   --top-module sfh_tb -LDFLAGS -lm -Idv/tb

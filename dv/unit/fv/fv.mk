@@ -1,7 +1,7 @@
 UNIT_FV_BUILD ?= build/unit_fv
 UNIT_FV_RUNS ?= random:101 random:102 burst:201 flip:301 snap:401 exp:501 wide:601 venue:1:400000
 UNIT_FV_ITEMS ?= 20000
-UNIT_FV_VFLAGS ?= $(COV_VFLAGS)
+UNIT_FV_VFLAGS ?=
 
 UNIT_FV_C := dv/c/sfh_model.c dv/c/sfh_venue.c dv/c/sfh_dpi.c dv/unit/fv/tb_sfh_fv_dpi.c
 

@@ -5,7 +5,7 @@ UNIT_SPC_RUNS ?= cut_through:1 gap_in_order:2 gap_reverse_partial:3 walk_live:4 
 	noop_cut_bad:16
 UNIT_SPC_TIME_LIMIT ?= 300
 UNIT_SPC_KNOWN ?= dv/tests/known_failures.txt
-UNIT_SPC_VFLAGS ?= $(COV_VFLAGS)
+UNIT_SPC_VFLAGS ?=
 UNIT_SPC_SYMBOLS ?= 256
 
 UNIT_SPC_C := dv/c/sfh_model.c dv/c/sfh_venue.c dv/c/sfh_dpi.c dv/unit/spc/sfh_spc_arb.c

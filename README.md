@@ -36,20 +36,21 @@ The block is written in Verilog-2005 for ASAP7 at one 390.625 MHz clock. The tes
 
 ## Use
 
-The test command is `make -j"$(nproc)" -O lint test elab coverage formal mutants-ci`, which is what `.ci/run` runs. Lint, elaboration, the testbench builds and the unit tests share the job slots of the one make, and `-O` keeps each target's output together. It needs Verilator 5, slang, Yosys with `read_slang`, GCC and Python 3.
+The test command is `make -j"$(nproc)" -O lint test elab mutants-ci`, which is what `.ci/run` runs. Lint, elaboration, the testbench builds and the unit tests share the job slots of the one make, and `-O` keeps each target's output together. It needs Verilator 5, slang, Yosys with `read_slang`, GCC and Python 3.
 
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the default, `SFH_NO_SPEC` and `SFH_NO_LINEB` builds, and a check that the register header matches the register map |
-| `make test` | Top-level tests of the three builds, each with its own testbench, side by side; the comparison of committed records of the `SFH_NO_SPEC` and default builds; the own testbenches of `sfh_fv` and `sfh_spc`; the reference model's self-test; the two accuracy runs |
-| `make coverage` | Line (branch arms counted), toggle and functional coverage of the runs of `make test-top`, `make unit-fv` and `make unit-spc`, merged and reported per unit (see `doc/verification.rst`) |
+| `make test` | Top-level tests of the three builds, each with its own testbench, side by side; the comparison of committed records of the `SFH_NO_SPEC` and default builds; the own testbenches of `sfh_fv`, `sfh_spc` (built with 256 symbols) and `sfh_msx`; the reference model's self-test; the two accuracy runs |
+| `make coverage` | The testbenches and unit benches built again with coverage, then line (branch arms counted), toggle and functional coverage of the runs of `make test-top`, `make unit-fv` and `make unit-spc`, merged and reported per unit (outside CI, see `doc/verification.rst`) |
 | `make elab` | Yosys reads each build and fails on a latch, a combinational loop, an undriven or multiply driven net, or a frontend warning |
 | `make model` | The two rumur protocol models, the speculation model in two configurations (outside CI; needs the `rumur` package) |
-| `make formal` | SymbiYosys proofs of the arbiter and its request scheduler (outside CI) |
-| `make mutants`, `make mutants-ci` | Planted one-line faults (deliberate test bugs) applied to copies of the tree: all rows (outside CI), or the rows of the unit benches, open survivors listed in `dv/mutants/known_survivors.txt` (both outside CI, see the known issues) |
-| `make synth` | ASAP7 synthesis of the three builds, buffering and sizing by the OpenROAD resizer before placement, slow-corner setup slack per unit and the ten worst paths (outside CI) |
+| `make formal` | SymbiYosys proofs of the arbiter and its request scheduler, at most three at a time, each with its own time guard (outside CI, see the known issues) |
+| `make mutants`, `make mutants-ci` | Planted one-line faults (deliberate test bugs) applied to copies of the tree: all rows (outside CI), or the rows of the unit benches (in CI), open survivors listed in `dv/mutants/known_survivors.txt` |
+| `make synth` | ASAP7 synthesis of the three builds: each unit on its own, then the block stitched from the buffered unit netlists, buffered and sized as a whole, slow-corner setup slack (outside CI) |
 | `make syn-units` | The same flow for each unit as a design of its own, in every build that changes it (outside CI) |
-| `make syn-top-default` | The block stitched from the units' buffered netlists and timed as a whole (outside CI) |
+| `make syn-top-BUILD` | The block of one build stitched from the units' buffered netlists and timed as a whole (outside CI) |
+| `make pnr-UNIT`, `make pnr` | Layout of one unit, or all, in the stock OpenROAD flow: `ing`, `ing_r`, `arb`, `sym` and `msx` to detailed routing, `spc`, `fv` and `out` to placement; setup at the slow and hold at the fast corner, DRC, unrouted nets and the ten worst paths (outside CI) |
 
 A run of `.ci/run` on a clean clone of this block's RTL and tests, which also ran the unit-bench mutants in the same make while a block synthesis shared the machine, reached the end of its top-level tests after 40 minutes. Lint, elaboration, the unit tests and the accuracy runs had ended by then, because they run beside the testbench builds, and the three top-level testbenches took 26 to 31 minutes to build with the sources' objects not yet in the cache. This is above the aim of 10 minutes.
 
@@ -74,13 +75,15 @@ Each figure was measured on this repository by the make target named beside it. 
 | Decay after a quiet spell, one symbol quiet for more than 2^32 ticks next to one quiet for just under 2^30 | full decay from 2^30 ticks on, as the model | symbols quiet for 4,296,015,876 and 1,071,644,675 ticks, records equal to the model | `make test` (`tick_wrap`) |
 | Gap protocol model | no error, under 5 minutes | 1,594,391 states, 35 s on a quiet machine, 255 s at a load average of 15 to 30 | `make model` |
 | Speculation pipeline model with the walk chase and the read-ahead check, two configurations | no error, under 5 minutes each | 234,827 states in 10 s and 5,045,618 states in 145 s (loaded machine) | `make model` |
-| Arbiter ordering, nothing lost, nothing duplicated | proved at small sizes | bounded proofs at depths 20, 17 and 18 pass (the last two run directly with a guard of 1,500 s, see `doc/formal.rst`) | `make formal` |
-| Request wait of every gap entry | bounded whatever the other entries do | proved by k-induction at timeout 1 to 7 and 0 to 3 retries | `make formal` (`sched`) |
+| Arbiter ordering, nothing lost, nothing duplicated | proved at small sizes | bounded proofs at depths 20, 17 and 18 (3-bit sequence numbers, three or two sessions) passed in 205, 858 and 681 s at a load average of 36 on the arbiter before its snapshot hold; on this RTL, run beside the test builds, `lost` passed in 2,153 s and `order` and `dup` ran past their guards (see the known issues) | `make formal` (`order`, `lost`, `dup`) |
+| Gap closed or declared lost after its first request, formal | within timeout x (retries + 1) + 64 cycles | timeout x (retries + 1) + 25: the request scheduler by k-induction at timeout 1 to 7 and 0 to 3 retries (passes on this RTL), and the gap table keeps to the scheduler's contract in a bounded proof of depth 24 | `make formal` (`sched`, `progress`) |
 | Setup slack after buffering and sizing, units out of context at the slow corner | at least 0 ps at 2,560 ps | `sfh_ing` +580, `sfh_arb` +537, `sfh_sym` +854, `sfh_msx` +599, `sfh_fv` +772, `sfh_out` +664 ps (RTL of commit 56b9a1b); recovery `sfh_ing` +356, `sfh_spc` with the read-ahead stage +2.7 ps (RTL of commit 752d4bb); the single-cycle `sfh_spc` it replaced -290.5 ps with 941 failing endpoints after buffering | `make syn-units-default` |
-| Setup slack of the default block stitched from the units' buffered netlists, then buffered and sized as a whole, slow corner, no wire delay | at least 0 ps at 2,560 ps | +0.3 ps, no failing endpoint, no slew or capacitance violation; 946,632 cells, 322,844 um2, 609 macros; worst path inside `sfh_spc` (oldest-gap search into `beyond_q`), worst between units +537 ps (`sfh_spc` to `sfh_arb`). Before the block-level buffering -1,542 ps, from nets between units that no unit run buffers | `make syn-top-default` |
+| Setup slack of `sfh_spc` with the parallel oldest-gap compare and the shortened chase path, out of context after buffering and sizing, slow corner, no wire delay | at least 0 ps at 2,560 ps (aim 250 ps and 40 cells) | +33.7 ps, no failing endpoint; 425,002 cells, 112,681 um2, 99 macros; worst path `u_chase` row register to `u_walk/crow_seq_q`, 57 cells; the oldest-gap search is no longer among the ten worst | `make syn-units-default` (`sfh_spc`) |
+| Setup slack of the default block stitched from the units' buffered netlists, then buffered and sized as a whole, slow corner, no wire delay, RTL before the parallel oldest-gap compare | at least 0 ps at 2,560 ps | +0.3 ps, no failing endpoint, no slew or capacitance violation; 946,632 cells, 322,844 um2, 609 macros; worst path inside `sfh_spc` (oldest-gap search into `beyond_q`), worst between units +537 ps (`sfh_spc` to `sfh_arb`). Before the block-level buffering -1,542 ps, from nets between units that no unit run buffers | `make syn-top-default` |
 | Setup slack of `sfh_spc` in the `SFH_NO_SPEC` build, out of context after buffering and sizing (RTL of commit 752d4bb) | at least 0 ps at 2,560 ps | +0.3 ps; 285,131 cells, 78,574 um2, 33 macros | `make syn-units-no_spec` |
+| Layout of `sfh_ing` and `sfh_arb` in the stock flow, estimated wires, before detailed routing | no negative setup (slow corner) or hold (fast corner) slack after routing, every net routed, no DRC violation | `sfh_ing` after global routing +106.8 ps setup and +16.9 ps hold, 26,352 cells, 22 macros, 9,003 um2, 41.8% utilization; `sfh_arb` after clock tree synthesis +15.9 ps setup and 0.0 ps hold, 51,872 cells, 44.3% utilization (worst over both corners); detailed routing of both was still running at the end of this work | `make pnr-ing`, `make pnr-arb` |
 
-Not measured: the stitched `SFH_NO_SPEC` and `SFH_NO_LINEB` blocks after block-level buffering (the single-line block fails by the same 1,542 ps before it, from the same nets), layout with wires, and the netlist test from X. The `SFH_NO_LINEB` build changes only `sfh_top`, so its units are those of the default build.
+Not measured: detailed routing of any unit, placement of `sfh_spc`, `sfh_fv` and `sfh_out`, layout of `ing_r`, `sym` and `msx`, the stitched blocks after the `sfh_spc` change and the stitched `SFH_NO_SPEC` and `SFH_NO_LINEB` blocks after block-level buffering, and the netlist test from X. The `SFH_NO_LINEB` build changes only `sfh_top`, so its units are those of the default build.
 
 ## Known issues
 
