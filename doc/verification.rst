@@ -578,11 +578,11 @@ Where the interface specification leaves an outcome open, the tests take the rea
 Coverage
 ========
 
-``make coverage`` runs the top-level lists of the three builds and both unit benches, merges their data with ``verilator_coverage`` into ``build/coverage/merged.dat`` and prints one row per unit. The top-level testbenches and the unit benches are built with ``--coverage-line --coverage-toggle --coverage-user``, so the runs of ``make test`` write the data and no testbench is built twice. Each run writes its own file under ``build/tb/BUILD/cov/``, ``build/unit_fv/cov/`` or ``build/unit_spc/cov/``. A run that left no data file, or a line of the merged file that the report cannot parse, fails the target.
+``make coverage`` builds the top-level testbenches and the unit benches again with ``--coverage-line --coverage-toggle --coverage-user``, runs the top-level lists of the three builds and both unit benches, merges their data with ``verilator_coverage`` into ``build/coverage/merged.dat`` and prints one row per unit. The test builds of ``make test`` carry no coverage, because it doubles their generated code and slows the runs about six times. Each run writes its own file under ``build/tb/BUILD/cov/``, ``build/unit_fv/cov/`` or ``build/unit_spc/cov/``. A run that left no data file fails the target, unless it is a listed known failure, which stops at its assertion before the data are written. A line of the merged file that the report cannot parse also fails it.
 
 A line point is a statement block or one arm of a branch. Points are counted by source position and summed over instances, builds and benches, so a point is covered when any instance ran it in any run. The target is 90% of the line points of each unit, one unit per directory under ``rtl/``. A unit below it fails ``make coverage`` unless it is listed as ``coverage/UNIT`` in the known failures. Toggle coverage is printed beside it with no target. Verilator gives no toggle points to vectors wider than 256 bits, such as the per-symbol state vectors of ``sfh_spc_state``. The testbenches and the assertion checkers are excluded by ``dv/coverage/sfh_cov.vlt``. Every uncovered point is written to ``build/coverage/uncovered.txt``.
 
-The figures below are those of the runs that had ended when they were measured: 25 of the 54 tests of ``TOP_TESTS_default`` (``bad_fcs_cut``, ``bad_fcs_single``, ``bad_length_cut``, ``dr01_postgap_bad_fcs``, ``dr02_reverse_fill``, ``dr06_bad_locator``, ``dr07_corrupt_sequence``, ``dr08_walk_live``, ``dr15_row_layout``, ``fifth_gap_dropped``, ``fill_commit_latency``, ``gap_fill``, ``half_dup``, ``late_fill``, ``latency``, ``multi_gap``, ``overflow_two_gaps``, ``random_a``, ``replay_live``, ``replay_rate``, ``reset_mid``, ``session_change_no_gap``, ``session_reset_in_gap``, ``smoke``, ``snapshot_restore``), and the eight runs of ``unit-fv``. The ``unit-spc`` bench was still being built. The ``SFH_NO_SPEC`` and ``SFH_NO_LINEB`` lists were not run, so the lines that exist only in those builds are not counted, and ``make coverage`` was not run to its end. The merge and the report are those of ``coverage-report``.
+The figures below come from coverage builds of this RTL and the runs that had ended when they were measured: 43 of the 61 tests of ``TOP_TESTS_default``, 14 of the 35 tests of ``TOP_TESTS_no_lineb``, the 18 runs of ``unit-spc`` (built with 256 symbols) and the eight runs of ``unit-fv``. The ``SFH_NO_SPEC`` list was not run with coverage, so the lines that exist only in that build are not counted, and ``make coverage`` was not run to its end. The merge and the report are those of ``coverage-report``.
 
 .. list-table:: Line and toggle coverage per unit
    :header-rows: 1
@@ -593,40 +593,40 @@ The figures below are those of the runs that had ended when they were measured: 
      - Toggle points covered
      - Target (90% of line points)
    * - ``arb``
-     - 266 of 284 (93.7%)
-     - 41,289 of 42,300 (97.6%)
+     - 293 of 302 (97.0%)
+     - 41,809 of 42,712 (97.9%)
      - met
    * - ``common``
      - 27 of 27 (100.0%)
-     - 8,948 of 9,026 (99.1%)
+     - 11,464 of 11,544 (99.3%)
      - met
    * - ``fv``
      - 1,171 of 1,171 (100.0%)
-     - 32,476 of 32,844 (98.9%)
+     - 48,712 of 49,266 (98.9%)
      - met
    * - ``ing``
-     - 187 of 196 (95.4%)
-     - 25,848 of 26,528 (97.4%)
+     - 190 of 196 (96.9%)
+     - 30,815 of 31,518 (97.8%)
      - met
    * - ``msx``
-     - 102 of 112 (91.1%)
-     - 7,944 of 8,192 (97.0%)
+     - 107 of 112 (95.5%)
+     - 7,994 of 8,218 (97.3%)
      - met
    * - ``out``
-     - 205 of 226 (90.7%)
-     - 20,348 of 20,822 (97.7%)
+     - 206 of 226 (91.2%)
+     - 20,395 of 20,822 (97.9%)
      - met
    * - ``spc``
-     - 448 of 471 (95.1%)
-     - 98,870 of 106,979 (92.4%)
+     - 474 of 488 (97.1%)
+     - 137,215 of 145,220 (94.5%)
      - met
    * - ``sym``
      - 53 of 59 (89.8%)
-     - 2,758 of 3,342 (82.5%)
+     - 2,762 of 3,342 (82.6%)
      - below
    * - ``top``
      - none (instances and assignments only)
-     - 8,382 of 8,416 (99.6%)
+     - 8,394 of 8,416 (99.7%)
      - no line points
 
 Every uncovered point of that measurement is listed below by line. None of them has been examined yet, so none is known to be dead, and each needs a test or a reason.
@@ -638,40 +638,31 @@ Every uncovered point of that measurement is listed below by line. None of them 
    * - File
      - Lines
    * - ``rtl/arb/sfh_arb_gaps.v``
-     - 215, 254, 270, 293, 299, 300, 303
+     - 254
    * - ``rtl/arb/sfh_arb_keep.v``
-     - 196, 208, 211, 230, 235, 236
-   * - ``rtl/arb/sfh_arb_req.v``
-     - 218
+     - 196, 211, 230, 235, 236
    * - ``rtl/arb/sfh_arb_seq.v``
-     - 192
+     - 192, 292
    * - ``rtl/arb/sfh_arb_xfer.v``
-     - 246, 256
+     - 246
    * - ``rtl/ing/sfh_ing.v``
-     - 157, 319, 437, 439, 441, 445, 447
-   * - ``rtl/ing/sfh_ing_walk.v``
-     - 154, 184
-   * - ``rtl/msx/sfh_msx_ext.v``
-     - 122, 185, 252, 253
+     - 157, 319, 439, 441, 445, 447
    * - ``rtl/msx/sfh_msx_walk.v``
-     - 142, 370, 395, 411, 412, 413
+     - 144, 374, 415, 416, 417
    * - ``rtl/out/sfh_out_gate.v``
      - 116
    * - ``rtl/out/sfh_out_regs.v``
-     - 208, 209, 210, 211, 216, 217, 218, 219, 220, 221, 244, 246, 357, 389, 390, 391, 392, 393, 394, 395
+     - 208, 209, 210, 211, 216, 217, 218, 219, 220, 221, 244, 246, 357, 389, 390, 391, 392, 393, 394
    * - ``rtl/spc/sfh_spc_decide.v``
-     - 394, 399, 401, 442, 518, 537, 545, 548, 554, 557, 577, 596
-   * - ``rtl/spc/sfh_spc_frame.v``
-     - 142, 164
+     - 394, 401, 518, 537, 545, 554, 557, 577, 596
    * - ``rtl/spc/sfh_spc_mirror.v``
-     - 113, 202, 218, 234
+     - 134, 223
    * - ``rtl/spc/sfh_spc_walk.v``
-     - 198, 415, 463
+     - 206, 430, 496
    * - ``rtl/sym/sfh_sym.v``
      - 175, 179, 185, 237
    * - ``rtl/sym/sfh_sym_stash.v``
      - 56, 62
-
 
 Functional coverage
 -------------------
@@ -719,7 +710,7 @@ The monitors are bound checkers in ``dv/checkers/sfh_cov_*.sv``. They read inter
      - ``sfh_out``
      - ``m_rec_tready`` low while a ``REPLAY`` record waits, and while a walk is pending.
 
-In the measurement above 136 of the 267 bins were hit. The open bins are waived in ``dv/coverage/waivers.txt`` with the reasons below. A bin waived as not reached needs a test.
+In the measurement above 153 of the 267 bins were hit. The open bins are waived in ``dv/coverage/waivers.txt`` with the reasons below. A bin waived as not reached needs a test.
 
 .. list-table:: Open bins
    :header-rows: 1
@@ -761,7 +752,7 @@ In the measurement above 136 of the 267 bins were hit. The open bins are waived 
 Continuous integration
 ======================
 
-``.ci/run`` installs what is missing (after one ``apt-get update``) and runs ``make -j"$(nproc)" -O lint test elab coverage``. The three testbenches build side by side and share the job slots with lint, elaboration and the unit benches. The compiler cache is used when ``ccache`` is present.
+``.ci/run`` installs what is missing (after one ``apt-get update``) and runs ``make -j"$(nproc)" -O lint test elab mutants-ci``. The three testbenches build side by side and share the job slots with lint, elaboration and the unit benches. The compiler cache is used when ``ccache`` is present. Coverage (``make coverage``) and the proofs (``make formal``) run outside CI.
 
 Most of the run is the C++ compile of the three top-level testbenches. More than half of the generated code comes from ``sfh_spc_state``, whose per-symbol processes Verilator emits once for each of the 4,096 symbols, and its elaboration also takes most of Verilator's own time. The model's evaluation code (``OPT_FAST``) and the runtime library (``OPT_GLOBAL``) are compiled at ``-O1`` and the construction and settle code (``OPT_SLOW``), which runs once, at ``-O0``, in place of Verilator's ``-Os``. ``--hierarchical`` is not used, because the bound checkers reach into ``sfh_spc_state`` and a hierarchical block hides its internals.
 
@@ -820,9 +811,9 @@ The figures below were measured in this repository on the shared 8-core machine 
      - 822 s
      - 19.8 s
 
-In the ``sfh_fv`` bench coverage makes the run 6.5 times slower. The top-level tests measured above take 26 to 43 s of processor time each with coverage, against 1,625 s for one testbench build, so collecting coverage in the test builds costs less than building the three testbenches a second time would.
+In the ``sfh_fv`` bench coverage makes the run 6.5 times slower. A run of ``.ci/run`` with coverage builds of the three testbenches and the proofs in the same make, on a clean clone with an empty compiler cache and with two layout runs and a synthesis on the machine, had not finished its testbench builds after 96 minutes. Verilator had concatenated the generated files of the ``SFH_NO_SPEC`` testbench into a few compile units, one of which took over 80 minutes alone. The test builds are therefore plain builds, every generated file is compiled on its own (``--output-groups 0``), and ``make coverage`` builds the testbenches and unit benches again with the coverage flags.
 
-Not measured: a whole run of ``.ci/run`` on a clean clone with these settings, the build and run times of the default testbench without coverage or at ``-Os`` (the reference build was stopped to free the machine), and ``--output-split-cfuncs``.
+Not measured: a whole run of ``.ci/run`` on a clean clone with the present settings, the build and run times of the default testbench without coverage or at ``-Os`` (the reference build was stopped to free the machine), and ``--output-split-cfuncs``.
 
 Options
 =======

@@ -52,11 +52,11 @@ The test command is `make -j"$(nproc)" -O lint test elab mutants-ci`, which is w
 | `make syn-top-BUILD` | The block of one build stitched from the units' buffered netlists and timed as a whole (outside CI) |
 | `make pnr-UNIT`, `make pnr` | Layout of one unit, or all, in the stock OpenROAD flow: `ing`, `ing_r`, `arb`, `sym` and `msx` to detailed routing, `spc`, `fv` and `out` to placement; setup at the slow and hold at the fast corner, DRC, unrouted nets and the ten worst paths (outside CI) |
 
-A run of `.ci/run` on a clean clone of this block's RTL and tests, which also ran the unit-bench mutants in the same make while a block synthesis shared the machine, reached the end of its top-level tests after 40 minutes. Lint, elaboration, the unit tests and the accuracy runs had ended by then, because they run beside the testbench builds, and the three top-level testbenches took 26 to 31 minutes to build with the sources' objects not yet in the cache. This is above the aim of 10 minutes.
+The test builds carry no coverage instrumentation, and every generated C++ file of a testbench is its own compile unit, because the coverage builds doubled the generated code and a concatenated compile unit of the `SFH_NO_SPEC` testbench took over 80 minutes alone. `.ci/run` in this form was not timed as a whole (see the known issues).
 
 ## Measured results
 
-Each figure was measured on this repository by the make target named beside it. Targets are the requirements' figures. The top-level figures come from the run of `.ci/run` above.
+Each figure was measured on this repository by the make target named beside it. Targets are the requirements' figures. The top-level figures come from the default list run on this RTL, where they are the same as on the RTL before it.
 
 | Figure | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
@@ -82,6 +82,8 @@ Each figure was measured on this repository by the make target named beside it. 
 | Setup slack of the default block stitched from the units' buffered netlists, then buffered and sized as a whole, slow corner, no wire delay, RTL before the parallel oldest-gap compare | at least 0 ps at 2,560 ps | +0.3 ps, no failing endpoint, no slew or capacitance violation; 946,632 cells, 322,844 um2, 609 macros; worst path inside `sfh_spc` (oldest-gap search into `beyond_q`), worst between units +537 ps (`sfh_spc` to `sfh_arb`). Before the block-level buffering -1,542 ps, from nets between units that no unit run buffers | `make syn-top-default` |
 | Setup slack of `sfh_spc` in the `SFH_NO_SPEC` build, out of context after buffering and sizing (RTL of commit 752d4bb) | at least 0 ps at 2,560 ps | +0.3 ps; 285,131 cells, 78,574 um2, 33 macros | `make syn-units-no_spec` |
 | Layout of `sfh_ing` and `sfh_arb` in the stock flow, estimated wires, before detailed routing | no negative setup (slow corner) or hold (fast corner) slack after routing, every net routed, no DRC violation | `sfh_ing` after global routing +106.8 ps setup and +16.9 ps hold, 26,352 cells, 22 macros, 9,003 um2, 41.8% utilization; `sfh_arb` after clock tree synthesis +15.9 ps setup and 0.0 ps hold, 51,872 cells, 44.3% utilization (worst over both corners); detailed routing of both was still running at the end of this work | `make pnr-ing`, `make pnr-arb` |
+| Line coverage per unit, branch arms counted (toggle coverage in brackets) | at least 90% of each unit's lines | `arb` 97.0% (97.9%), `ing` 96.9% (97.8%), `msx` 95.5% (97.3%), `sym` 89.8% (82.6%), `spc` 97.1% (94.5%), `fv` 100% (98.9%), `out` 91.2% (97.9%), `common` 100%; 153 of 267 functional bins hit; measured in part (see the known issues) | `make coverage` |
+| Unit-bench mutant rows (deliberate test bugs) | every row killed, proved equivalent or waived (at most two) | m09, m10, m11, m25 and m27 killed, m28 waived, m13 open | `make mutants-ci` |
 
 Not measured: detailed routing of any unit, placement of `sfh_spc`, `sfh_fv` and `sfh_out`, layout of `ing_r`, `sym` and `msx`, the stitched blocks after the `sfh_spc` change and the stitched `SFH_NO_SPEC` and `SFH_NO_LINEB` blocks after block-level buffering, and the netlist test from X. The `SFH_NO_LINEB` build changes only `sfh_top`, so its units are those of the default build.
 
@@ -89,26 +91,28 @@ Not measured: detailed routing of any unit, placement of `sfh_spc`, `sfh_fv` and
 
 Each line names what does not work or was not done, and why. Tests listed in `dv/tests/known_failures.txt` stay in the suite and do not fail CI, and mutant rows listed in `dv/mutants/known_survivors.txt` are open survivors.
 
-- `backpressure_replay` fails in the default and single-line builds: the test requires a `CORRECTION` record, and its run produces none. A bad frame may end before any of its messages is sent, so whether the stalls of the stimulus ever let a message of a bad frame out is not found. Backpressure on the record and hedge streams during replay therefore has no passing test.
-- `spc_dr41_closing_gap` (speculation unit testbench) fails its reach check at seed 15 and at the three seeds after it: no live message that waited behind a closing walk is linked after that walk ended at a new gap, so that case of DR-41 has no passing test. Every data check of the run passes, and the cause is not found.
-- Timing margin is thin. The default block meets the clock by 0.3 ps after block-level buffering and sizing, and `sfh_spc` alone by 2.7 ps (0.3 ps in the `SFH_NO_SPEC` build), all on one path from the gap mirror through the four-way oldest-gap search and a 64-bit compare into `beyond_q`. These figures carry no wire delay, so the path is expected to fail after placement. One compare per open gap, ORed, would remove the chained search. The stitched `SFH_NO_SPEC` and `SFH_NO_LINEB` blocks were not timed after block-level buffering, and no layout was made (see `doc/synthesis.rst`).
+- `backpressure_replay` fails in the default build: at seed 44 the frame-path hold assertion `a_frm_hold` of the `sfh_msx` checker fails at cycle 28,587, 35 cycles after a recovery fill ends, and the stimulus still puts no message of a bad cut-through frame out under a record stall, because real gaps are open for most of the run. In the single-line build it fails for want of a `CORRECTION` record (the new stimulus was not run there). Backpressure on the record and hedge streams during replay has no passing test, and the `a_frm_hold` failure between the arbiter and the splitter is not explained.
+- `lineb_fill_behind_close` fails at seed 46 (DR-26). With line B 390 cycles late, 1% loss per line and planned pairs of line A losses after four real gaps, the worst of 33 holes filled by line B is suppressed for 891 cycles against the limit of 422. Its one hole recorded across the end of a walk of the busy symbol took 373 cycles, and the seven holes over the limit lie outside any close, with their cause not found. While a caught-up walk closes, the held message of its symbol still blocks every item behind it for up to 2n + 40 cycles, and no design change was made for it.
+- `dr42_snapshot_last_number` (DR-42) stopped at the `sfh_spc` bound checker, whose full-width reference took `N + 1` of a snapshot as of 2^64 - 1 in 64 bits. The reference now compares in 65 bits, as the decision stage and the specification (section Snapshots) do, and the test has not been run again, so it stays listed.
+- `dr28_walk_window` (DR-28) fails at seed 47: the `sfh_spc` bound checker finds the commit point above `expected` at cycle 59,033, while a walk holds the window base and line A runs at full rate. The cause is not found, so the window limit under a walking symbol has no passing test.
+- DR-30 has no test that fails on the RTL before its fix. `dr30_restore_near_window` passes on both, so the snapshot hold of the arbiter's window base rests on reasoning.
+- Found by reasoning in the snapshot hold: a snapshot record that is ignored, with `N + 8,193` just above `expected`, keeps the arbiter's window base at `N + 1` until a frame that fits below `N + 8,193` commits. If only longer frames come, line frames are dropped until a gap is declared lost.
+- The record table of `doc/interface.rst` keeps the `STALE` record kind and interrupt bit 6, which the window limit no longer produces, and nothing else in the RTL produces them.
+- Timing margin is thin. `sfh_spc` meets 2,560 ps by 33.7 ps out of context after buffering and sizing, with no wire delay, against the aim of 250 ps and 40 cells. Its worst path runs from the row register of the chase link store to `crow_seq_q`, 57 cells, after the change that took the 13-bit link compare off it (DR-45). The stitched default block was not timed again after this change (its +0.3 ps is of the earlier RTL), the other units were not synthesized again, although `sfh_arb` has gained the snapshot hold since its +537 ps, and the stitched `SFH_NO_SPEC` and `SFH_NO_LINEB` blocks were not timed after block-level buffering.
+- `make pnr` has not passed. Detailed routing of `sfh_ing` and `sfh_arb` was still running at the end of this work (`sfh_ing` with 7,459 violations at its first optimization iteration), `ing_r`, `sym` and `msx` were not run (`msx`, about 93,000 cells, likely needs more memory than a 23 GB host has), `sfh_spc`, `sfh_fv` and `sfh_out` were not placed, and the netlist test from X was not run.
 - `sfh_spc_decide.v` is 604 lines, at the 600-line guide.
-- While a caught-up walk closes, the held message of its symbol blocks every item behind it, so a B-wait fill behind it can stretch suppression past the lag plus 32 cycles (DR-26). No test measures suppression behind a held item. The latency of the frame that starts with the held message and of the frame behind it is measured by `walk_close_latency`, which passes, at 20 to 40 messages per frame only.
-- `spc_hold_during_close` (DR-41) makes the walk of the leading symbol reach the end of its rows below a real gap while post-gap frames append rows of it, and checks the flip at the gap. Whether the walk starts to close at a post-gap frame's end cannot be seen at the ports, so that part of the case is not shown to occur.
-- A snapshot as of 2^64 - 1 is not tested (DR-42). Its `N + 1` wraps in 64 bits, the specification does not say whether the third late rule then rejects it, and the reference model treats it as late.
-- A snapshot that moves the scan pointer back while a walk is closing restarts the walk and drops its hold, so the walk-finish bound can be missed (DR-29, found by the speculation model).
-- A frame dispatched just after a restore as of `N` near `C - 8,191` can overwrite replay rows that the rescan still needs, because the arbiter checks the window before the restore reaches `sfh_spc` (DR-30, found by a design review; no test).
-- The specification says that a walking symbol hit by the window limit becomes stale, while the arbiter drops the frame and recovers its range as a gap (DR-28).
+- `spc_hold_during_close` (DR-41) makes the walk of the leading symbol reach the end of its rows below a real gap while post-gap frames append rows of it, and checks the flip at the gap. Whether the walk starts to close at a post-gap frame's end cannot be seen at the ports, so that part of the case is not shown to occur there. The unit testbench reaches it (`spc_dr41_closing_gap`).
+- A cut-through frame whose messages are all no-ops does not mark itself active in `sfh_spc`, so the scan can end inside it (DR-50). `noop_cut_bad` (speculation unit testbench) shows no effect on records or symbol states, and no top-level test sends such a frame.
 - The retry of the upper part of a split gap is bounded from the split rather than from its parent's last accepted request, so its wait can add to its parent's. The gap life limit still applies.
 - A replayed message is completed to a 64-bit tick from the newest whole tick, so it must be replayed within 2^31 ticks of that tick (an operating condition of the interface specification, section "Decay"). No top-level test has a symbol quiet for more than 2^32 ticks whose next message is replayed; `unit-fv` covers that case.
-- The `progress` bounded proof of the arbiter had not finished at depth 40 after 1,500 s (no failure through step 33), so `make formal` fails on it, and the `lost` and `dup` proofs exceed the 540 s guard of `make formal` on a loaded machine. The request wait of every gap entry is proved by k-induction instead (`sched`).
-- Mutants are not in CI. `make mutants-ci` (the rows of the unit benches) builds one `unit-spc` bench per row, about 20 minutes each on this machine under load, two rows at a time, which would more than double the time of `.ci/run`. On the RTL of this block m27 is killed, m28 is waived, and m13 and m25 are open survivors (m13 changes a reset value that is not read before the register is loaded again, which `eqy` could not prove; m25 changes which symbols walk while every final value stays right). m10 was killed on the split controller before the 64-bit tick change moved its line, and m09, m10 and m11 have no result on this RTL (see `doc/mutants.rst`). The top-level rows were last run on commit f3e2b4f, where 10 survived and 7 did not run, and none is proved equivalent.
-- A run of `.ci/run` takes about 40 minutes against the 10-minute aim, after two attempts to shorten it (each top-level test in its own process, then one make sharing every core among lint, builds, tests and elaboration). Most of it is the C++ compile of the three top-level testbenches, 26 to 31 minutes with a cold cache.
+- Arbiter progress is proved in two parts: the request scheduler by k-induction, and the gap table keeping to the scheduler's contract by a bounded proof of 24 cycles only. Within that depth the longest freeze is 5 cycles against the assumed limit of 8, and back-to-back fill frames of one gap lie beyond it.
+- `make formal` is not in CI. Beside the testbench builds of `.ci/run`, on the arbiter with the snapshot hold, `lost` passed in 2,153 s while `order`, `dup` and `progress` ran past their guards of 1,200, 1,800 and 600 s (`order` had reached step 19 of 20). Alone on a machine at a load average of 36 and on the arbiter before the snapshot hold, the whole target passed in 860 s.
+- At depth 17 the `lost` proof does not check a number accounted for only by a lost report. The earliest report is at step 16, and the ledger credits it from the next cycle.
+- The mutant table has 30 rows. m03, m04, m05 and m21 left it because their lines are gone, and m31 to m36 were drawn to replace them. `make mutants-ci` passes in CI: m09, m10, m11, m25 and m27 are killed, m28 is waived, and m13 is an open survivor (it changes a reset value that is not read before the register is loaded again, which `eqy` could not prove). Of the top-level rows only m01 (killed by `corruption_campaign`) and m14 (survives `bad_fcs_cut`, no test checks that a hedge of a cut-through frame waits for its good `VERDICT`) were run, on the RTL before the arbiter and splitter changes of this block, and m02 is proved equivalent by `eqy`. m06 to m08, m15 to m20, m22 to m24 and m29 to m36 were not run on this RTL.
+- Coverage is measured in part. `make coverage` was not run to its end on this RTL. The figures of the measured-results table come from coverage builds of the default list (43 of its 61 tests), the single-line list (14 of its 35 tests), the `sfh_spc` bench (18 runs) and the `sfh_fv` bench (8 runs), without the `SFH_NO_SPEC` list. In that measurement `sym` is below the 90% line target (89.8%, listed as `coverage/sym`), 60 line and branch points are uncovered and not examined, and 114 of the 267 functional bins are open, 10 of them transitions that the specification does not allow and the rest listed in `dv/coverage/waivers.txt` as not reached by the measured runs.
+- CI takes longer than its aim. A run of `.ci/run` on a clean clone with an empty compiler cache, with coverage builds of the testbenches and the proofs in the same make and two layout runs and a synthesis on the machine, had not finished its testbench builds after 96 minutes, because one concatenated compile unit of the `SFH_NO_SPEC` testbench took over 80 minutes alone. The test builds are now plain builds with every generated file its own compile unit, and coverage and the proofs run outside CI. `.ci/run` in this form was not run as a whole, so its time is not measured.
 - The speculation protocol model's earlier `CLOSE_MAX` results were measured before the read-ahead stage was added and were not run again.
 - B-wait expiry and the closing of a held gap are acted on between frames only, so B-wait can end up to one frame late.
 - A frame that triggers the window limit is dropped and its range requested again, rather than delivered once it fits.
-- The splitter's path that closes a cut-through frame cut short at its `FRAME_END` is not reached by any test, because the arbiter reads every word a bad frame has written.
-- A cut-through frame whose messages are all no-ops does not mark itself active in `sfh_spc`, which has no effect on records today but is not covered by a test.
-- A latency histogram after a B-wait hold (DR-11) is not measured.
-- Coverage is measured only in part. `make coverage` was not run to its end: the figures in `doc/verification.rst` come from 25 of the 54 default-build tests and the `sfh_fv` bench, without the `SFH_NO_SPEC` and `SFH_NO_LINEB` lists and the `sfh_spc` bench. In that measurement `sym` is below the 90% line target (89.8%), and 131 of the 267 functional bins are open. The open bins are waived in `dv/coverage/waivers.txt`, most of them as not reached by the measured runs, and none of the uncovered lines has been examined.
+- `locator_full_load` took 511 s of its 600 s wall-clock guard on a loaded machine, so it can run past the guard when the machine is busy.
 - `sfh_ing` sizes some group-filter buses from expressions of `SFH_NUM_GROUPS` rather than named widths, and the formal harness ports keep literal widths.
