@@ -81,7 +81,7 @@ Each figure was measured on this repository by the make target named beside it. 
 | Setup slack of `sfh_spc` with the parallel oldest-gap compare and the shortened chase path, out of context after buffering and sizing, slow corner, no wire delay | at least 0 ps at 2,560 ps (aim 250 ps and 40 cells) | +33.7 ps, no failing endpoint; 425,002 cells, 112,681 um2, 99 macros; worst path `u_chase` row register to `u_walk/crow_seq_q`, 57 cells; the oldest-gap search is no longer among the ten worst | `make syn-units-default` (`sfh_spc`) |
 | Setup slack of the default block stitched from the units' buffered netlists, then buffered and sized as a whole, slow corner, no wire delay, RTL before the parallel oldest-gap compare | at least 0 ps at 2,560 ps | +0.3 ps, no failing endpoint, no slew or capacitance violation; 946,632 cells, 322,844 um2, 609 macros; worst path inside `sfh_spc` (oldest-gap search into `beyond_q`), worst between units +537 ps (`sfh_spc` to `sfh_arb`). Before the block-level buffering -1,542 ps, from nets between units that no unit run buffers | `make syn-top-default` |
 | Setup slack of `sfh_spc` in the `SFH_NO_SPEC` build, out of context after buffering and sizing (RTL of commit 752d4bb) | at least 0 ps at 2,560 ps | +0.3 ps; 285,131 cells, 78,574 um2, 33 macros | `make syn-units-no_spec` |
-| Layout of `sfh_ing` and `sfh_arb` in the stock flow, estimated wires, before detailed routing | no negative setup (slow corner) or hold (fast corner) slack after routing, every net routed, no DRC violation | `sfh_ing` after global routing +106.8 ps setup and +16.9 ps hold, 26,352 cells, 22 macros, 9,003 um2, 41.8% utilization; `sfh_arb` after clock tree synthesis +15.9 ps setup and 0.0 ps hold, 51,872 cells, 44.3% utilization (worst over both corners); detailed routing of both was still running at the end of this work | `make pnr-ing`, `make pnr-arb` |
+| Layout of `sfh_ing` and `sfh_arb` in the stock flow, estimated wires, before detailed routing | no negative setup (slow corner) or hold (fast corner) slack after routing, every net routed, no DRC violation | `sfh_ing` after global routing +106.8 ps setup and +16.9 ps hold, 26,352 cells, 22 macros, 9,003 um2, 41.8% utilization; `sfh_arb` after clock tree synthesis +15.9 ps setup and 0.0 ps hold, 51,872 cells, 44.3% utilization (worst over both corners); detailed routing of both had not finished when the runs were stopped at the end of this work | `make pnr-ing`, `make pnr-arb` |
 | Line coverage per unit, branch arms counted (toggle coverage in brackets) | at least 90% of each unit's lines | `arb` 97.0% (97.9%), `ing` 96.9% (97.8%), `msx` 95.5% (97.3%), `sym` 89.8% (82.6%), `spc` 97.1% (94.5%), `fv` 100% (98.9%), `out` 91.2% (97.9%), `common` 100%; 153 of 267 functional bins hit; measured in part (see the known issues) | `make coverage` |
 | Unit-bench mutant rows (deliberate test bugs) | every row killed, proved equivalent or waived (at most two) | m09, m10, m11, m25 and m27 killed, m28 waived, m13 open | `make mutants-ci` |
 
@@ -99,7 +99,7 @@ Each line names what does not work or was not done, and why. Tests listed in `dv
 - Found by reasoning in the snapshot hold: a snapshot record that is ignored, with `N + 8,193` just above `expected`, keeps the arbiter's window base at `N + 1` until a frame that fits below `N + 8,193` commits. If only longer frames come, line frames are dropped until a gap is declared lost.
 - The record table of `doc/interface.rst` keeps the `STALE` record kind and interrupt bit 6, which the window limit no longer produces, and nothing else in the RTL produces them.
 - Timing margin is thin. `sfh_spc` meets 2,560 ps by 33.7 ps out of context after buffering and sizing, with no wire delay, against the aim of 250 ps and 40 cells. Its worst path runs from the row register of the chase link store to `crow_seq_q`, 57 cells, after the change that took the 13-bit link compare off it (DR-45). The stitched default block was not timed again after this change (its +0.3 ps is of the earlier RTL), the other units were not synthesized again, although `sfh_arb` has gained the snapshot hold since its +537 ps, and the stitched `SFH_NO_SPEC` and `SFH_NO_LINEB` blocks were not timed after block-level buffering.
-- `make pnr` has not passed. Detailed routing of `sfh_ing` and `sfh_arb` was still running at the end of this work (`sfh_ing` with 7,459 violations at its first optimization iteration), `ing_r`, `sym` and `msx` were not run (`msx`, about 93,000 cells, likely needs more memory than a 23 GB host has), `sfh_spc`, `sfh_fv` and `sfh_out` were not placed, and the netlist test from X was not run.
+- `make pnr` has not passed. Detailed routing of `sfh_ing` and `sfh_arb` had not finished when the runs were stopped at the end of this work (`sfh_ing` at 787 violations in its second optimization iteration, `sfh_arb` at 14,820 after its first pass), `ing_r`, `sym` and `msx` were not run (`msx`, about 93,000 cells, likely needs more memory than a 23 GB host has), `sfh_spc`, `sfh_fv` and `sfh_out` were not placed, and the netlist test from X was not run.
 - `sfh_spc_decide.v` is 604 lines, at the 600-line guide.
 - `spc_hold_during_close` (DR-41) makes the walk of the leading symbol reach the end of its rows below a real gap while post-gap frames append rows of it, and checks the flip at the gap. Whether the walk starts to close at a post-gap frame's end cannot be seen at the ports, so that part of the case is not shown to occur there. The unit testbench reaches it (`spc_dr41_closing_gap`).
 - A cut-through frame whose messages are all no-ops does not mark itself active in `sfh_spc`, so the scan can end inside it (DR-50). `noop_cut_bad` (speculation unit testbench) shows no effect on records or symbol states, and no top-level test sends such a frame.
