@@ -93,7 +93,7 @@ Each line names what does not work or was not done, and why. Tests listed in `dv
 
 - `backpressure_replay` fails in the default build: at seed 44 the frame-path hold assertion `a_frm_hold` of the `sfh_msx` checker fails at cycle 28,587, 35 cycles after a recovery fill ends, and the stimulus still puts no message of a bad cut-through frame out under a record stall, because real gaps are open for most of the run. In the single-line build it fails for want of a `CORRECTION` record (the new stimulus was not run there). Backpressure on the record and hedge streams during replay has no passing test, and the `a_frm_hold` failure between the arbiter and the splitter is not explained.
 - `lineb_fill_behind_close` fails at seed 46 (DR-26). With line B 390 cycles late, 1% loss per line and planned pairs of line A losses after four real gaps, the worst of 33 holes filled by line B is suppressed for 891 cycles against the limit of 422. Its one hole recorded across the end of a walk of the busy symbol took 373 cycles, and the seven holes over the limit lie outside any close, with their cause not found. While a caught-up walk closes, the held message of its symbol still blocks every item behind it for up to 2n + 40 cycles, and no design change was made for it.
-- `dr42_snapshot_last_number` (DR-42) stopped at the `sfh_spc` bound checker, whose full-width reference took `N + 1` of a snapshot as of 2^64 - 1 in 64 bits. The reference now compares in 65 bits, as the decision stage and the specification (section Snapshots) do, and the test has not been run again, so it stays listed.
+- `dr42_snapshot_last_number` (DR-42) fails at seed 60: the `sfh_spc` bound checker stops the run at cycle 19,558 with the scan pointer above `N + 1` after the restore as of 2^64 - 1. Its late and scan-back references now compare `N + 1` in 65 bits, as the decision stage and the specification (section Snapshots) do, but this check still takes `N + 1` in 64 bits, where it wraps to zero, so the outcome at the ports is not known.
 - `dr28_walk_window` (DR-28) fails at seed 47: the `sfh_spc` bound checker finds the commit point above `expected` at cycle 59,033, while a walk holds the window base and line A runs at full rate. The cause is not found, so the window limit under a walking symbol has no passing test.
 - DR-30 has no test that fails on the RTL before its fix. `dr30_restore_near_window` passes on both, so the snapshot hold of the arbiter's window base rests on reasoning.
 - Found by reasoning in the snapshot hold: a snapshot record that is ignored, with `N + 8,193` just above `expected`, keeps the arbiter's window base at `N + 1` until a frame that fits below `N + 8,193` commits. If only longer frames come, line frames are dropped until a gap is declared lost.
@@ -114,5 +114,5 @@ Each line names what does not work or was not done, and why. Tests listed in `dv
 - The speculation protocol model's earlier `CLOSE_MAX` results were measured before the read-ahead stage was added and were not run again.
 - B-wait expiry and the closing of a held gap are acted on between frames only, so B-wait can end up to one frame late.
 - A frame that triggers the window limit is dropped and its range requested again, rather than delivered once it fits.
-- `locator_full_load` took 511 s of its 600 s wall-clock guard on a loaded machine, so it can run past the guard when the machine is busy.
+- `locator_full_load` takes about 280 s of processor time in a coverage build (511 s of wall time against its 600 s guard on a loaded machine), so it can run past the guard when the machine is busy.
 - `sfh_ing` sizes some group-filter buses from expressions of `SFH_NUM_GROUPS` rather than named widths, and the formal harness ports keep literal widths.
