@@ -110,7 +110,7 @@ Each line names what does not work or was not done, and why. Tests listed in `dv
 - At depth 17 the `lost` proof does not check a number accounted for only by a lost report. The earliest report is at step 16, and the ledger credits it from the next cycle.
 - The mutant table has 30 rows. m03, m04, m05 and m21 left it because their lines are gone, and m31 to m36 were drawn to replace them. `make mutants-ci` passes in CI: m09, m10, m11, m25 and m27 are killed, m28 is waived, and m13 is an open survivor (it changes a reset value that is not read before the register is loaded again, which `eqy` could not prove). Of the top-level rows only m01 (killed by `corruption_campaign`) and m14 (survives `bad_fcs_cut`, no test checks that a hedge of a cut-through frame waits for its good `VERDICT`) were run, on the RTL before the arbiter and splitter changes of this block, and m02 is proved equivalent by `eqy`. m06 to m08, m15 to m20, m22 to m24 and m29 to m36 were not run on this RTL.
 - Coverage is measured in part. `make coverage` was not run to its end on this RTL. The figures of the measured-results table come from coverage builds of the default list (43 of its 61 tests), the single-line list (14 of its 35 tests), the `sfh_spc` bench (18 runs) and the `sfh_fv` bench (8 runs), without the `SFH_NO_SPEC` list. In that measurement `sym` is below the 90% line target (89.8%, listed as `coverage/sym`), 60 line and branch points are uncovered and not examined, and 114 of the 267 functional bins are open, 10 of them transitions that the specification does not allow and the rest listed in `dv/coverage/waivers.txt` as not reached by the measured runs.
-- CI takes longer than its aim. A run of `.ci/run` on a clean clone with an empty compiler cache, with coverage builds of the testbenches and the proofs in the same make and two layout runs and a synthesis on the machine, had not finished its testbench builds after 96 minutes, because one concatenated compile unit of the `SFH_NO_SPEC` testbench took over 80 minutes alone. The test builds are now plain builds with every generated file its own compile unit, and coverage and the proofs run outside CI. `.ci/run` in this form was not run as a whole, so its time is not measured.
+- CI takes longer than its aim. A run of `.ci/run` on a clean clone with an empty compiler cache, with coverage builds of the testbenches and the proofs in the same make and two layout runs and a synthesis on the machine, had not finished its testbench builds after 96 minutes, because one concatenated compile unit of the `SFH_NO_SPEC` testbench took over 80 minutes alone. The test builds are now plain builds with every generated file its own compile unit, and coverage and the proofs run outside CI. `.ci/run` in this form was not run as a whole, so its time is not measured. In this form the default and `SFH_NO_SPEC` testbenches built side by side in 20 minutes (`make -j6`, on a machine running other test lists, with a compiler cache that held objects of earlier versions).
 - The speculation protocol model's earlier `CLOSE_MAX` results were measured before the read-ahead stage was added and were not run again.
 - B-wait expiry and the closing of a held gap are acted on between frames only, so B-wait can end up to one frame late.
 - A frame that triggers the window limit is dropped and its range requested again, rather than delivered once it fits.
