@@ -99,7 +99,8 @@ module sfh_arb_fml_dup #(
   logic frame_inside;
 
   sfh_arb_fml_ledger #(
-      .SLOTS(SLOTS)
+      .SLOTS(SLOTS),
+      .SEQ_W(SEQ_BITS + 2)
   ) u_ledger (
       .clk          (clk),
       .rst_n        (rst_n),

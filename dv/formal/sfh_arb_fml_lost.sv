@@ -17,6 +17,8 @@ module sfh_arb_fml_lost #(
   `include "sfh_params.vh"
 
   localparam int SLOTS = 1 << SEQ_BITS;
+  localparam int SEQ_W = SEQ_BITS + 2;
+  localparam int NARROW = SEQ_W - 1;
 
   logic rst_n;
   logic [184:0] frm_keep;
@@ -120,14 +122,15 @@ module sfh_arb_fml_lost #(
 
   wire lost_take = report_take && report_state == SFH_GAP_LOST && !stale_q[report_id];
 
-  logic [63:0] origin;
+  logic [SEQ_W-1:0] origin;
   logic origin_valid;
-  logic [SLOTS-1:0][63:0] slot_seq;
+  logic [SLOTS-1:0][SEQ_W-1:0] slot_seq;
   logic [SLOTS-1:0][1:0] slot_count;
   logic [SLOTS-1:0] slot_lost;
 
   sfh_arb_fml_ledger #(
-      .SLOTS(SLOTS)
+      .SLOTS(SLOTS),
+      .SEQ_W(SEQ_W)
   ) u_ledger (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -149,18 +152,38 @@ module sfh_arb_fml_lost #(
 
   // every number below expected is forwarded once, open or reported lost
   logic [SLOTS-1:0] slot_open;
+  logic [SFH_NUM_GAPS-1:0][63:0] open_first;
+  logic [SFH_NUM_GAPS-1:0][63:0] open_end;
+  logic [SFH_NUM_GAPS-1:0] open_narrow;
 
   always_comb begin
+    for (int g = 0; g < SFH_NUM_GAPS; g++) begin
+      open_first[g]  = gap_first[g*64+:64];
+      open_end[g]    = gap_end[g*64+:64];
+      open_narrow[g] = gap_state[g*2+:2] == SFH_GAP_FREE ||
+          (open_first[g][63:NARROW] == '0 && open_end[g][63:NARROW] == '0);
+    end
     for (int i = 0; i < SLOTS; i++) begin
       slot_open[i] = 1'b0;
       for (int g = 0; g < SFH_NUM_GAPS; g++) begin
-        if (gap_state[g*2+:2] != SFH_GAP_FREE && !stale_q[g] && slot_seq[i] >= gap_first[g*64+:64] &&
-            slot_seq[i] < gap_end[g*64+:64]) begin
+        if (gap_state[g*2+:2] != SFH_GAP_FREE && !stale_q[g] && slot_seq[i] >= open_first[g][SEQ_W-1:0] &&
+            slot_seq[i] < open_end[g][SEQ_W-1:0]) begin
           slot_open[i] = 1'b1;
         end
       end
     end
   end
+
+  // the ledger compares in SEQ_W bits, so every number read here must fit
+  wire narrow = expected[63:NARROW] == '0 && &open_narrow;
+
+`ifdef FORMAL
+  f_lost_narrow :
+  assert property (@(posedge clk) !rst_n || narrow);
+`else
+  a_lost_narrow :
+  assert property (@(posedge clk) disable iff (!rst_n) narrow);
+`endif
 
   // scenarios the bounded run must reach
   c_lost_reported :
@@ -173,9 +196,17 @@ module sfh_arb_fml_lost #(
   c_lost_session :
   cover property (@(posedge clk) rst_n && session_change);
 
+  // a number that only its lost report accounts for
+  logic [SLOTS-1:0] slot_due;
+
+  c_lost_only :
+  cover property (@(posedge clk) rst_n && |(slot_due & slot_lost & ~slot_open));
+
   for (genvar i = 0; i < SLOTS; i++) begin : g_slot
-    wire due = origin_valid && slot_seq[i] < expected;
+    wire due = origin_valid && slot_seq[i] < expected[SEQ_W-1:0];
     wire accounted = slot_count[i] == 2'd1 || slot_lost[i] || slot_open[i];
+
+    assign slot_due[i] = due;
 
 `ifdef FORMAL
     f_lost_none :
