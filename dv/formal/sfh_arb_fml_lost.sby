@@ -5,14 +5,23 @@ cover
 [options]
 bmc: mode bmc
 cover: mode cover
-depth 17
+bmc: depth 18
+cover: depth 18
 
 [engines]
-smtbmc yices
+bmc: abc bmc3
+cover: smtbmc yices
 
 [script]
 read_slang -DFORMAL sfh_fifo.v sfh_arb_sel.v sfh_arb_req.v sfh_arb_gaps.v sfh_arb_keep.v sfh_arb_xfer.v sfh_arb_seq.v sfh_arb.v sfh_arb_fml_head.sv sfh_arb_fml_env.sv sfh_arb_fml_ledger.sv sfh_arb_fml_lost.sv --top sfh_arb_fml_lost
 prep -top sfh_arb_fml_lost
+bmc: flatten
+bmc: memory_map
+bmc: opt -fast
+bmc: techmap
+bmc: opt -fast
+bmc: setundef -undriven -anyseq
+bmc: setundef -anyseq
 
 [files]
 ../../rtl/include/sfh_params.vh
