@@ -3,7 +3,7 @@ Formal proofs of the arbiter
 
 The arbiter ``sfh_arb`` is checked with SymbiYosys at small sizes. Each proof has its own harness in ``dv/formal``. Four of them instantiate ``sfh_arb`` through the shared environment ``sfh_arb_fml_env``, which constrains the inputs to legal ingress behaviour, and keep the abstract bookkeeping their properties need. The fifth (``sfh_arb_fml_sched``) proves the request scheduler ``sfh_arb_req`` on its own. Every property is written twice in its harness: as a clocked ``assert property`` of one expression for Yosys (under ``FORMAL``), and as a concurrent SVA property for Verilator.
 
-``make formal`` runs every task of every proof, at most three at a time (``FORMAL_JOBS``), and fails unless each one passes or is listed in ``dv/formal/known_issues.txt``. Each run has a wall-time guard, and a run stopped by its guard fails. The logs and traces are placed in ``build/formal``.
+``make formal`` runs every task of every proof, at most three at a time (``FORMAL_JOBS``), and fails unless each one passes or is listed in ``dv/formal/known_issues.txt``. Each run has a wall-time guard, and a run stopped by its guard fails, as does a run that ends without a result. The logs and traces are placed in ``build/formal``. The target is part of the test command of ``.ci/run``.
 
 Harness
 -------
@@ -40,6 +40,8 @@ The environment reads internal events of ``sfh_arb`` by hierarchical reference: 
 
 A head descriptor stays valid and unchanged until it is popped, ``hd_avail`` never falls and never exceeds the frame's words, and once ``hd_done`` is seen the end status and ``hd_avail`` are final. A good frame has every word written. The progress proof also assumes that ``frm_ready`` is high at least every 2 cycles. ``m_gap_tready`` is free in every proof on ``sfh_arb``.
 
+The design keeps its 64-bit sequence numbers. The ledger and the ``lost`` harness do their own arithmetic in 5 bits (``SEQ_W``, the sequence bits plus two). ``f_ledger_narrow`` and ``f_lost_narrow`` assert in every cycle that each number and keep bound they use is below 16, so the sum of two such numbers is below 32 and every 5-bit compare gives the same result as a 64-bit one. A design that produced a wider number would fail these assertions rather than pass. The ``order`` harness keeps 64 bits, because it has only a few compares.
+
 Scheduler harness
 -----------------
 
@@ -72,6 +74,12 @@ Properties
    * - ``f_dup_inside``
      - ``sfh_arb_fml_dup``
      - No kept interval of a frame lies below the first sequence number of its session.
+   * - ``f_ledger_narrow``
+     - ``sfh_arb_fml_lost``, ``sfh_arb_fml_dup``
+     - In a cycle with a new frame or a bad verdict, the first sequence number on ``frm_first_seq`` and the bounds of every non-empty keep interval that is not a snapshot interval are below 16. So are the first number and the count of a lost report.
+   * - ``f_lost_narrow``
+     - ``sfh_arb_fml_lost``
+     - ``expected`` and both bounds of every gap entry that is not free are below 16.
    * - ``f_progress_alloc``
      - ``sfh_arb_fml_progress``
      - A new gap takes one entry, and that entry is free with no report pending.
@@ -110,10 +118,63 @@ The contract properties are relations between the gap table and the scheduler in
 
 An end-to-end bounded check of the life bound on the whole arbiter does not decide at these sizes. With a timeout of 1 and no retry the bound ends 26 cycles after the first accepted request, so such a run needs a depth of about 40, and a run to depth 40 was still solving step 34 after 1,500 s. It is not run.
 
+Sizes and depths
+----------------
+
+The proofs on ``sfh_arb`` run the full design, with its four gap entries and 64-bit sequence numbers. Only the inputs and the harness are narrowed. Each size below is small enough to keep the bounded runs short and large enough for the property it serves.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Size
+     - Value
+     - Why it is enough
+   * - Sequence numbers
+     - 3 bits, every frame ends at or below 8
+     - The arbiter compares sequence numbers only by order and by their distance from ``expected``. Eight numbers hold a session frame, a frame beyond ``expected`` that opens a gap, the fill or loss of that gap and in-order frames after it. These are the scenarios the cover runs reach within the depths of the runs.
+   * - Harness arithmetic
+     - 5 bits
+     - ``f_ledger_narrow`` and ``f_lost_narrow`` hold in every cycle, so no sum of two numbers wraps and the compares agree with 64-bit ones.
+   * - Ledger window
+     - 8 numbers from the first frame of the session
+     - Every number of a session lies at or above its first number and below 8, so the window holds all of them.
+   * - Messages and words per frame
+     - 0 to 2 messages, 1 or 2 words
+     - Two messages let a frame straddle ``expected`` or a gap bound, so that only part of it is kept. The word count only sets how long a frame holds the message path, because no property reads frame data.
+   * - Sessions
+     - 2, and 3 for ``order``
+     - Two sessions give a session change with gap entries left over from the previous session. The third lets the ordering proof retire a session while another is current.
+   * - Gap entries
+     - 4 (``SFH_NUM_GAPS``)
+     - The design's own table, not reduced.
+
+The depth of each bounded run is set by the latest scenario its property must see, as shown by the step at which the cover run first reaches it. A frame of one word takes about 5 cycles from decision to decision, so 18 to 20 cycles hold three or four frame decisions.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Depth
+     - Latest scenario (step)
+   * - ``order``
+     - 20
+     - frame after a bad verdict (16)
+   * - ``lost``
+     - 18
+     - number accounted for by a lost report only (17)
+   * - ``dup``
+     - 18
+     - frame after a bad verdict (16)
+   * - ``progress``
+     - 24
+     - freeze run of 5 cycles (22)
+
+The ledger credits a lost report from the cycle after it is taken, and the gap entry stays open until then. The earliest report is at step 16, so the first number that only its lost report accounts for appears at step 17 (``c_lost_only``), and 18 is the least depth at which ``f_lost_none`` checks it.
+
 Results
 -------
 
-The bounded proofs of ordering, nothing lost and nothing duplicated use the smtbmc engine with yices. The contract uses the ``abc bmc3`` engine, and its cover run uses smtbmc with yices. For abc the script maps memories and cells itself and turns every undriven or ``x`` bit into a free input, which can only add behaviour. The scheduler harness is proved by k-induction with the invariants written next to its properties (``f_inv_*``). abc pdr did not converge on the ordering proof within 10 minutes, nor on the contract, where it was stopped after 8 minutes at frame 10. abc bmc3 was slower than yices on the ``lost`` proof. A frame of one word takes about 5 cycles from decision to decision, and the cover runs give the step at which each scenario is first reached.
+The bounded proofs (``order``, ``lost``, ``dup`` and ``progress``) use the ``abc bmc3`` engine, and their cover runs use smtbmc with yices. For abc the script maps memories and cells itself and turns every undriven or ``x`` bit into a free input, which can only add behaviour. The scheduler harness is proved by k-induction with smtbmc and the invariants written next to its properties (``f_inv_*``). The cover runs give the step at which each scenario is first reached.
 
 .. list-table::
    :header-rows: 1
@@ -127,79 +188,79 @@ The bounded proofs of ordering, nothing lost and nothing duplicated use the smtb
    * - ``order`` bmc
      - 20
      - pass
-     - 205 s
-     - 1,200 s
+     - 257 s
+     - 900 s
      - 
    * - ``order`` cover
      - 20
      - pass
-     - 39 s
+     - 52 s
      - 600 s
      - second in-order frame (11), bad verdict (12), frame after a bad verdict (16)
    * - ``lost`` bmc
-     - 17
+     - 18
      - pass
-     - 858 s
-     - 2,400 s
+     - 522 s
+     - 1,500 s
      - 
    * - ``lost`` cover
-     - 17
+     - 18
      - pass
-     - 51 s
+     - 100 s
      - 600 s
-     - session change (10), fill frame (15), lost report (16)
+     - session change (10), fill frame (15), lost report (16), number accounted for by a lost report only (17)
    * - ``dup`` bmc
      - 18
      - pass
-     - 681 s
-     - 1,800 s
+     - 330 s
+     - 1,200 s
      - 
    * - ``dup`` cover
      - 18
      - pass
-     - 32 s
+     - 42 s
      - 600 s
      - frame after a bad verdict (16)
    * - ``progress`` bmc
      - 24
      - pass
-     - 98 s
+     - 171 s
      - 600 s
      - 
    * - ``progress`` cover
      - 24
      - pass
-     - 116 s
+     - 86 s
      - 600 s
      - held entry freed (13), give-up (15), split of a running gap (16), retry accepted (17), freeze run of 5 cycles (22)
    * - ``sched`` prove
      - 4 (induction)
      - pass
-     - 89 s
+     - 96 s
      - 600 s
      - 
    * - ``sched`` prove_timed
      - 4 (induction)
      - pass
-     - 75 s
+     - 98 s
      - 600 s
      - 
    * - ``sched`` cover
      - 12
      - pass
-     - 5 s
+     - 7 s
      - 600 s
      - four entries with a request due (6), a split while a timeout runs (6), retry accepted (9)
 
-The times were measured by ``make formal`` on a shared machine of 8 cores at a load average of 36, with three runs side by side, so they are several times the times of a quiet machine. The whole run took 860 s of wall time, and an earlier run at the same load took 1,003 s. The ``lost`` bmc is started first and ends last, and every other run fits beside it in the two remaining places. Each guard is at least twice the measured time.
+The times were measured by ``make formal`` on a shared machine of 8 cores at a load average between 30 and 39, with three runs side by side. The whole target took 622 s of wall time. The ``lost`` bmc is started first and ends last, and every other run fits beside it in the two remaining places. At this load the Yosys steps that build the model take about 3 minutes of each bounded run for about 25 s of processor time, and the solver takes the rest. Each guard is at least twice the measured time. A run of the same proofs with two more ``opt`` passes in the abc script took 785 s at a load average between 33 and 43.
 
-The depth of 17 to 20 cycles covers three to four frame decisions, including a gap opened, filled or lost, or a cut-through frame voided and sent again. Scenarios longer than that, such as several gaps open at once with retries, are not covered by the ordering and ledger proofs. The earliest lost report is at step 16, and the ledger credits a reported interval from the next cycle, so at depth 17 ``f_lost_none`` does not yet check a number that is accounted for by a lost report only. Such a number lies in a gap entry that is not free up to that cycle.
+Most of the time of a bounded run goes to the last few steps, each of which takes about twice as long as the one before. On the ``lost`` model, the 64-bit compares and adders of the ledger and the ``lost`` harness were 192 of the 246 such cells before the harness arithmetic was narrowed to 5 bits. With the narrowed harness, smtbmc with yices took 384 s to depth 17, and ``abc bmc3`` took 275 s of solver time to depth 18, at load averages between 20 and 32. With smtbmc, boolector was no faster than yices, and ``btormc`` had reached only bound 14 of ``lost`` after 5 minutes. abc pdr did not converge on the ordering proof within 10 minutes, nor on the contract, where it was stopped after 8 minutes at frame 10.
 
-A mutant check was run by hand on a copy of the scheduler harness: with the wait bound of ``f_sched_due`` lowered to 8 cycles, a 14-step bmc fails. Lowered by one cycle (to 13), the proof still passes, because in this harness a request left over from a freed entry has always been accepted before the entry can be made real again. With the freeze limit of the contract set to 3 cycles, the ``progress`` bmc fails at step 17: a fill frame holds the freeze of its gap from its dispatch to its ``FRAME_END``, 4 cycles.
+Mutant checks were run by hand on copies of the harnesses. These are deliberate test bugs and are not part of ``make formal``. With the lost report removed from what accounts for a number in ``f_lost_none``, the ``lost`` bmc at depth 18 fails at step 17, so the run checks the case of a number that only its lost report accounts for. With the wait bound of ``f_sched_due`` lowered to 8 cycles, a 14-step bmc of the scheduler harness fails. Lowered by one cycle (to 13), the proof still passes, because in this harness a request left over from a freed entry has always been accepted before the entry can be made real again. With the freeze limit of the contract set to 3 cycles, the ``progress`` bmc fails at step 17: a fill frame holds the freeze of its gap from its dispatch to its ``FRAME_END``, 4 cycles.
 
 The retry of the upper part of a split is not bounded by ``REQ_TIMEOUT`` + 5 x (K + 2) cycles after the parent's last accepted request. The upper part takes over a pending retry of its parent and its own wait starts at the split, so the two waits can add up. The life limit still applies to the upper part.
 
 Not covered
 -----------
 
-The window limit (``WINDOW`` and the ``spc_*`` limit) cannot be reached with sequence numbers below 8. Frames of more than two messages or two words, line FIFO addressing and frame data are not modelled. The ordering proof is the only one with three sessions, so retirement of more than one session is checked there only.
+The window limit (``WINDOW`` and the ``spc_*`` limit) cannot be reached with sequence numbers below 8. Frames of more than two messages or two words, line FIFO addressing and frame data are not modelled. The ordering proof is the only one with three sessions, so retirement of more than one session is checked there only. Scenarios longer than the depth of a run, such as several gaps open at once with retries, or a gap opened, filled and then opened again, are not covered by the ordering and ledger proofs.

@@ -6,9 +6,9 @@ SBY ?= sby
 FORMAL_KNOWN ?= $(shell sed -n 's/^\([a-z_]*\):.*/\1/p' dv/formal/known_issues.txt)
 
 # guards per run, in seconds of wall time on a loaded machine
-FORMAL_TIMEOUT_lost.bmc ?= 2400
-FORMAL_TIMEOUT_dup.bmc ?= 1800
-FORMAL_TIMEOUT_order.bmc ?= 1200
+FORMAL_TIMEOUT_lost.bmc ?= 1500
+FORMAL_TIMEOUT_dup.bmc ?= 1200
+FORMAL_TIMEOUT_order.bmc ?= 900
 
 formal_has = $(shell grep -qx '$(2)' dv/formal/sfh_arb_fml_$(1).sby && echo $(1).$(2))
 FORMAL_RUNS = $(foreach task,bmc prove prove_timed cover,$(foreach proof,$(FORMAL_PROOFS),$(call formal_has,$(proof),$(task))))

@@ -17,9 +17,7 @@ read_slang -DFORMAL sfh_fifo.v sfh_arb_sel.v sfh_arb_req.v sfh_arb_gaps.v sfh_ar
 prep -top sfh_arb_fml_order
 bmc: flatten
 bmc: memory_map
-bmc: opt -fast
 bmc: techmap
-bmc: opt -fast
 bmc: setundef -undriven -anyseq
 bmc: setundef -anyseq
 
