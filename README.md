@@ -36,7 +36,7 @@ The block is written in Verilog-2005 for ASAP7 at one 390.625 MHz clock. The tes
 
 ## Use
 
-The test command is `make -j"$(nproc)" -O lint test elab mutants-ci`, which is what `.ci/run` runs. Lint, elaboration, the testbench builds and the unit tests share the job slots of the one make, and `-O` keeps each target's output together. It needs Verilator 5, slang, Yosys with `read_slang`, GCC and Python 3.
+The test command is `make -j"$(nproc)" -O lint test elab mutants-ci formal`, which is what `.ci/run` runs. Lint, elaboration, the testbench builds and the unit tests share the job slots of the one make, and `-O` keeps each target's output together. The proofs run beside them, at most three at a time. It needs Verilator 5, slang, Yosys with `read_slang` and ABC, SymbiYosys with yices, GCC and Python 3.
 
 | Target | What it does |
 | --- | --- |
@@ -45,7 +45,7 @@ The test command is `make -j"$(nproc)" -O lint test elab mutants-ci`, which is w
 | `make coverage` | The testbenches and unit benches built again with coverage, then line (branch arms counted), toggle and functional coverage of the runs of `make test-top`, `make unit-fv` and `make unit-spc`, merged and reported per unit (outside CI, see `doc/verification.rst`) |
 | `make elab` | Yosys reads each build and fails on a latch, a combinational loop, an undriven or multiply driven net, or a frontend warning |
 | `make model` | The two rumur protocol models, the speculation model in two configurations (outside CI; needs the `rumur` package) |
-| `make formal` | SymbiYosys proofs of the arbiter and its request scheduler, at most three at a time, each with its own time guard (outside CI, see the known issues) |
+| `make formal` | SymbiYosys proofs of the arbiter and its request scheduler, at most three at a time, each with its own time guard |
 | `make mutants`, `make mutants-ci` | Planted one-line faults (deliberate test bugs) applied to copies of the tree: all rows (outside CI), or the rows of the unit benches (in CI), open survivors listed in `dv/mutants/known_survivors.txt` |
 | `make synth` | ASAP7 synthesis of the three builds: each unit on its own, then the block stitched from the buffered unit netlists, buffered and sized as a whole, slow-corner setup slack (outside CI) |
 | `make syn-units` | The same flow for each unit as a design of its own, in every build that changes it (outside CI) |
