@@ -75,7 +75,7 @@ Each figure was measured on this repository by the make target named beside it. 
 | Decay after a quiet spell, one symbol quiet for more than 2^32 ticks next to one quiet for just under 2^30 | full decay from 2^30 ticks on, as the model | symbols quiet for 4,296,015,876 and 1,071,644,675 ticks, records equal to the model | `make test` (`tick_wrap`) |
 | Gap protocol model | no error, under 5 minutes | 1,594,391 states, 35 s on a quiet machine, 255 s at a load average of 15 to 30 | `make model` |
 | Speculation pipeline model with the walk chase and the read-ahead check, two configurations | no error, under 5 minutes each | 234,827 states in 10 s and 5,045,618 states in 145 s (loaded machine) | `make model` |
-| Arbiter ordering, nothing lost, nothing duplicated | proved at small sizes | bounded proofs at depths 20, 17 and 18 (3-bit sequence numbers, three or two sessions) passed in 205, 858 and 681 s at a load average of 36 on the arbiter before its snapshot hold; on this RTL, run beside the test builds, `lost` passed in 2,153 s and `order` and `dup` ran past their guards (see the known issues) | `make formal` (`order`, `lost`, `dup`) |
+| Arbiter ordering, nothing lost, nothing duplicated | proved at small sizes | bounded proofs at depths 20, 18 and 18 (3-bit sequence numbers, three or two sessions, the design's four gap entries) passed in 257, 522 and 330 s at a load average of 30 to 39 | `make formal` (`order`, `lost`, `dup`) |
 | Gap closed or declared lost after its first request, formal | within timeout x (retries + 1) + 64 cycles | timeout x (retries + 1) + 25: the request scheduler by k-induction at timeout 1 to 7 and 0 to 3 retries (passes on this RTL), and the gap table keeps to the scheduler's contract in a bounded proof of depth 24 | `make formal` (`sched`, `progress`) |
 | Setup slack after buffering and sizing, units out of context at the slow corner | at least 0 ps at 2,560 ps | `sfh_ing` +580, `sfh_arb` +537, `sfh_sym` +854, `sfh_msx` +599, `sfh_fv` +772, `sfh_out` +664 ps (RTL of commit 56b9a1b); recovery `sfh_ing` +356, `sfh_spc` with the read-ahead stage +2.7 ps (RTL of commit 752d4bb); the single-cycle `sfh_spc` it replaced -290.5 ps with 941 failing endpoints after buffering | `make syn-units-default` |
 | Setup slack of `sfh_spc` with the parallel oldest-gap compare and the shortened chase path, out of context after buffering and sizing, slow corner, no wire delay | at least 0 ps at 2,560 ps (aim 250 ps and 40 cells) | +33.7 ps, no failing endpoint; 425,002 cells, 112,681 um2, 99 macros; worst path `u_chase` row register to `u_walk/crow_seq_q`, 57 cells; the oldest-gap search is no longer among the ten worst | `make syn-units-default` (`sfh_spc`) |
@@ -106,8 +106,8 @@ Each line names what does not work or was not done, and why. Tests listed in `dv
 - The retry of the upper part of a split gap is bounded from the split rather than from its parent's last accepted request, so its wait can add to its parent's. The gap life limit still applies.
 - A replayed message is completed to a 64-bit tick from the newest whole tick, so it must be replayed within 2^31 ticks of that tick (an operating condition of the interface specification, section "Decay"). No top-level test has a symbol quiet for more than 2^32 ticks whose next message is replayed; `unit-fv` covers that case.
 - Arbiter progress is proved in two parts: the request scheduler by k-induction, and the gap table keeping to the scheduler's contract by a bounded proof of 24 cycles only. Within that depth the longest freeze is 5 cycles against the assumed limit of 8, and back-to-back fill frames of one gap lie beyond it.
-- `make formal` is not in CI. Beside the testbench builds of `.ci/run`, on the arbiter with the snapshot hold, `lost` passed in 2,153 s while `order`, `dup` and `progress` ran past their guards of 1,200, 1,800 and 600 s (`order` had reached step 19 of 20). Alone on a machine at a load average of 36 and on the arbiter before the snapshot hold, the whole target passed in 860 s.
-- At depth 17 the `lost` proof does not check a number accounted for only by a lost report. The earliest report is at step 16, and the ledger credits it from the next cycle.
+- `make formal` runs in CI but was not timed beside the whole test command of `.ci/run`. It took 622 s at a load average of 30 to 39, and 790 s beside a build of the default testbench at 35 to 41, where the `lost` bmc took 646 s against its guard of 1,500 s.
+- The bounded proofs on the arbiter reach three or four frame decisions (depths 18 to 20). Several gaps open at once with retries, or a gap filled and then opened again, lie beyond them.
 - The mutant table has 30 rows. m03, m04, m05 and m21 left it because their lines are gone, and m31 to m36 were drawn to replace them. `make mutants-ci` passes in CI: m09, m10, m11, m25 and m27 are killed, m28 is waived, and m13 is an open survivor (it changes a reset value that is not read before the register is loaded again, which `eqy` could not prove). Of the top-level rows only m01 (killed by `corruption_campaign`) and m14 (survives `bad_fcs_cut`, no test checks that a hedge of a cut-through frame waits for its good `VERDICT`) were run, on the RTL before the arbiter and splitter changes of this block, and m02 is proved equivalent by `eqy`. m06 to m08, m15 to m20, m22 to m24 and m29 to m36 were not run on this RTL.
 - Coverage is measured in part. `make coverage` was not run to its end on this RTL. The figures of the measured-results table come from coverage builds of the default list (43 of its 61 tests), the single-line list (14 of its 35 tests), the `sfh_spc` bench (18 runs) and the `sfh_fv` bench (8 runs), without the `SFH_NO_SPEC` list. In that measurement `sym` is below the 90% line target (89.8%, listed as `coverage/sym`), 60 line and branch points are uncovered and not examined, and 114 of the 267 functional bins are open, 10 of them transitions that the specification does not allow and the rest listed in `dv/coverage/waivers.txt` as not reached by the measured runs.
 - CI takes longer than its aim. A run of `.ci/run` on a clean clone with an empty compiler cache, with coverage builds of the testbenches and the proofs in the same make and two layout runs and a synthesis on the machine, had not finished its testbench builds after 96 minutes, because one concatenated compile unit of the `SFH_NO_SPEC` testbench took over 80 minutes alone. The test builds are now plain builds with every generated file its own compile unit, and coverage and the proofs run outside CI. `.ci/run` in this form was not run as a whole, so its time is not measured. In this form the default and `SFH_NO_SPEC` testbenches built side by side in 20 minutes (`make -j6`, on a machine running other test lists, with a compiler cache that held objects of earlier versions).
