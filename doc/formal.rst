@@ -131,7 +131,7 @@ The proofs on ``sfh_arb`` run the full design, with its four gap entries and 64-
      - Why it is enough
    * - Sequence numbers
      - 3 bits, every frame ends at or below 8
-     - The arbiter compares sequence numbers only by order and by their distance from ``expected``. Eight numbers hold a session frame, a frame beyond ``expected`` that opens a gap, the fill or loss of that gap and in-order frames after it. These are the scenarios the cover runs reach within the depths of the runs.
+     - The arbiter uses sequence numbers in compares, in differences from ``expected`` and in sums with message counts, so their order and distance matter and their size does not, as long as the window limit is not reached. Eight numbers hold a session frame, a frame beyond ``expected`` that opens a gap, the fill or loss of that gap and in-order frames after it. These are the scenarios the cover runs reach within the depths of the runs.
    * - Harness arithmetic
      - 5 bits
      - ``f_ledger_narrow`` and ``f_lost_narrow`` hold in every cycle, so no sum of two numbers wraps and the compares agree with 64-bit ones.
