@@ -76,7 +76,8 @@ TOP_TESTS_LOAD := \
   bwait_hold_min_frames:43 \
   split_gap_lower_silent:44 \
   pending_hedge_load:45 \
-  lineb_fill_behind_close:46
+  lineb_fill_behind_close:46 \
+  lineb_fill_close_short_lag:48
 
 # operation tests: corruption campaign, table loading, statistics, resets and backpressure
 TOP_TESTS_OPERATION := \

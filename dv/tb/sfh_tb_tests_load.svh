@@ -611,17 +611,10 @@
         m_rec_tdata[SFH_REC_SYM_LSB+:SFH_SYM_W] == HOT_SYMBOL)
       hot_commit_cycles.push_back(cycle);
 
-  // A line A hole counts when good line B frames alone carry it. Its suppression runs from the
-  // first beat of the line A frame that revealed it to the last record of the hole, as in
-  // lineb_loss. A hole is behind a close when a walk of the hot symbol ends between the first
-  // and the last record of the hole and a message of the hot symbol in the hole is recorded
-  // after that end.
-  task automatic test_lineb_fill_behind_close();
-    longint signed worst = -1, worst_close = -1;
-    longint unsigned worst_seq = 0;
-    int unsigned measured = 0, behind = 0;
+  // after each real gap, two adjacent frames lost on line A every six frames
+  task automatic close_rounds_run(input int unsigned lag);
     venue_directed(8, 1'b1);
-    knob("lag_b", CLOSE_LAG);
+    knob("lag_b", lag);
     knob("max_payload", 1400);
     knob("min_msgs", 2);
     knob("max_msgs", 40);
@@ -631,6 +624,9 @@
     knob("loss_a_ppm", 10000);
     knob("loss_b_ppm", 10000);
     knob("loss_exclusive", 1);
+    plan_frame.delete();
+    plan_kind.delete();
+    plan_corrupt.delete();
     for (int r = 0; r < CLOSE_ROUNDS; r++) begin
       int unsigned base = 10 + r * CLOSE_ROUND_FRAMES;
       plan(base, PLAN_DROP, 0);
@@ -643,15 +639,31 @@
     u_agent.mode = AG_FULL;
     u_agent.delay_min = 1500;
     u_agent.delay_max = 1500;
+    hot_commit_cycles.delete();
     bring_up();
     start_traffic();
     finish_run(10 + CLOSE_ROUNDS * CLOSE_ROUND_FRAMES);
+  endtask
 
+  // A line A hole counts when good line B frames alone carry it. Its suppression starts at the
+  // first beat of the line A frame that revealed it, or at the COMMIT record that closed a
+  // requested gap below it when that comes later, because the gate is shut for that gap until
+  // then. It ends at the last record among the messages of the hole that have no REPLAY record.
+  // A replayed message was stored while the commit point was still below it, so an older gap was
+  // being recovered, and the state of its symbol holds its hedge until the walk or the scan ends. A
+  // hole is behind a walk when a walk of the hot symbol ends between the first and the last
+  // record of the hole and a message of the hot symbol in the hole is recorded after that end.
+  task automatic measure_close_holes(input string phase, input int unsigned lag,
+                                     output int unsigned behind);
+    longint signed worst = -1, worst_behind = -1;
+    longint unsigned worst_seq = 0;
+    int unsigned measured = 0, replayed = 0;
+    behind = 0;
     find_line_a_holes();
     foreach (hole_first[h]) begin
-      longint unsigned first_record = 0, last_record = 0;
+      longint unsigned first_record = 0, last_record = 0, last_direct = 0, start = hole_beat[h];
       longint signed sup;
-      bit by_b = 1'b1, closed = 1'b0;
+      bit by_b = 1'b1, walked = 1'b0;
       for (longint unsigned q = hole_first[h]; q < hole_end[h] && by_b; q++) begin
         bit on_b = 1'b0;
         foreach (u_sb.frames[i])
@@ -667,39 +679,73 @@
         if (u_sb.record_cycle.exists(q)) begin
           if (first_record == 0 || u_sb.record_cycle[q] < first_record) first_record = u_sb.record_cycle[q];
           if (u_sb.record_cycle[q] > last_record) last_record = u_sb.record_cycle[q];
+          if (u_sb.entries.exists(q) && u_sb.entries[q].kind != SFH_RK_MSG_REPLAY &&
+              u_sb.record_cycle[q] > last_direct)
+            last_direct = u_sb.record_cycle[q];
         end
       if (last_record == 0) continue;
+      if (last_direct == 0) begin
+        replayed++;
+        continue;
+      end
+      foreach (u_sb.closed_gaps[g])
+        if (!u_sb.closed_gaps[g].lost && u_sb.closed_gaps[g].first < hole_first[h] &&
+            u_sb.closed_gaps[g].closed > start)
+          start = u_sb.closed_gaps[g].closed;
       foreach (hot_commit_cycles[i])
         if (hot_commit_cycles[i] > first_record && hot_commit_cycles[i] < last_record)
           for (longint unsigned q = hole_first[h]; q < hole_end[h]; q++)
             if (u_sb.entries.exists(q) && u_sb.entries[q].symbol == HOT_SYMBOL &&
                 u_sb.record_cycle[q] > hot_commit_cycles[i])
-              closed = 1'b1;
-      sup = longint'(last_record) - longint'(hole_beat[h]);
+              walked = 1'b1;
+      sup = longint'(last_direct) - longint'(start);
       if (sup < 0) sup = 0;
       measured++;
-      if (closed) begin
+      if (walked) begin
         behind++;
-        if (sup > worst_close) worst_close = sup;
+        if (sup > worst_behind) worst_behind = sup;
       end
       if (sup > worst) begin
         worst = sup;
         worst_seq = hole_first[h];
       end
-      if (closed || sup > longint'(CLOSE_LAG + SUPPRESSION_SLACK))
-        $display("lineb_fill_behind_close: hole %0d+%0d revealed at %0d, records %0d to %0d, suppression %0d%s",
-                 hole_first[h], hole_end[h] - hole_first[h], hole_beat[h], first_record, last_record,
-                 sup, closed ? ", behind a close" : "");
+      if (walked || sup > longint'(lag + SUPPRESSION_SLACK) || start != hole_beat[h] ||
+          last_direct != last_record)
+        $display("%s: hole %0d+%0d revealed at %0d, charged from %0d, records %0d to %0d, last not replayed %0d, suppression %0d%s",
+                 phase, hole_first[h], hole_end[h] - hole_first[h], hole_beat[h], start, first_record,
+                 last_record, last_direct, sup, walked ? ", behind a walk" : "");
     end
-    $display("lineb_fill_behind_close: %0d holes filled by line B, %0d behind a close of sym %0d, %0d walks ended, worst %0d cycles at seq %0d (%0d behind a close), lag %0d, limit %0d",
-             measured, behind, HOT_SYMBOL, hot_commit_cycles.size(), worst, worst_seq, worst_close,
-             CLOSE_LAG, CLOSE_LAG + SUPPRESSION_SLACK);
-    if (measured == 0) fail("no line A hole filled by line B");
-    else if (worst > longint'(CLOSE_LAG + SUPPRESSION_SLACK))
-      fail($sformatf("hedge suppression %0d cycles for the hole at seq %0d, limit lag %0d plus %0d",
-                     worst, worst_seq, CLOSE_LAG, SUPPRESSION_SLACK));
+    $display("%s: %0d holes filled by line B, %0d more applied only by replay, %0d behind a walk of sym %0d, %0d walks ended, worst %0d cycles at seq %0d (%0d behind a walk), lag %0d, limit %0d",
+             phase, measured, replayed, behind, HOT_SYMBOL, hot_commit_cycles.size(), worst, worst_seq,
+             worst_behind, lag, lag + SUPPRESSION_SLACK);
+    if (measured == 0) fail($sformatf("%s: no line A hole filled by line B", phase));
+    else if (worst > longint'(lag + SUPPRESSION_SLACK))
+      fail($sformatf("%s: hedge suppression %0d cycles for the hole at seq %0d, limit lag %0d plus %0d",
+                     phase, worst, worst_seq, lag, SUPPRESSION_SLACK));
+  endtask
+
+  task automatic test_lineb_fill_behind_close();
+    int unsigned behind;
+    close_rounds_run(CLOSE_LAG);
+    measure_close_holes("lineb_fill_behind_close", CLOSE_LAG, behind);
     if (behind == 0)
       fail($sformatf("no hole filled by line B was recorded across the end of a walk of sym %0d", HOT_SYMBOL));
   endtask
 
+  // A close that starts at the end of the frame before a hole can still run when a short-lagged
+  // line B copy of the hole arrives.
+  task automatic test_lineb_fill_close_short_lag();
+    int unsigned lags[3] = '{20, 60, 120};
+    int unsigned behind, total = 0;
+    foreach (lags[k]) begin
+      close_rounds_run(lags[k]);
+      measure_close_holes($sformatf("lineb_fill_close_short_lag lag %0d", lags[k]), lags[k], behind);
+      keep_phase_errors($sformatf("lag %0d", lags[k]));
+      total += behind;
+    end
+    if (total == 0)
+      fail($sformatf("no hole filled by line B was recorded across the end of a walk of sym %0d", HOT_SYMBOL));
+  endtask
+
   `SFH_TOP_TEST(lineb_fill_behind_close)
+  `SFH_TOP_TEST(lineb_fill_close_short_lag)
