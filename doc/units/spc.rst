@@ -322,7 +322,9 @@ Limitations
 
 A restore that moves the scan pointer back drops the entries in flight, so a walk reads up to four rows again and a closing walk needs a relink more. The walk rule for a new gap makes the symbol poisoned rather than speculative for the rest of its chain, which commits the same values later and sends ``COMMITTED`` records for those rows instead of ``SPECULATIVE`` ones.
 
-While a walk closes, a live message of its symbol and every item behind it wait until the flip, once per walk. A frame whose first message is of that symbol can then exceed the latency target, and the same holds for the missing range of a gap in B-wait. The other live items lose at most every other slot during the closing.
+While a walk closes, a live message of its symbol and every item behind it wait until the flip, once per walk. A frame whose first message is of that symbol can then exceed the latency target. The other live items lose at most every other slot during the closing.
+
+A ``FILL`` message of a lagging symbol waits in the same way until the walk flips or stops at the oldest gap, whether or not the walk is closing, and a walk that trails the live stream of its symbol is not bound by 2n + 40 cycles. A fill of a gap in B-wait that waits behind either hold is suppressed past the lag plus 32 cycles when the wait outlasts the lag. A close that starts at the end of the frame before the loss ends within 2n + 40 cycles of that frame's ``VERDICT`` record, while the line B copy of the loss arrives at least the lag after the end of that frame, so a close can only delay the fill when the lag is shorter than the close. Letting items of other symbols pass the held message would need a second input register with its own read-ahead of state bits and chain pointers, which is not designed.
 
 A walk that trails the live stream of its symbol replays that symbol's rows at the rate its live items leave free, and the replay rate measured from the first to the last ``REPLAY`` record includes this catch-up time.
 
