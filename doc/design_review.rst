@@ -142,7 +142,7 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - While a caught-up walk closes, the held message of its symbol blocks every item behind it until the walk has replayed the ended frame's rows of that symbol, which can take up to 2n + 40 cycles for a frame of n kept messages. A frame behind it can miss the 48-cycle latency, and a B-wait fill behind it can stretch suppression past the lag plus 32 cycles. A ``FILL`` message of a lagging symbol is held in the same way until the walk flips, whether or not the walk is closing, and a walk that trails its symbol has no such bound.
      - missed target
      - None in the RTL. A close that starts at the end of the frame before a loss ends within 2n + 40 cycles of that frame's ``VERDICT`` record, and the line B copy of the loss arrives at least the lag after the end of that frame. A fill can therefore wait behind a close only when the lag is shorter than the close, and behind a trailing walk at any lag. Letting items of other symbols pass the held message needs a second input register with its own read-ahead of state bits and chain pointers, which is not designed, so the case stays open.
-     - ``lineb_fill_behind_close`` (default top level, seed 46) lags line B by 390 cycles with 1% loss per line and, after each of four real gaps, loses two adjacent frames on line A every six frames. It measures every hole that line B alone fills, from the first beat of the line A frame that revealed it, or from the ``COMMIT`` record that closed a requested gap below it when that is later, to the last record among its messages that have no ``REPLAY`` record. The limit is the lag plus 32 cycles. The earlier measure ran to the last record of any kind from the reveal, and its seven holes over the limit (worst 891 cycles) were all revealed while a requested gap below them was still open, which keeps the gate shut (interface specification, section Pending decisions). Five of them had all their records before that gap closed. The other two (891 and 789 cycles) were filled just as it closed, and their records were ``REPLAY`` records of the scan and the walks after it, but for one ``PROVISIONAL`` record of the second. The state of a replayed symbol holds its hedges until its walk or the scan ends. The test now passes: 29 holes are measured, 4 more are applied only by replay and not measured, the worst is 419 cycles against 422, and the one hole recorded across the end of a walk of the busy symbol took 373 cycles. ``lineb_fill_close_short_lag`` (seed 48) runs the same stimulus at lags of 20, 60 and 120 cycles and passes. Its worst holes take 49, 89 and 149 cycles against 52, 92 and 152, and so do the worst of the two, two and one holes recorded across the end of a walk of the busy symbol. Whether a fill waited behind a closing hold is not visible at the ports, and no run delayed a fill past the limit, so the case found by reasoning has no failing test.
+     - ``lineb_fill_behind_close`` (default top level, seed 46) lags line B by 390 cycles with 1% loss per line and, after each of four real gaps, loses two adjacent frames on line A every six frames. It measures every hole that line B alone fills, from the first beat of the line A frame that revealed it, or from the ``COMMIT`` record that closed a requested gap below it when that is later, to the last record among its messages that have no ``REPLAY`` record. The limit is the lag plus 32 cycles. The earlier measure ran to the last record of any kind from the reveal, and its seven holes over the limit (worst 891 cycles) were all revealed while a requested gap below them was still open, which keeps the gate shut (interface specification, section Pending decisions). Five of them had all their records before that gap closed. The other two (891 and 789 cycles) were filled just as it closed, and their records were ``REPLAY`` records of the scan and the walks after it, but for one ``PROVISIONAL`` record of the second. The state of a replayed symbol holds its hedges until its walk or the scan ends. The test now passes: 29 holes are measured, 4 more are applied only by replay and not measured, the worst is 419 cycles against 422, and the one hole recorded across the end of a walk of the busy symbol took 373 cycles. Run outside the suite at seeds 1 to 3, it also finds 419 cycles as the worst, with 418 cycles for a hole recorded across the end of a walk at seed 3, and at seed 1 it fails because no hole is recorded across the end of a walk. ``lineb_fill_close_short_lag`` (seed 48) runs the same stimulus at lags of 20, 60 and 120 cycles and passes. Its worst holes take 49, 89 and 149 cycles against 52, 92 and 152, and so do the worst of the two, two and one holes recorded across the end of a walk of the busy symbol. Whether a fill waited behind a closing hold is not visible at the ports, and no run delayed a fill past the limit, so the case found by reasoning has no failing test.
    * - DR-27
      - The walk-finish bound allows 40 cycles after a stall of the record stream, which no test checks, because ``busy_symbol_walk`` never stalls ``m_rec_tready``.
      - unverified bound
