@@ -9,7 +9,11 @@ MUTANTS_CI_BENCHES := fv spc
 MUTANTS_CI_JOBS ?= 2
 MUTANTS_CI_BUILD_JOBS ?= 2
 
-.PHONY: mutants mutants-baseline mutants-ci
+.PHONY: mutants mutants-baseline mutants-ci mutants-proofs
+
+# properties that back a waiver, each proved in both builds of the speculation controller
+MUTANTS_PROOF_READ := read_slang -I rtl/include rtl/spc/sfh_spc_decide.v dv/mutants/hold_class.sv \
+  --top sfh_spc_decide
 
 mutants:
 	@mkdir -p build/mutants
@@ -19,7 +23,17 @@ mutants-baseline:
 	@mkdir -p build/mutants
 	@dv/mutants/run.sh baseline
 
-mutants-ci:
+# a proof that finds no assertion to import is no proof
+mutants-proofs:
+	@mkdir -p build/mutants_proofs
+	@for defines in "" "-D SFH_NO_SPEC"; do \
+	  log=build/mutants_proofs/hold_class$${defines:+_no_spec}.log; \
+	  if yosys -p "$(MUTANTS_PROOF_READ) $$defines; script dv/mutants/hold_class.ys" >$$log 2>&1 && \
+	    grep -q 'Import proof for assert' $$log && grep -q 'SUCCESS' $$log; then \
+	    echo "PASS hold_class $${defines:-default}"; \
+	  else echo "FAIL hold_class $${defines:-default}, see $$log"; exit 1; fi; done
+
+mutants-ci: mutants-proofs
 	@mkdir -p build/mutants_ci
 	@MUTANT_BUILD=$(CURDIR)/build/mutants_ci MUTANT_BUILD_JOBS=$(MUTANTS_CI_BUILD_JOBS) \
 	  dv/mutants/run.sh -c -j $(MUTANTS_CI_JOBS) -b "$(MUTANTS_CI_BENCHES)" all

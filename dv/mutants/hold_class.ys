@@ -1,0 +1,4 @@
+prep -top sfh_spc_decide
+flatten
+chformal -lower
+sat -prove-asserts -verify
