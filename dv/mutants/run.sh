@@ -59,16 +59,17 @@ build_bench() {
   # every bench keeps one object per generated file, so that ccache rebuilds only the few files
   # a one-line fault changes rather than a concatenated part of the model
   local separate="--output-groups 0"
-  # MUTANT_TOP_OPT sets the C++ optimisation of the top-level testbench, the ordinary one if empty
-  local top_opt=""
+  # MUTANT_TOP_OPT sets the C++ optimisation of the top-level testbench, the ordinary one if empty.
+  # It replaces TB_OPT_VFLAGS, because Verilator takes the last of two OPT_FAST settings.
+  local top_opt=()
   if [ -n "$TOP_OPT" ]; then
-    top_opt=" -MAKEFLAGS OPT_FAST=$TOP_OPT -MAKEFLAGS OPT_SLOW=$TOP_OPT -MAKEFLAGS OPT_GLOBAL=$TOP_OPT"
+    top_opt=("TB_OPT_VFLAGS=-MAKEFLAGS OPT_FAST=$TOP_OPT -MAKEFLAGS OPT_SLOW=$TOP_OPT -MAKEFLAGS OPT_GLOBAL=$TOP_OPT")
   fi
   # every row builds in its own copy, so paths below the copy are hashed as relative paths
   export CCACHE_BASEDIR=$tree CCACHE_NOHASHDIR=true
   case $bench in
-    top) timeout "$BUILD_LIMIT" make "${flags[@]}" TB_BUILD_JOBS="$BUILD_JOBS" VERILATOR="verilator $separate$top_opt" \
-      tb-build >"$log" 2>&1 ;;
+    top) timeout "$BUILD_LIMIT" make "${flags[@]}" TB_BUILD_JOBS="$BUILD_JOBS" VERILATOR="verilator $separate" \
+      "${top_opt[@]}" tb-build >"$log" 2>&1 ;;
     fv) timeout "$BUILD_LIMIT" make "${flags[@]}" unit-fv UNIT_FV_RUNS= UNIT_FV_VFLAGS="$separate" >"$log" 2>&1 ;;
     spc) timeout "$BUILD_LIMIT" make "${flags[@]}" unit-spc UNIT_SPC_RUNS= UNIT_SPC_VFLAGS="$separate" >"$log" 2>&1 ;;
     *) echo "unknown bench $bench" >"$log"; return 1 ;;
