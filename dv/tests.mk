@@ -103,8 +103,12 @@ TOP_TESTS_REVIEW := \
   bwait_hold_latency:61 \
   locator_full_load:62
 
+# tests written for planted faults that outlived the suite
+TOP_TESTS_MUTANTS := \
+  hedge_waits_verdict:70
+
 TOP_TESTS_default := $(TOP_TESTS) $(TOP_TESTS_RECOVERY) $(TOP_TESTS_LOAD) $(TOP_TESTS_OPERATION) \
-  $(TOP_TESTS_SPC) $(TOP_TESTS_REVIEW)
+  $(TOP_TESTS_SPC) $(TOP_TESTS_REVIEW) $(TOP_TESTS_MUTANTS)
 
 # without speculation: every test that needs no SPECULATIVE, REPLAY or SYM_COMMIT record, same seeds
 TOP_TESTS_no_spec := \
