@@ -21,8 +21,10 @@
 
   always @(posedge clk)
     if (prov_log_on && monitors_on && m_rec_tvalid && m_rec_tready) begin
-      int unsigned symbol = m_rec_tdata[SFH_REC_SYM_LSB+:SFH_SYM_W];
-      longint unsigned value = m_rec_tdata[SFH_REC_FV_LSB+:SFH_FV_W];
+      int unsigned symbol;
+      longint unsigned value;
+      symbol = m_rec_tdata[SFH_REC_SYM_LSB+:SFH_SYM_W];
+      value  = m_rec_tdata[SFH_REC_FV_LSB+:SFH_FV_W];
       case (m_rec_tdata[SFH_REC_KIND_LSB+:SFH_RK_W])
         SFH_RK_MSG_PROVISIONAL: begin
           prov_record_t p;
