@@ -2,7 +2,7 @@
 Planted RTL faults
 ==================
 
-The mutant table ``dv/mutants/mutants.tsv`` holds one-line faults in the RTL of the seven units, 30 as drawn and 24 since m03, m04, m05, m12, m21 and m26 left it under the table rules below. These are deliberate test bugs. Each one is applied only to a copy of the tree under ``build/mutants/<id>/``, the testbench of its named test is built from that copy, and the test is run with its seed. A fault is caught when the test fails. The product RTL never carries a mutant or a switch for one.
+The mutant table ``dv/mutants/mutants.tsv`` holds one-line faults in the RTL of the seven units. Three draws gave 36 rows (30, 4 and 2), and 30 remain since m03, m04, m05, m12, m21 and m26 left the table under the rules below. These are deliberate test bugs. Each one is applied only to a copy of the tree under ``build/mutants/<id>/``, the testbench of its named test is built from that copy, and the test is run with its seed. A fault is caught when the test fails. The product RTL never carries a mutant or a switch for one.
 
 Table
 =====
@@ -89,7 +89,7 @@ Running
 
 The fault is applied to the row's own line when that line still reads as the ``old`` text. Otherwise it is applied to the copy of the ``old`` text within 40 lines of the recorded line (``MUTANT_MOVE_WINDOW``), and the row is not run when no copy or more than one copy lies there. A common statement such as ``issue = 1'b1;`` appears in many branches, and a copy farther away can sit in another branch, which would test a different fault. The result line of a moved row gives the old and the new line number, and the row then gets its new line number in the table. Its ``old`` and ``new`` text stay as drawn. A row whose file no longer holds the ``old`` text at all is reported as ``LINE-GONE`` and fails the run until it leaves the table.
 
-The benches are compiled with the optimisation and the sizes of the ordinary builds, so ``unit-spc`` has 256 symbols and ``unit-fv`` and the top-level testbench the full 4,096 (see the test plan, section Unit benches). Every build of the runner passes ``--output-groups 0`` to Verilator (through ``UNIT_FV_VFLAGS``, ``UNIT_SPC_VFLAGS`` and ``VERILATOR`` for ``tb-build``), so every generated C++ file is compiled on its own. In a unit bench a one-line fault changes few of them, and ``ccache`` takes the others from the unmutated build. The default grouping of the top-level testbench puts the model in three files of which a fault changes at least one, and each of them compiles for more than 30 minutes on the shared machine. ``MUTANT_TOP_OPT`` sets another C++ optimisation for the top-level testbench (for example ``-O0``, which compiles the 100 MB of generated C++ faster and simulates more slowly), and the unmutated build of the same run uses the same one. Every row builds in its own copy, so the runner sets ``CCACHE_BASEDIR`` to the copy and ``CCACHE_NOHASHDIR``, which lets the copies share cache entries.
+The benches are compiled with the optimisation and the sizes of the ordinary builds, so ``unit-spc`` has 256 symbols and ``unit-fv`` and the top-level testbench the full 4,096 (see the test plan, section Unit benches). Every build of the runner passes ``--output-groups 0`` to Verilator (through ``UNIT_FV_VFLAGS``, ``UNIT_SPC_VFLAGS`` and ``VERILATOR`` for ``tb-build``), so every generated C++ file is compiled on its own. In a unit bench a one-line fault changes few of them, and ``ccache`` takes the others from the unmutated build. The default grouping of the top-level testbench puts the model in three files of which a fault changes at least one, and each of them compiles for more than 30 minutes on the shared machine. ``MUTANT_TOP_OPT`` sets another C++ optimisation for the top-level testbench (for example ``-O0``, which compiles the 100 MB of generated C++ faster and simulates more slowly) by replacing ``TB_OPT_VFLAGS``, and the unmutated build of the same run uses the same one. Without it the testbench is compiled as in ``make test-top`` (``-O1`` for the evaluation code, ``-O0`` for construction). Every row builds in its own copy, so the runner sets ``CCACHE_BASEDIR`` to the copy and ``CCACHE_NOHASHDIR``, which lets the copies share cache entries.
 
 A survivor whose note reads ``equivalent: MODULE`` is compared with ``eqy`` against the unmutated tree, with ``MODULE`` as the top of both sides, the file lists of its unit and of ``rtl/common``, and the ``sat`` strategy of ``eqy`` at depth 3 on every partition. The row counts as equivalent only when ``eqy`` passes, and otherwise it stays a survivor.
 
@@ -117,6 +117,8 @@ Make targets
 
 ``make mutants-ci`` runs every row whose test is on a unit bench (``fv/`` or ``spc/``). It builds the unmutated ``unit-fv`` and ``unit-spc`` benches and one bench per row, two rows at a time with two compile jobs each (``MUTANTS_CI_JOBS``, ``MUTANTS_CI_BUILD_JOBS``), under ``build/mutants_ci``. It fails when a row does not run, when a row survives that is neither waived nor listed in ``dv/mutants/known_survivors.txt``, and when a listed row is killed. A killed row that survives after a change of the RTL or of its test therefore fails the target, and a listed row that a new test kills must leave the list, so that it stays killed from then on.
 
+``make mutants-proofs`` runs the properties that back a waiver, and ``mutants-ci`` runs it first. ``dv/mutants/hold_class.sv`` is bound into ``sfh_spc_decide`` and states that a record is of kind ``PROVISIONAL`` exactly when its hedge class is ``HEDGE_HOLD``. ``dv/mutants/hold_class.ys`` proves it with the SAT solver of Yosys, in the default build and with ``SFH_NO_SPEC``. The target fails when the proof fails or when the log shows no imported assertion.
+
 ``dv/mutants/known_survivors.txt`` holds the open survivors, one a line, with the row name and a one-line reason. A row stays on it until a test kills the row or ``eqy`` proves it equivalent. The bench of a survivor is kept under ``build/mutants_ci/<id>/tree/build`` so that other tests can be tried on it.
 
 Build and run times
@@ -138,18 +140,24 @@ The times below were measured on the shared 8-core build machine with a load ave
      - 2,596 s
    * - ``make mutants-ci``, second run, unmutated objects in the cache
      - 390 s, of which 4 minutes for the unmutated benches and their runs
+   * - ``make mutants-ci`` on commit e86f704 with ``mutants-proofs``, objects in the cache, beside three top-level builds
+     - 430 s
+   * - Top-level mutant (m01), every object in the cache
+     - 622 s in Verilator, 42 s to compile
+   * - Unmutated top-level testbench after a change of the testbench, two compile jobs, load average 30 to 40
+     - 3,852 s, of which 872 s in Verilator
 
 The rows whose test is on the top-level testbench stay out of ``make test``. Each of them needs a build of the top-level testbench and a run of up to 900 s. ``make mutants`` runs the rows of the units in ``MUTANTS_UNITS``, the top-level rows included, and fails like ``mutants-ci``.
 
 Results
 =======
 
-The results below were obtained on the RTL of commit 7c9efc4, the last change of ``rtl/`` before this table was brought up to date. The only change of the RTL since then is the ``SFH_BENCH_SYMBOLS`` define of ``sfh_params.vh``, which leaves the full sizes as the default.
+The results below were obtained on the RTL of commit e86f704, the last change of ``rtl/`` when they were taken. Results on earlier RTL are given where a row was not run on this one.
 
 Unit-bench rows
 ---------------
 
-Every row ran through ``make mutants-ci``, and m09 ran again through ``dv/mutants/run.sh m09`` after its test was changed. The unmutated benches passed ``fv/random:101`` (20,000 items, 19,178 records), ``spc/gap_in_order:2`` (840 records, 8 walks), ``spc/random_a:101`` (9,699 records, 119 walks) and ``spc/walk_live:4`` (4,144 records, 6 walks).
+Every row ran through ``make mutants-ci`` (263 s, with the unmutated objects in the cache). The unmutated benches passed ``fv/random:101`` (20,000 items, 19,178 records), ``spc/random_a:101`` (9,699 records, 119 walks) and ``spc/walk_live:4`` (4,144 records, 6 walks). The runner found the lines of m13 and m25 moved (327 to 338 and 104 to 122), and the table now gives the new lines.
 
 .. list-table::
    :header-rows: 1
@@ -162,7 +170,7 @@ Every row ran through ``make mutants-ci``, and m09 ran again through ``dv/mutant
    * - m09
      - ``random_a:101``
      - KILLED
-     - ``gap_in_order:2`` passed with the fault on the drawn statement, with the same 840 records and 8 walks as the unmutated bench. Run on the kept bench, 12 of the other 15 passing ``unit-spc`` runs failed it (``cut_through``, ``lost_gap`` and ``session_change`` passed), so the row now names ``random_a:101``, which fails it at cycle 7,667 with a ``COMMITTED`` value off for symbol 1 at sequence number 1,381.
+     - Cycle 7,667, a ``COMMITTED`` value off for symbol 1 at sequence number 1,381. ``gap_in_order:2``, the row's first test, passed with the fault on an earlier RTL.
    * - m10
      - ``random_a:101``
      - KILLED
@@ -174,11 +182,11 @@ Every row ran through ``make mutants-ci``, and m09 ran again through ``dv/mutant
    * - m13
      - ``random_a:101``
      - SURVIVED
-     - Open, listed in ``dv/mutants/known_survivors.txt``. The run has the same 9,699 records and 119 walks as the unmutated bench. ``clast_seq_q`` of a walk context is read only while its ``cbuilt_q`` bit is set (``rp_last_seq`` for the ``SYM_COMMIT`` of a built walk, and the low bound of running walks), and the write that sets ``cbuilt_q`` also loads ``clast_seq_q``, so the reset value is never read. ``eqy`` matches ``clast_seq_q`` in both trees and cannot prove the changed reset value unobservable.
+     - Open, listed in ``dv/mutants/known_survivors.txt`` (see `Open survivors`_). The run has the same 9,699 records and 119 walks as the unmutated bench.
    * - m25
      - ``random_a:101``
      - KILLED
-     - Cycle 8,211, a ``COMMITTED`` value off for symbol 3 at sequence number 1,640. At 4,096 symbols the same seed drew all 4,096 and the row survived with every final value right. With 256 symbols the unmutated run has 119 walks instead of 61, and the fault, which ends a walk at its first row while any gap is open, leaves a wrong value.
+     - A checker assertion at cycle 17,000 (``sfh_spc_chk``, the oldest gap against the gaps in turn). The fault ends a walk at its first row while any gap is open.
    * - m27
      - ``fv/random:101``
      - KILLED
@@ -191,129 +199,195 @@ Every row ran through ``make mutants-ci``, and m09 ran again through ``dv/mutant
 Top-level rows
 --------------
 
-The top-level rows were started on this RTL through ``dv/mutants/run.sh -j 2`` with ``MUTANT_TOP_OPT=-O0``, ``MUTANT_TOP_LIMIT=2400`` and ``MUTANT_BUILD_JOBS=3``, in the order m01, m14, m20, m17, m16, m18, m19, m02, m15, m29 and m30, the rows of units that no other change touched at the time. The unmutated testbench was built the same way (1,376 s, of which 525 s in Verilator) and passed ``agent_random:25``, ``bad_fcs_cut:17`` and ``corruption_campaign:40``. About 50 of the 127 generated files of a mutant came from the cache, because a fault shifts the generated code of every file after its module, so a mutant build took about 38 minutes. The other rows and the other unmutated runs did not finish in the time of this run. m03, m04 and m05 left the table because ``sfh_arb.v`` no longer holds their lines (the statements moved to ``sfh_arb_seq.v`` and ``sfh_arb_keep.v``, two of them rewritten as ``assign``), and m21 because ``split_parent = g[1:0];`` now reads ``split_parent = g[SFH_GAP_ID_W-1:0];``.
+Only m01 ran to a result on this RTL, through ``dv/mutants/run.sh -j 1`` with ``MUTANT_TOP_LIMIT=2400`` and the ordinary optimisation of the testbench (the ``MUTANT_TOP_OPT=-O0`` of this and the earlier runs was overridden, see `Running`_). Its build took 622 s in Verilator and 42 s to compile, every object coming from the cache. The builds of m14, m31 and the unmutated testbench with the new test were then started together, at a load average between 30 and 40 from other builds. A top-level testbench whose objects are not in the cache took 3,852 s to build (872 s in Verilator), and the runs of m14 and m31 were stopped before their builds ended, so neither has a result. The other rows were not run on this RTL.
 
-The test of m01 was changed from ``random_a:12`` to ``corruption_campaign:40``, because ``random_a`` offers no frame that misses the group filter and ``corruption_campaign`` draws corruption kind 8 (a destination port that misses the filter) and compares the line counters, ``GROUP_MISS`` among them, with the corruptions injected. The column for commit f3e2b4f gives the earlier result of each row, with the earlier test for m01.
+The unmutated testbench of this RTL passed the tests of every top-level row with the runner's plusargs: ``smoke:11`` (34 s), ``random_a:12`` (84 s), ``gap_fill:14`` (81 s), ``bad_fcs_cut:17`` (54 s), ``dr02_reverse_fill:19`` (61 s), ``fill_commit_latency:22`` (84 s), ``reset_mid:24`` (89 s), ``agent_random:25`` (143 s), ``late_fill:26`` (87 s), ``session_reset_in_gap:35`` (65 s), ``corruption_campaign:40`` (204 s), ``split_gap_lower_silent:44`` (159 s) and ``apb_in_reset:46`` (98 s).
 
 .. list-table::
    :header-rows: 1
-   :widths: 7 7 20 12 12 42
+   :widths: 7 7 22 11 11 11 31
 
    * - Row
      - Unit
      - Test
-     - Commit f3e2b4f
-     - This RTL
+     - f3e2b4f
+     - 7c9efc4
+     - e86f704
      - Detail
    * - m01
      - ing
      - ``corruption_campaign:40``
      - SURVIVED
      - KILLED
-     - ``corruption_campaign:40`` fails with a good ``VERDICT`` at 1,050+8 that matches no good frame offered (1,872 errors). The unmutated testbench passed the test in 1,262 s (a run of the unmutated binary by hand, with the runner's plusargs).
+     - KILLED
+     - ``corruption_campaign:40`` fails with a good ``VERDICT`` at 1,050+8 that matches no good frame offered (1,872 errors).
    * - m02
      - ing
      - ``smoke:11``
      - SURVIVED
-     - NOT-RUN
-     - Not run on this RTL.
+     - not run
+     - not run
+     - Not run on this RTL. ``eqy`` proved it equivalent on commit 7c9efc4 (see below).
    * - m06
      - arb
      - ``dr02_reverse_fill:19``
      - SURVIVED
-     - NOT-RUN
+     - not run
+     - not run
      - Not run on this RTL.
    * - m07
      - arb
      - ``gap_fill:14``
      - KILLED
-     - NOT-RUN
+     - not run
+     - not run
      - Not run on this RTL.
    * - m08
      - arb
      - ``bad_fcs_cut:17``
      - SURVIVED
-     - NOT-RUN
+     - not run
+     - not run
      - Not run on this RTL.
    * - m14
      - out
-     - ``bad_fcs_cut:17``
+     - ``hedge_waits_verdict:70``
      - SURVIVED
      - SURVIVED
-     - Open. ``bad_fcs_cut:17`` passes with the fault, as on commit f3e2b4f. The unmutated testbench passed it too.
+     - not run
+     - The earlier columns are for ``bad_fcs_cut:17``. Not run with ``hedge_waits_verdict:70`` (see below). Waived (see `Waivers`_).
    * - m15
      - out
      - ``fill_commit_latency:22``
      - KILLED
-     - NOT-RUN
+     - not run
+     - not run
      - Not run on this RTL.
    * - m16
      - ing
      - ``smoke:11``
      - KILLED
-     - NOT-RUN
+     - not run
+     - not run
      - Not run on this RTL.
    * - m17
      - ing
      - ``random_a:12``
      - SURVIVED
-     - NOT-RUN
+     - not run
+     - not run
      - Not run on this RTL.
    * - m18
      - ing
      - ``smoke:11``
      - KILLED
-     - NOT-RUN
+     - not run
+     - not run
      - Not run on this RTL.
    * - m19
      - ing
      - ``random_a:12``
      - KILLED
-     - NOT-RUN
+     - not run
+     - not run
      - Not run on this RTL.
    * - m20
      - ing
      - ``reset_mid:24``
      - SURVIVED
-     - NOT-RUN
+     - not run
+     - not run
      - Not run on this RTL.
    * - m22
      - arb
      - ``late_fill:26``
      - SURVIVED
-     - NOT-RUN
+     - not run
+     - not run
      - Not run on this RTL.
    * - m23
      - arb
      - ``agent_random:25``
      - KILLED
-     - NOT-RUN
+     - not run
+     - not run
      - Not run on this RTL.
    * - m24
      - arb
      - ``gap_fill:14``
      - KILLED
-     - NOT-RUN
+     - not run
+     - not run
      - Not run on this RTL.
    * - m29
      - out
      - ``smoke:11``
      - KILLED
-     - NOT-RUN
+     - not run
+     - not run
      - Not run on this RTL.
    * - m30
      - out
      - ``smoke:11``
      - KILLED
-     - NOT-RUN
+     - not run
+     - not run
+     - Not run on this RTL.
+   * - m31
+     - ing
+     - ``agent_random:25``
+     - not run
+     - not run
+     - not run
+     - Not run on this RTL.
+   * - m32
+     - ing
+     - ``random_a:12``
+     - not run
+     - not run
+     - not run
+     - Not run on this RTL.
+   * - m33
+     - arb
+     - ``split_gap_lower_silent:44``
+     - not run
+     - not run
+     - not run
+     - Not run on this RTL.
+   * - m34
+     - spc
+     - ``session_reset_in_gap:35``
+     - not run
+     - not run
+     - not run
+     - Not run on this RTL.
+   * - m35
+     - out
+     - ``apb_in_reset:46``
+     - not run
+     - not run
+     - not run
+     - Not run on this RTL.
+   * - m36
+     - out
+     - ``corruption_campaign:40``
+     - not run
+     - not run
+     - not run
      - Not run on this RTL.
 
-m02 survived on commit f3e2b4f, and ``eqy`` now proves it equivalent in ``sfh_ing_walk`` (210 partitions, the ``sat`` strategy at depth 3), so its note reads ``equivalent: sfh_ing_walk``. The runner repeats the proof when the row survives its test. The other earlier survivors (m06, m08, m14, m17, m20 and m22) have no new test and no proof. The equivalence reasoning of m06, m17 and m20 given with commit f3e2b4f still holds for their lines, but ``eqy`` cannot prove a changed reset value unobservable, and m17 changes the output of ``sfh_ing_store`` past the frame's last byte, so none of the three is equivalent at its module's ports.
+m02 survived on commit f3e2b4f, and ``eqy`` proves it equivalent in ``sfh_ing_walk`` (210 partitions, the ``sat`` strategy at depth 3). Its note reads ``equivalent: sfh_ing_walk``, so the runner repeats the proof when the row survives its test.
+
+The test of m01 was changed from ``random_a:12`` to ``corruption_campaign:40`` on an earlier RTL, because ``random_a`` offers no frame that misses the group filter and ``corruption_campaign`` draws corruption kind 8 (a destination port that misses the filter) and compares the line counters, ``GROUP_MISS`` among them, with the corruptions injected. m03, m04 and m05 left the table because ``sfh_arb.v`` no longer holds their lines (the statements moved to ``sfh_arb_seq.v`` and ``sfh_arb_keep.v``, two of them rewritten as ``assign``), and m21 because ``split_parent = g[1:0];`` now reads ``split_parent = g[SFH_GAP_ID_W-1:0];``.
+
+The test of m14 is now ``hedge_waits_verdict:70``. It sends long cut-through frames on line A with a zero band, so that nearly every message would hedge, and a bad FCS on every 15th frame from frame 12. For every ``VERDICT`` record it takes the ``PROVISIONAL`` records of its frame that changed their symbol's value, and fails when a hedge of that symbol and value leaves no earlier than ``OUT_SKEW`` (24 cycles) before the record and more than 24 cycles before the ``VERDICT`` record, whether the frame is good or bad. It also fails when fewer than 20 frames had a record more than 48 cycles ahead of their ``VERDICT``, fewer than 10 good frames hedged, or fewer than 4 bad frames sent records. Its first version failed on the unmutated testbench with no good frame hedged, because its record monitor declared the symbol and value with initial values inside an ``always`` block, where they are static and were taken only once. In a trace of that run, the hedges after each of the first ``VERDICT`` records leave 3 to 30 cycles after it. The corrected version was not run, because its build had not ended, so the test is listed in ``dv/tests/known_failures.txt`` until it has passed. The fault of m14 cannot fail it, because the fault cannot change any hold decision (see `Waivers`_).
 
 Open survivors
 --------------
 
-The unit-bench row m13 is the only open survivor listed in ``dv/mutants/known_survivors.txt``. It needs a sequential proof that the reset value of ``clast_seq_q`` is never read, with the invariant that a set ``cbuilt_q`` bit implies a loaded ``clast_seq_q``, at the level of ``sfh_spc`` where ``rp_last_seq`` is used only with ``rp_built``. The top-level survivors of commit f3e2b4f need these tests, unless a run on this RTL kills them:
+m13 is the only open survivor listed in ``dv/mutants/known_survivors.txt``. ``clast_seq_q`` of a walk context is read only while its ``cbuilt_q`` bit is set (``rp_last_seq`` for the ``SYM_COMMIT`` of a built walk, the row to resume from after a rewind, and the low bound of running walks), and the write that sets ``cbuilt_q`` also loads ``clast_seq_q``. The reset value is therefore never read, and no test can kill the row. ``eqy`` matches ``clast_seq_q`` in both trees and fails on the register's reset value. An ``eqy`` setup that leaves ``clast_seq_q`` and ``cbuilt_q`` unmatched was not run. Its ``sby`` strategy proves a partition by plain induction, and a state with ``cbuilt_q`` set and two different ``clast_seq_q`` values can stay unread for any number of cycles, so it cannot succeed. The proof needs the invariant that a set ``cbuilt_q`` bit implies equal ``clast_seq_q`` values as a helper assertion in a miter, which neither ``eqy`` nor ``mcy`` takes.
+
+The top-level survivors of earlier RTL (m06, m08, m17, m20 and m22) were not run on this RTL and have no new test or proof. They need these, unless a run on this RTL kills them:
 
 .. list-table::
    :header-rows: 1
@@ -323,17 +397,15 @@ The unit-bench row m13 is the only open survivor listed in ``dv/mutants/known_su
      - Test needed
    * - m08
      - A checker assertion in the arbiter that a ``GAP_SET`` never reports an entry in the held state.
-   * - m14
-     - Line A only with exact hedges and bad cut-through frames whose messages would move a fair value past its band, so that a hedge fired before the bad ``VERDICT`` fails the run.
    * - m22
      - A run against ``late_fill:26``, which compares the lost interval that the ``GAP_SET`` count sets.
    * - m06, m17, m20
-     - A proof at the level of the unit, or a waiver.
+     - A proof at the level of the unit, or a test. m06 and m20 change a reset value, and m17 changes the output of ``sfh_ing_store`` past the frame's last byte, so none of the three is equivalent at its module's ports.
 
 Waivers
 =======
 
-At most two survivors may be waived, each with its reason in the ``note`` column. One row is waived.
+At most two survivors may be waived, each with its reason in the ``note`` column. Two rows are waived.
 
 .. list-table::
    :header-rows: 1
@@ -341,5 +413,7 @@ At most two survivors may be waived, each with its reason in the ``note`` column
 
    * - Row
      - Reason
+   * - m14
+     - The fault turns the hold bit of the gate from ``HEDGE_HOLD`` or ``PROVISIONAL`` into ``HEDGE_HOLD`` and ``PROVISIONAL``. The two give the same bit whenever the two terms agree. ``sfh_spc_decide`` assigns the kind ``PROVISIONAL`` and the class ``HEDGE_HOLD`` in the same branch and nowhere else, and ``make mutants-proofs`` proves with the SAT solver of Yosys that its outputs ``i_kind`` and ``i_hedge`` always agree on them, in both builds. The two fields then travel together through the issue register of ``sfh_spc`` (``fvi_kind``, ``fvi_hedge``, loaded on the same ``fire``), the stage registers of ``sfh_fv`` (``kind_q``, ``hedge_q``, shifted in the same loop) and the input register of ``sfh_out`` (``rec_kind_s1``, ``rec_hedge_s1``), and the gate only enqueues a record while ``rec_valid_s1`` is set. ``eqy`` cannot show this, because it cuts the design at the matched registers ``rec_kind_s1`` and ``rec_hedge_s1``, where the two fields are free.
    * - m28
      - Only bit 0 of the final sum of ``sfh_fv_prefix_add`` changes, and its one user, ``sfh_fv_loop``, keeps the sum from bit ``SFH_ALPHA_FRAC`` (24) up. ``eqy`` with the ``sat`` strategy on ``sfh_fv_loop`` proved 7,439 of its 7,440 partitions and failed only the partition of ``total``, the adder's sum, because it matches that net in both trees and bit 0 differs there. The row is therefore waived on this reasoning rather than proved.
