@@ -199,9 +199,9 @@ Every row ran through ``make mutants-ci`` (263 s, with the unmutated objects in 
 Top-level rows
 --------------
 
-Only m01 ran to a result on this RTL, through ``dv/mutants/run.sh -j 1`` with ``MUTANT_TOP_LIMIT=2400`` and the ordinary optimisation of the testbench (the ``MUTANT_TOP_OPT=-O0`` of this and the earlier runs was overridden, see `Running`_). Its build took 622 s in Verilator and 42 s to compile, every object coming from the cache. The builds of m14, m31 and the unmutated testbench with the new test were then started together, at a load average between 30 and 40 from other builds. A top-level testbench whose objects are not in the cache took 3,852 s to build (872 s in Verilator), and the runs of m14 and m31 were stopped before their builds ended, so neither has a result. The other rows were not run on this RTL.
+Only m01 and m14 ran to a result on this RTL, through ``dv/mutants/run.sh -j 1`` with ``MUTANT_TOP_LIMIT=2400`` and the ordinary optimisation of the testbench (the ``MUTANT_TOP_OPT=-O0`` of this and the earlier runs was overridden, see `Running`_). The build of m01 took 622 s in Verilator and 42 s to compile, every object coming from the cache. A top-level testbench whose objects are not in the cache took 3,852 s to build (872 s in Verilator, two compile jobs, at a load average between 30 and 40 from other builds). The run of m31 was stopped before its build ended, and the other rows were not run on this RTL.
 
-The unmutated testbench of this RTL passed the tests of every top-level row with the runner's plusargs: ``smoke:11`` (34 s), ``random_a:12`` (84 s), ``gap_fill:14`` (81 s), ``bad_fcs_cut:17`` (54 s), ``dr02_reverse_fill:19`` (61 s), ``fill_commit_latency:22`` (84 s), ``reset_mid:24`` (89 s), ``agent_random:25`` (143 s), ``late_fill:26`` (87 s), ``session_reset_in_gap:35`` (65 s), ``corruption_campaign:40`` (204 s), ``split_gap_lower_silent:44`` (159 s) and ``apb_in_reset:46`` (98 s).
+The unmutated testbench of this RTL passed the tests of every top-level row with the runner's plusargs: ``smoke:11`` (34 s), ``random_a:12`` (84 s), ``gap_fill:14`` (81 s), ``bad_fcs_cut:17`` (54 s), ``dr02_reverse_fill:19`` (61 s), ``fill_commit_latency:22`` (84 s), ``reset_mid:24`` (89 s), ``agent_random:25`` (143 s), ``late_fill:26`` (87 s), ``session_reset_in_gap:35`` (65 s), ``corruption_campaign:40`` (204 s), ``split_gap_lower_silent:44`` (159 s) and ``apb_in_reset:46`` (98 s), and ``hedge_waits_verdict:70`` (28 s).
 
 .. list-table::
    :header-rows: 1
@@ -220,14 +220,14 @@ The unmutated testbench of this RTL passed the tests of every top-level row with
      - SURVIVED
      - KILLED
      - KILLED
-     - ``corruption_campaign:40`` fails with a good ``VERDICT`` at 1,050+8 that matches no good frame offered (1,872 errors).
+     - ``corruption_campaign:40`` fails with a good ``VERDICT`` at 1,050+8 that matches no good frame offered (1,872 errors). On commit f3e2b4f the row named ``random_a:12``.
    * - m02
      - ing
      - ``smoke:11``
      - SURVIVED
      - not run
      - not run
-     - Not run on this RTL. ``eqy`` proved it equivalent on commit 7c9efc4 (see below).
+     - ``eqy`` proved it equivalent on commit 7c9efc4 (see below). Not run on this RTL.
    * - m06
      - arb
      - ``dr02_reverse_fill:19``
@@ -254,8 +254,8 @@ The unmutated testbench of this RTL passed the tests of every top-level row with
      - ``hedge_waits_verdict:70``
      - SURVIVED
      - SURVIVED
-     - not run
-     - The earlier columns are for ``bad_fcs_cut:17``. Not run with ``hedge_waits_verdict:70`` (see below). Waived (see `Waivers`_).
+     - SURVIVED
+     - Waived (see `Waivers`_). The earlier columns are for ``bad_fcs_cut:17``.
    * - m15
      - out
      - ``fill_commit_latency:22``
@@ -380,7 +380,7 @@ m02 survived on commit f3e2b4f, and ``eqy`` proves it equivalent in ``sfh_ing_wa
 
 The test of m01 was changed from ``random_a:12`` to ``corruption_campaign:40`` on an earlier RTL, because ``random_a`` offers no frame that misses the group filter and ``corruption_campaign`` draws corruption kind 8 (a destination port that misses the filter) and compares the line counters, ``GROUP_MISS`` among them, with the corruptions injected. m03, m04 and m05 left the table because ``sfh_arb.v`` no longer holds their lines (the statements moved to ``sfh_arb_seq.v`` and ``sfh_arb_keep.v``, two of them rewritten as ``assign``), and m21 because ``split_parent = g[1:0];`` now reads ``split_parent = g[SFH_GAP_ID_W-1:0];``.
 
-The test of m14 is now ``hedge_waits_verdict:70``. It sends long cut-through frames on line A with a zero band, so that nearly every message would hedge, and a bad FCS on every 15th frame from frame 12. For every ``VERDICT`` record it takes the ``PROVISIONAL`` records of its frame that changed their symbol's value, and fails when a hedge of that symbol and value leaves no earlier than ``OUT_SKEW`` (24 cycles) before the record and more than 24 cycles before the ``VERDICT`` record, whether the frame is good or bad. It also fails when fewer than 20 frames had a record more than 48 cycles ahead of their ``VERDICT``, fewer than 10 good frames hedged, or fewer than 4 bad frames sent records. Its first version failed on the unmutated testbench with no good frame hedged, because its record monitor declared the symbol and value with initial values inside an ``always`` block, where they are static and were taken only once. In a trace of that run, the hedges after each of the first ``VERDICT`` records leave 3 to 30 cycles after it. The corrected version was not run, because its build had not ended, so the test is listed in ``dv/tests/known_failures.txt`` until it has passed. The fault of m14 cannot fail it, because the fault cannot change any hold decision (see `Waivers`_).
+The test of m14 is now ``hedge_waits_verdict:70``. It sends long cut-through frames on line A with a zero band, so that nearly every message would hedge, and a bad FCS on every 15th frame from frame 12. For every ``VERDICT`` record it takes the ``PROVISIONAL`` records of its frame that changed their symbol's value, and fails when a hedge of that symbol and value leaves no earlier than ``OUT_SKEW`` (24 cycles) before the record and more than 24 cycles before the ``VERDICT`` record, whether the frame is good or bad. It also fails when fewer than 20 frames had a record more than 48 cycles ahead of their ``VERDICT``, fewer than 10 good frames hedged, or fewer than 4 bad frames sent records. On the unmutated testbench it passes with 135 ``VERDICT`` records, 114 frames with a record more than 48 cycles ahead, 127 good frames hedged and 8 bad frames with records. Its first version failed there with no good frame hedged, because its record monitor declared the symbol and value with initial values inside an ``always`` block, where they are static and were taken only once. With the fault of m14 the test passes with the same counts. The fault of m14 cannot fail it, because the fault cannot change any hold decision (see `Waivers`_).
 
 Open survivors
 --------------
