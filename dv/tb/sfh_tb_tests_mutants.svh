@@ -14,10 +14,10 @@
     longint unsigned cycle;
   } verdict_t;
 
-  bit           prov_log_on = 1'b0;
-  prov_record_t prov_log    [$];
-  verdict_t     verdict_log [$];
-  longint unsigned last_value[int unsigned];
+  bit              prov_log_on = 1'b0;
+  prov_record_t    prov_log           [$];
+  verdict_t        verdict_log        [$];
+  longint unsigned last_value         [int unsigned];
 
   always @(posedge clk)
     if (prov_log_on && monitors_on && m_rec_tvalid && m_rec_tready) begin
@@ -39,7 +39,7 @@
           verdict_t v;
           v.first = m_rec_tdata[SFH_REC_SEQ_LSB+:SFH_SEQ_W];
           v.count = m_rec_tdata[SFH_REC_FV_LSB+:16];
-          v.good = m_rec_tdata[SFH_REC_FV_LSB+47];
+          v.good  = m_rec_tdata[SFH_REC_FV_LSB+47];
           v.cycle = cycle;
           verdict_log.push_back(v);
         end
@@ -87,8 +87,15 @@
           if (u_sb.hedges[k].cycle + u_sb.OUT_SKEW < v.cycle)
             fail($sformatf(
                  "hedge sym %0d value %h at cycle %0d, seq %0d is held for the %s VERDICT %0d+%0d at %0d",
-                 p.symbol, p.value, u_sb.hedges[k].cycle, p.seq, v.good ? "good" : "bad", v.first,
-                 v.count, v.cycle));
+                 p.symbol,
+                 p.value,
+                 u_sb.hedges[k].cycle,
+                 p.seq,
+                 v.good ? "good" : "bad",
+                 v.first,
+                 v.count,
+                 v.cycle
+                 ));
           else if (v.good) hedged = 1'b1;
         end
       end
@@ -98,11 +105,15 @@
     end
 
     // the check must have had something to catch
-    $display("hedge_waits_verdict: %0d VERDICT records, %0d with a record more than %0d cycles ahead, %0d good ones hedged, %0d bad ones with records",
-             verdict_log.size(), early_frames, 2 * u_sb.OUT_SKEW, good_hedged, bad_frames);
+    $display(
+        "hedge_waits_verdict: %0d VERDICT records, %0d with a record more than %0d cycles ahead, %0d good ones hedged, %0d bad ones with records",
+        verdict_log.size(), early_frames, 2 * u_sb.OUT_SKEW, good_hedged, bad_frames);
     if (early_frames < 20)
-      fail($sformatf("only %0d frames with a record more than %0d cycles before the VERDICT",
-                     early_frames, 2 * u_sb.OUT_SKEW));
+      fail($sformatf(
+           "only %0d frames with a record more than %0d cycles before the VERDICT",
+           early_frames,
+           2 * u_sb.OUT_SKEW
+           ));
     if (good_hedged < 10) fail($sformatf("only %0d good cut-through frames hedged", good_hedged));
     if (bad_frames < 4) fail($sformatf("only %0d bad cut-through frames sent records", bad_frames));
     require_kind(SFH_RK_CORRECTION, "CORRECTION");
