@@ -201,7 +201,7 @@ Top-level rows
 
 Only m01 and m14 ran to a result on this RTL, through ``dv/mutants/run.sh -j 1`` with ``MUTANT_TOP_LIMIT=2400`` and the ordinary optimisation of the testbench (the ``MUTANT_TOP_OPT=-O0`` of this and the earlier runs was overridden, see `Running`_). The build of m01 took 622 s in Verilator and 42 s to compile, every object coming from the cache. A top-level testbench whose objects are not in the cache took 3,852 s to build (872 s in Verilator, two compile jobs, at a load average between 30 and 40 from other builds). The run of m31 was stopped before its build ended, and the other rows were not run on this RTL.
 
-The unmutated testbench of this RTL passed the tests of every top-level row with the runner's plusargs: ``smoke:11`` (34 s), ``random_a:12`` (84 s), ``gap_fill:14`` (81 s), ``bad_fcs_cut:17`` (54 s), ``dr02_reverse_fill:19`` (61 s), ``fill_commit_latency:22`` (84 s), ``reset_mid:24`` (89 s), ``agent_random:25`` (143 s), ``late_fill:26`` (87 s), ``session_reset_in_gap:35`` (65 s), ``corruption_campaign:40`` (204 s), ``split_gap_lower_silent:44`` (159 s) and ``apb_in_reset:46`` (98 s), and ``hedge_waits_verdict:70`` (28 s).
+The unmutated testbench of this RTL passed the tests of every top-level row with the runner's plusargs: ``smoke:11`` (34 s), ``random_a:12`` (84 s), ``gap_fill:14`` (81 s), ``bad_fcs_cut:17`` (54 s), ``dr02_reverse_fill:19`` (61 s), ``fill_commit_latency:22`` (84 s), ``reset_mid:24`` (89 s), ``agent_random:25`` (143 s), ``late_fill:26`` (87 s), ``session_reset_in_gap:35`` (65 s), ``corruption_campaign:40`` (204 s), ``split_gap_lower_silent:44`` (159 s), ``apb_in_reset:46`` (98 s) and ``hedge_waits_verdict:70`` (28 s).
 
 .. list-table::
    :header-rows: 1
