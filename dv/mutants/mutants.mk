@@ -9,7 +9,10 @@ MUTANTS_CI_BENCHES := fv spc
 MUTANTS_CI_JOBS ?= 2
 MUTANTS_CI_BUILD_JOBS ?= 2
 
-.PHONY: mutants mutants-baseline mutants-ci mutants-proofs
+# rows on the top-level bench, all in one build behind a run-time select (+mutant=N)
+MUTANTS_TOP_JOBS ?= 4
+
+.PHONY: mutants mutants-baseline mutants-ci mutants-proofs mutants-top mutants-top-check
 
 # properties that back a waiver, each proved in both builds of the speculation controller
 MUTANTS_PROOF_READ := read_slang -I rtl/include rtl/spc/sfh_spc_decide.v dv/mutants/hold_class.sv \
@@ -37,3 +40,12 @@ mutants-ci: mutants-proofs
 	@mkdir -p build/mutants_ci
 	@MUTANT_BUILD=$(CURDIR)/build/mutants_ci MUTANT_BUILD_JOBS=$(MUTANTS_CI_BUILD_JOBS) \
 	  dv/mutants/run.sh -c -j $(MUTANTS_CI_JOBS) -b "$(MUTANTS_CI_BENCHES)" all
+
+mutants-top:
+	@mkdir -p build/mutants_top
+	@dv/mutants/schema.sh -c -j $(MUTANTS_TOP_JOBS) run
+
+# lint of the schema copy, and eqy of every rewritten module against its plain copy and rtl/
+mutants-top-check:
+	@mkdir -p build/mutants_top
+	@dv/mutants/schema.sh -j $(MUTANTS_TOP_JOBS) check

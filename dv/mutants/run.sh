@@ -18,18 +18,6 @@ BUILD_JOBS=${MUTANT_BUILD_JOBS:-2}
 MOVE_WINDOW=${MUTANT_MOVE_WINDOW:-40}
 TOP_OPT=${MUTANT_TOP_OPT:-}
 
-while getopts "cj:u:b:" option; do
-  case $option in
-    c) check=1 ;;
-    j) jobs=$OPTARG ;;
-    u) units=$OPTARG ;;
-    b) benches=$OPTARG ;;
-    *) exit 2 ;;
-  esac
-done
-shift $((OPTIND - 1))
-[ $# -gt 0 ] || { echo "usage: $0 [-c] [-j JOBS] [-u UNITS] [-b BENCHES] all | baseline | ID..."; exit 2; }
-
 # the generated C++ of a mutant differs from the unmutated build in a few files only
 if [ -z "${OBJCACHE+set}" ] && command -v ccache >/dev/null 2>&1; then
   export OBJCACHE=ccache
@@ -76,11 +64,11 @@ build_bench() {
   esac
 }
 
-# run one test, print "PASS|FAIL|NOT-RUN detail"
+# run one test, print "PASS|FAIL|NOT-RUN detail", further arguments go to the test
 run_test() {
   local tree=$1 log=$2 bench=$3 name=$4 seed=$5
   local bin limit code
-  local args=(+test="$name" +seed="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed")
+  local args=(+test="$name" +seed="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed" "${@:6}")
   case $bench in
     top) bin=$tree/build/tb/default/Vsfh_tb; limit=$TOP_LIMIT ;;
     fv) bin=$tree/build/unit_fv/obj/tb_sfh_fv; limit=$UNIT_LIMIT; args+=(+items=20000) ;;
@@ -178,7 +166,7 @@ prove_equivalent() {
   if ! command -v eqy >/dev/null 2>&1; then
     echo "eqy not found"
   elif timeout "$BUILD_LIMIT" eqy -f "$dir/equivalence.eqy" -d "$dir/eqy" >"$dir/eqy.log" 2>&1 \
-      && grep -q 'PASS' "$dir/eqy/status" 2>/dev/null; then
+      && [ -f "$dir/eqy/PASS" ]; then
     echo PASS
   else
     echo "eqy did not prove it, see $dir/eqy.log"
@@ -326,12 +314,18 @@ main() {
   done
   wait
 
+  summarize $ids
+}
+
+# one line per row, the totals, and the check of the survivor list
+summarize() {
+  local id result note known listed reason
   killed=0
   equivalent=0
   survived=0
   notrun=0
   failing=0
-  for id in $ids; do
+  for id in "$@"; do
     result=$(cat "$out/$id/result" 2>/dev/null || echo "$id NOT-RUN no result written")
     note=$(rows | awk -F '\t' -v id="$id" '$1 == id { print $10 }')
     known=$(awk -v id="$id" '$1 == id' "$known_list" 2>/dev/null)
@@ -383,5 +377,19 @@ main() {
   fi
 }
 
-main "$@"
-exit $?
+# the schema runner takes the functions above without running anything
+if [ "${BASH_SOURCE[0]}" = "$0" ]; then
+  while getopts "cj:u:b:" option; do
+    case $option in
+      c) check=1 ;;
+      j) jobs=$OPTARG ;;
+      u) units=$OPTARG ;;
+      b) benches=$OPTARG ;;
+      *) exit 2 ;;
+    esac
+  done
+  shift $((OPTIND - 1))
+  [ $# -gt 0 ] || { echo "usage: $0 [-c] [-j JOBS] [-u UNITS] [-b BENCHES] all | baseline | ID..."; exit 2; }
+  main "$@"
+  exit $?
+fi
