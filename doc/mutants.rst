@@ -112,6 +112,34 @@ A survivor whose note reads ``equivalent: MODULE`` is compared with ``eqy`` agai
 
 The wall-clock limit is 900 s for a top-level test and 300 s for a unit test. The top-level limit is above the suite's, because the testbench's watchdog of 600,000 cycles takes about 300 s at the simulation speed of this testbench, and a hang must end at the watchdog to count as caught. The limits can be changed with ``MUTANT_TOP_LIMIT`` and ``MUTANT_UNIT_LIMIT``. The run ends with ``N killed, N proved equivalent, N survived, N not run``.
 
+Top-level rows in one build
+---------------------------
+
+The rows whose test is on the top-level testbench share one build of it. ``dv/mutants/schema.sh`` copies the tree to ``build/mutants_top/stage``, and ``dv/mutants/schema.py`` rewrites every top-level row into that one copy, each behind a run-time select. Every module of the copy that holds a row declares a 32-bit ``mutant_select``, read once in an ``initial`` block from the plusarg ``+mutant=N``, where N is the number of the row (``+mutant=17`` for m17). With no plusarg, or ``+mutant=0``, no row is selected and the copy computes what the product computes. The copy is synced by content into ``build/mutants_top/tree``, so that a second run rebuilds only what changed, and it is built once with ``tb-build``. The rewrite is made from the ``old`` and ``new`` text of each row, on the line that ``run.sh`` would change, in one of the forms below (K is the number of the row).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Line
+     - Rewrite
+   * - Procedural statement (``x <= e;``, ``x = e;``)
+     - ``if (mutant_select == K) NEW else OLD``
+   * - ``if (...) begin`` header, also one that spans several lines
+     - The condition becomes ``(mutant_select == K) ? (NEW) : (OLD)``.
+   * - ``wire ... = e;`` or ``assign ... = e;``
+     - The right-hand side becomes ``(mutant_select == K) ? (NEW) : (OLD)``.
+   * - Last line of a multi-line expression that is one bracketed operand
+     - The operand becomes ``((mutant_select == K) ? NEW : OLD)``.
+   * - Condition of a generate block (m31)
+     - Written out in ``schema.py``. Both blocks compute the stall of the recovery stream, and each block takes its ready from the select. The form is applied only where the file still reads as the text it replaces.
+
+A ternary keeps the operators of each side together, so every other precedence and width stays as in the plain copy. The rows of one file are rewritten from the bottom up. ``schema.py`` reports a row whose line is not found, or whose line fits none of these forms, as ``NOT-HANDLED`` and leaves it out of the copy. The runner then reports it as ``NOT-RUN``, and that row must be run on its own copy with ``run.sh ID``.
+
+``make mutants-top`` builds the copy (four compile jobs, ``MUTANT_BUILD_JOBS``) and runs the test of every top-level row first with no select. A row whose test fails there is not run. Each row is then run with its select, four runs at a time (``MUTANTS_TOP_JOBS``), with the plusargs, the wall-clock limit and the result lines of ``run.sh``. A survivor noted as equivalent is proved with ``eqy`` on a plain copy of ``rtl/`` with only its row applied. The target fails like ``mutants-ci``.
+
+``make mutants-top-check`` checks the rewrite without a simulation. It runs ``make lint-default`` on the copy, which has no select set, and proves every rewritten module equal in two ways: with ``SFH_MUTANT_SELECT`` defined as K against a plain copy with only row K applied, and with it defined as 0 against ``rtl/``. Each proof reads both sides with the file lists of the unit and of ``rtl/common``, flattens them, turns asynchronous resets into synchronous ones (``async2sync``) and runs ``equiv_make``, ``equiv_simple -seq 3``, ``equiv_induct -seq 3`` and ``equiv_status -assert`` of Yosys. It passes only when every matched net is proved. ``eqy`` is not used here, because it splits the gap table of the arbiter into thousands of partitions with a solver process each. Under the define ``mutant_select`` is a ``localparam``, because the reset values of m06 and m20 must stay constant for Yosys. ``sfh_ing`` is compared at its default ``LINE`` and at ``LINE`` 2, the recovery stream, because m31 changes both of its generate blocks. The plusarg itself is outside these proofs. The runs with no select, which must pass, and the comparison with a row run on its own copy (see `Top-level rows`_) cover it.
+
 Make targets
 ------------
 
@@ -147,7 +175,7 @@ The times below were measured on the shared 8-core build machine with a load ave
    * - Unmutated top-level testbench after a change of the testbench, two compile jobs, load average 30 to 40
      - 3,852 s, of which 872 s in Verilator
 
-The rows whose test is on the top-level testbench stay out of ``make test``. Each of them needs a build of the top-level testbench and a run of up to 900 s. ``make mutants`` runs the rows of the units in ``MUTANTS_UNITS``, the top-level rows included, and fails like ``mutants-ci``.
+The rows whose test is on the top-level testbench stay out of ``make test``. With ``run.sh`` each of them needs its own build of the top-level testbench and a run of up to 900 s, and ``make mutants-top`` needs one build for all of them. ``make mutants`` runs the rows of the units in ``MUTANTS_UNITS``, the top-level rows included, each on its own copy, and fails like ``mutants-ci``.
 
 Results
 =======

@@ -45,7 +45,7 @@ mutants-top:
 	@mkdir -p build/mutants_top
 	@dv/mutants/schema.sh -c -j $(MUTANTS_TOP_JOBS) run
 
-# lint of the schema copy, and eqy of every rewritten module against its plain copy and rtl/
+# lint of the schema copy, and every rewritten module proved equal to its plain copy and to rtl/
 mutants-top-check:
 	@mkdir -p build/mutants_top
 	@dv/mutants/schema.sh -j $(MUTANTS_TOP_JOBS) check

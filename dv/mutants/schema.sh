@@ -22,42 +22,43 @@ throttle() {
 # tree by content, so that files the rewrite leaves alone keep their time stamps and make and
 # ccache redo only what changed.
 schema_tree() {
-  local stage=$out/stage
+  local stage=$1
   mkdir -p "$out"
   copy_tree "$stage"
   (cd "$root" && python3 dv/mutants/schema.py --tree "$stage" --done "$out/rows" $ids) \
     >"$out/schema.log" 2>&1
 }
 
-# eqy config of one module, the gold and the gate side each from its own tree
-equivalence_config() {
+# Both sides are read with the unit's file lists, flattened, and compared by net name with the
+# equivalence passes of Yosys in one process, because eqy splits the gap table of the arbiter into
+# thousands of partitions with a solver process each, far too slow for one proof per row.
+equivalence_script() {
   local gold=$1 gate=$2 defines=$3 unit=$4 top=$5 parameters=${6:-} side tree src
   for side in gold gate; do
     tree=$gold
     [ $side = gate ] && tree=$gate
-    printf '[%s]\nread_verilog -sv %s -I%s/rtl/include' $side "$([ $side = gate ] && echo "$defines")" "$root"
+    printf 'read_verilog -sv %s -I%s/rtl/include' "$([ $side = gate ] && echo "$defines")" "$root"
     for src in $(cat "$root/rtl/common/common.f" "$root/rtl/$unit/$unit.f"); do
       printf ' %s/%s' "$tree" "$src"
     done
     [ -z "$parameters" ] || printf '\nchparam %s %s' "$parameters" "$top"
-    printf '\nprep -top %s\nflatten\n\n' "$top"
+    printf '\nprep -top %s\nflatten\nasync2sync\ndesign -stash %s\n' "$top" $side
   done
-  printf '[collect *]\n\n[strategy sat]\nuse sat\ndepth 3\n'
+  printf 'design -copy-from gold -as gold %s\ndesign -copy-from gate -as gate %s\n' "$top" "$top"
+  printf 'memory_map\nopt_clean\nequiv_make gold gate equiv\nhierarchy -top equiv\n'
+  printf 'equiv_simple -seq 3\nequiv_induct -seq 3\nequiv_status -assert\n'
 }
 
 # print PASS or the reason the proof failed
 equivalent() {
   local dir=$1
   shift
-  rm -rf "$dir/eqy"
-  equivalence_config "$@" >"$dir/check.eqy"
-  if ! command -v eqy >/dev/null 2>&1; then
-    echo "FAIL eqy not found"
-  elif timeout "$BUILD_LIMIT" eqy -f "$dir/check.eqy" -d "$dir/eqy" >"$dir/eqy.log" 2>&1 \
-      && [ -f "$dir/eqy/PASS" ]; then
+  equivalence_script "$@" >"$dir/check.ys"
+  if timeout "$BUILD_LIMIT" yosys -q -l "$dir/check.log" "$dir/check.ys" >/dev/null 2>&1 \
+      && grep -q 'Equivalence successfully proven' "$dir/check.log"; then
     echo PASS
   else
-    echo "FAIL see $dir/eqy.log"
+    echo "FAIL see $dir/check.log"
   fi
 }
 
@@ -92,7 +93,7 @@ check_one() {
   parameter_sets "$top" | while read -r set; do
     [ "$set" = default ] && set=""
     mkdir -p "$dir/${set:+parameters}"
-    echo "$(equivalent "$dir/${set:+parameters}" "$dir/plain" "$out/stage" "-DSFH_MUTANT_SELECT=$(number "$id")" "$unit" "$top" "$set") $id $top${set:+ ($set)} with select $(number "$id") against the copy with $id alone"
+    echo "$(equivalent "$dir/${set:+parameters}" "$dir/plain" "$out/check_stage" "-DSFH_MUTANT_SELECT=$(number "$id")" "$unit" "$top" "$set") $id $top${set:+ ($set)} with select $(number "$id") against the copy with $id alone"
   done >"$dir/result"
 }
 
@@ -105,17 +106,17 @@ check_file() {
   parameter_sets "$top" | while read -r set; do
     [ "$set" = default ] && set=""
     mkdir -p "$dir/${set:+parameters}"
-    echo "$(equivalent "$dir/${set:+parameters}" "$root" "$out/stage" "-DSFH_MUTANT_SELECT=0" "$unit" "$top" "$set") $top${set:+ ($set)} with no select against rtl/"
+    echo "$(equivalent "$dir/${set:+parameters}" "$root" "$out/check_stage" "-DSFH_MUTANT_SELECT=0" "$unit" "$top" "$set") $top${set:+ ($set)} with no select against rtl/"
   done >"$dir/result"
 }
 
 check_schema() {
   local id file status=0 done_ids files
-  schema_tree
+  schema_tree "$out/check_stage"
   done_ids=$(cat "$out/rows")
   files=$(for id in $done_ids; do field "$(rows | awk -F '\t' -v id="$id" '$1 == id')" 4; done | sort -u)
 
-  if make -C "$out/stage" --no-print-directory lint-default >"$out/lint.log" 2>&1; then
+  if make -C "$out/check_stage" --no-print-directory lint-default >"$out/lint.log" 2>&1; then
     echo "PASS lint-default of the schema copy"
   else
     echo "FAIL lint-default of the schema copy, see $out/lint.log"
@@ -179,7 +180,7 @@ one_schema() {
 
 run_schema() {
   local id entry name seed rest tests
-  schema_tree
+  schema_tree "$out/stage"
   cat "$out/schema.log"
   mkdir -p "$out/tree"
   rsync -rlp --checksum --delete --exclude=/build "$out/stage/" "$out/tree/"
