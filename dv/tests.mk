@@ -103,8 +103,17 @@ TOP_TESTS_REVIEW := \
   bwait_hold_latency:61 \
   locator_full_load:62
 
+# coverage tests: every register, gap phases with several gaps open, the life limit, record stalls
+# and FIFO overflow
+TOP_TESTS_COVER := \
+  cover_register_map:70 \
+  cover_gaps_retried_lost:71 \
+  cover_life_limit:72 \
+  cover_record_stall:73 \
+  cover_fifo_overflow:74
+
 TOP_TESTS_default := $(TOP_TESTS) $(TOP_TESTS_RECOVERY) $(TOP_TESTS_LOAD) $(TOP_TESTS_OPERATION) \
-  $(TOP_TESTS_SPC) $(TOP_TESTS_REVIEW)
+  $(TOP_TESTS_SPC) $(TOP_TESTS_REVIEW) $(TOP_TESTS_COVER)
 
 # without speculation: every test that needs no SPECULATIVE, REPLAY or SYM_COMMIT record, same seeds
 TOP_TESTS_no_spec := \

@@ -1739,6 +1739,7 @@ module sfh_tb;
   `include "sfh_tb_tests_operation.svh"
   `include "sfh_tb_tests_spc.svh"
   `include "sfh_tb_tests_review.svh"
+  `include "sfh_tb_tests_cover.svh"
 
   `SFH_TOP_TEST(smoke)
   `SFH_TOP_TEST(random_a)
