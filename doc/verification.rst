@@ -582,7 +582,7 @@ Coverage
 
 A line point is a statement block or one arm of a branch. Points are counted by source position and summed over instances, builds and benches, so a point is covered when any instance ran it in any run. The target is 90% of the line points of each unit, one unit per directory under ``rtl/``. A unit below it fails ``make coverage`` unless it is listed as ``coverage/UNIT`` in the known failures. Toggle coverage is printed beside it with no target. Verilator gives no toggle points to vectors wider than 256 bits, such as the per-symbol state vectors of ``sfh_spc_state``. The testbenches and the assertion checkers are excluded by ``dv/coverage/sfh_cov.vlt``. Every uncovered point is written to ``build/coverage/uncovered.txt``.
 
-The figures below come from coverage builds of this RTL and the runs that had ended when they were measured: 43 of the 61 tests of ``TOP_TESTS_default``, 14 of the 35 tests of ``TOP_TESTS_no_lineb``, the 18 runs of ``unit-spc`` (built with 256 symbols) and the eight runs of ``unit-fv``. The ``SFH_NO_SPEC`` list was not run with coverage, so the lines that exist only in that build are not counted, and ``make coverage`` was not run to its end. The merge and the report are those of ``coverage-report``.
+``make coverage`` has not been run to its end. The figures below come from a partial run of its coverage builds on this RTL, with the runs that had ended when they were measured: 43 of the 61 tests then in ``TOP_TESTS_default``, 14 of the 35 tests of ``TOP_TESTS_no_lineb``, the 18 runs of ``unit-spc`` (built with 256 symbols) and the eight runs of ``unit-fv``. The ``SFH_NO_SPEC`` list was not run with coverage, so the lines that exist only in that build are not counted. The tests of ``TOP_TESTS_COVER`` came later and are not in these figures. The merge and the report are those of ``coverage-report``. The ``unit-msx`` bench has no coverage build, so its runs are never counted. The coverage testbench of the default build is about 176 MB of generated C++, and its compile takes hours on a shared machine under load.
 
 .. list-table:: Line and toggle coverage per unit
    :header-rows: 1
@@ -629,7 +629,7 @@ The figures below come from coverage builds of this RTL and the runs that had en
      - 8,394 of 8,416 (99.7%)
      - no line points
 
-Every uncovered point of that measurement is listed below by line. None of them has been examined yet, so none is known to be dead, and each needs a test or a reason.
+Every uncovered point of that measurement is listed below by line. The points of ``sym`` are described after the table. The others have not been examined yet, so none of them is known to be dead, and each needs a test or a reason.
 
 .. list-table:: Uncovered line points
    :header-rows: 1
@@ -664,10 +664,12 @@ Every uncovered point of that measurement is listed below by line. None of them 
    * - ``rtl/sym/sfh_sym_stash.v``
      - 56, 62
 
+The six points of ``sym`` are a host write to a stash entry (``sfh_sym.v`` line 175, where such a write skips the set-row read, and ``sfh_sym_stash.v`` lines 56 and 62), a host read and a host write of a set row that wait because a lookup or the sweep holds the bank in that cycle (``sfh_sym.v`` lines 179 and 185), and a lookup that hits in bank 1 (``sfh_sym.v`` line 237). None of them is dead. The venue fills bank 0 first and places a locator in bank 1 or the stash only when the four ways of its bank-0 set are taken, which happens with the table of 4,096 symbols. ``locators_under_traffic`` and ``locator_full_load`` load that table and move locators while line A runs at full rate, and neither was among the measured runs. ``coverage/sym`` therefore stays in the known failures until a measurement that includes them meets the target.
+
 Functional coverage
 -------------------
 
-The monitors are bound checkers in ``dv/checkers/sfh_cov_*.sv``. They read internal signals to tell where the design is, and check nothing. Their covergroups are plain coverpoints and crosses, and the report reads the bins from the data file because ``get_coverage()`` returns 0 in Verilator. A bin that is never hit fails ``make coverage`` unless ``dv/coverage/waivers.txt`` lists it with its reason. The waived bins are repeated below.
+The monitors are bound checkers in ``dv/checkers/sfh_cov_*.sv``. They read internal signals to tell where the design is, and check nothing. Their covergroups are plain coverpoints and crosses, and the report reads the bins from the data file because ``get_coverage()`` returns 0 in Verilator. A bin that is never hit fails ``make coverage`` unless ``dv/coverage/waivers.txt`` lists it with its reason. A reason in that file states why the design or the specification rules the bin out. A bin that a test can reach is not waived.
 
 .. list-table::
    :header-rows: 1
@@ -710,44 +712,94 @@ The monitors are bound checkers in ``dv/checkers/sfh_cov_*.sv``. They read inter
      - ``sfh_out``
      - ``m_rec_tready`` low while a ``REPLAY`` record waits, and while a walk is pending.
 
-In the measurement above 153 of the 267 bins were hit. The open bins are waived in ``dv/coverage/waivers.txt`` with the reasons below. A bin waived as not reached needs a test.
+In the partial measurement above 153 of the 267 bins were hit. The bins below can never be hit and are waived.
 
-.. list-table:: Open bins
+.. list-table:: Waived bins
    :header-rows: 1
    :widths: 50 50
 
    * - Bins
      - Reason
-   * - ``cg_drop``: ``cp_reason.fifo_ovf``, ``cp_reason.group_miss``, ``cp_reason.ip_csum``, ``cp_reason.ip_hdr``, ``cp_reason.trunc``, ``cp_reason.udp_len``, ``x_line_reason.line_a_x_duplicate``, ``x_line_reason.line_a_x_fifo_ovf``, ``x_line_reason.line_a_x_group_miss``, ``x_line_reason.line_a_x_ip_csum``, ``x_line_reason.line_a_x_ip_hdr``, ``x_line_reason.line_a_x_retired``, ``x_line_reason.line_a_x_trunc``, ``x_line_reason.line_a_x_udp_len``, ``x_line_reason.line_b_x_bad_fcs``, ``x_line_reason.line_b_x_count``, ``x_line_reason.line_b_x_dropped``, ``x_line_reason.line_b_x_fifo_ovf``, ``x_line_reason.line_b_x_group_miss``, ``x_line_reason.line_b_x_ip_csum``, ``x_line_reason.line_b_x_ip_hdr``, ``x_line_reason.line_b_x_overrun``, ``x_line_reason.line_b_x_trunc``, ``x_line_reason.line_b_x_udp_len``, ``x_line_reason.line_b_x_unknown_loc``, ``x_line_reason.line_r_x_bad_fcs``, ``x_line_reason.line_r_x_count``, ``x_line_reason.line_r_x_duplicate``, ``x_line_reason.line_r_x_fifo_ovf``, ``x_line_reason.line_r_x_group_miss``, ``x_line_reason.line_r_x_ip_csum``, ``x_line_reason.line_r_x_ip_hdr``, ``x_line_reason.line_r_x_overrun``, ``x_line_reason.line_r_x_trunc``, ``x_line_reason.line_r_x_udp_len``
-     - Not reached by the measured runs.
-   * - ``cg_gap_phase``: ``x_open_phase.open[2]_x_lost``, ``x_open_phase.open[2]_x_retried``, ``x_open_phase.open[3]_x_lost``, ``x_open_phase.open[3]_x_retried``, ``x_open_phase.open[4]_x_lost``, ``x_open_phase.open[4]_x_retried``
-     - Not reached by the measured runs.
-   * - ``cg_lost_cause``: ``cp_cause.life_limit``
-     - Not reached by the measured runs.
-   * - ``cg_record_kind``: ``cp_kind.stale``
-     - Not reached by the measured runs.
-   * - ``cg_record_stall``: ``cp_stall.during_replay``, ``cp_stall.during_walk``
-     - Not reached by the measured runs.
-   * - ``cg_register``: ``cp_reg.count_off``, ``cp_reg.hdr_len``, ``cp_reg.irq_enable``, ``cp_reg.irq_status``, ``cp_reg.seq_off``, ``cp_reg.session_hi``, ``cp_reg.session_lo``, ``cp_reg.session_off``, ``cp_reg.ts_shift``, ``cp_reg.type_off``, ``x_reg_dir.band_x_read``, ``x_reg_dir.block_cnt_x_write``, ``x_reg_dir.commit_hi_x_write``, ``x_reg_dir.commit_lo_x_write``, ``x_reg_dir.count_off_x_read``, ``x_reg_dir.count_off_x_write``, ``x_reg_dir.ctrl_x_read``, ``x_reg_dir.exp0_x_read``, ``x_reg_dir.exp1_x_read``, ``x_reg_dir.exp2_x_read``, ``x_reg_dir.expected_hi_x_write``, ``x_reg_dir.expected_lo_x_write``, ``x_reg_dir.group_x_read``, ``x_reg_dir.hdr_len_x_read``, ``x_reg_dir.hdr_len_x_write``, ``x_reg_dir.id_x_write``, ``x_reg_dir.irq_enable_x_read``, ``x_reg_dir.irq_enable_x_write``, ``x_reg_dir.irq_status_x_read``, ``x_reg_dir.irq_status_x_write``, ``x_reg_dir.line_cnt_x_write``, ``x_reg_dir.loc_cmd_x_read``, ``x_reg_dir.loc_data_x_read``, ``x_reg_dir.loc_index_x_read``, ``x_reg_dir.loc_key_x_read``, ``x_reg_dir.lost_x_write``, ``x_reg_dir.req_timeout_x_read``, ``x_reg_dir.retry_limit_x_read``, ``x_reg_dir.seq_off_x_read``, ``x_reg_dir.seq_off_x_write``, ``x_reg_dir.session_hi_x_read``, ``x_reg_dir.session_hi_x_write``, ``x_reg_dir.session_lo_x_read``, ``x_reg_dir.session_lo_x_write``, ``x_reg_dir.session_off_x_read``, ``x_reg_dir.session_off_x_write``, ``x_reg_dir.status_x_write``, ``x_reg_dir.ts_shift_x_read``, ``x_reg_dir.ts_shift_x_write``, ``x_reg_dir.type_off_x_read``, ``x_reg_dir.type_off_x_write``, ``x_reg_dir.type_table_x_read``, ``x_reg_dir.unmapped_x_write``
-     - Not reached by the measured runs.
-   * - ``cg_retrans_mid_snapshot``: ``cp_mid.retransmission_mid_snapshot``
-     - Not reached by the measured runs.
-   * - ``cg_sym_move``: ``cp_move.clean_to_poisoned``, ``cp_move.clean_to_restoring``, ``cp_move.lagging_to_poisoned``, ``cp_move.lagging_to_restoring``, ``cp_move.lagging_to_stale``, ``cp_move.poisoned_to_restoring``, ``cp_move.poisoned_to_stale``, ``cp_move.restoring_to_lagging``, ``cp_move.restoring_to_stale``, ``cp_move.spec_to_restoring``
-     - Not reached by the measured runs.
-   * - ``cg_table_write``: ``cp_traffic.under_traffic``, ``x_table_traffic.band_x_under_traffic``, ``x_table_traffic.exp0_x_under_traffic``, ``x_table_traffic.exp1_x_under_traffic``, ``x_table_traffic.exp2_x_under_traffic``, ``x_table_traffic.group_x_under_traffic``, ``x_table_traffic.loc_x_under_traffic``, ``x_table_traffic.type_table_x_under_traffic``
-     - Not reached by the measured runs.
    * - ``cg_gap_phase``: ``x_open_phase.open[0]_x_bwait``, ``x_open_phase.open[0]_x_real_gap``, ``x_open_phase.open[0]_x_requested``, ``x_open_phase.open[0]_x_retried``
-     - Cannot occur: an entry in this phase is itself counted as an open gap.
+     - An entry in this phase is itself counted as an open gap.
+   * - ``cg_gap_phase``: ``x_open_phase.open[4]_x_lost``
+     - There are four gap entries (``SFH_NUM_GAPS``), so with four gaps open no entry is left to hold a lost gap.
+   * - ``cg_record_kind``: ``cp_kind.stale``
+     - Every event that makes a symbol stale makes all of them stale and is reported by a ``LOST`` or ``SESSION`` record, or by none for ``INIT_STALE``. The specification names no event that makes one symbol stale alone, and the design has no source of kind 9 (interface specification, Records and Snapshots).
+   * - ``cg_drop``: ``x_line_reason.line_r_x_group_miss``
+     - The recovery stream is not group-filtered (interface specification, Frames).
+   * - ``cg_drop``: ``x_line_reason.line_r_x_fifo_ovf``
+     - The recovery stream deasserts ``s_r_tready`` while a frame does not fit and loses nothing (interface specification, Line FIFOs).
+   * - ``cg_sym_move``: ``cp_move.clean_to_restoring``, ``cp_move.spec_to_restoring``, ``cp_move.poisoned_to_restoring``, ``cp_move.lagging_to_restoring``
+     - Not a transition of the specification. A snapshot record restores only a stale symbol and is ignored for any other (interface specification, Snapshots).
    * - ``cg_sym_move``: ``cp_move.clean_to_lagging``, ``cp_move.spec_to_lagging``
-     - Not a transition of the specification: a symbol becomes lagging only at the end of a scan, from poisoned or restoring (interface specification, Message handling).
+     - Not a transition of the specification. A symbol becomes lagging only at the end of a scan, from poisoned or restoring (interface specification, Message handling).
    * - ``cg_sym_move``: ``cp_move.lagging_to_spec``, ``cp_move.poisoned_to_spec``
-     - Not a transition of the specification: only a clean or speculative symbol becomes speculative (interface specification, Message handling).
+     - Not a transition of the specification. Only a clean or speculative symbol becomes speculative (interface specification, Message handling).
    * - ``cg_sym_move``: ``cp_move.restoring_to_poisoned``
-     - Not a transition of the specification: a fill of a restoring symbol leaves it restoring (interface specification, Message handling).
+     - Not a transition of the specification. A fill of a restoring symbol leaves it restoring (interface specification, Message handling).
    * - ``cg_sym_move``: ``cp_move.restoring_to_spec``
-     - Not a transition of the specification: a restoring symbol is never speculative (interface specification, Snapshots).
+     - Not a transition of the specification. A restoring symbol is never speculative (interface specification, Snapshots).
    * - ``cg_sym_move``: ``cp_move.stale_to_clean``, ``cp_move.stale_to_lagging``, ``cp_move.stale_to_poisoned``, ``cp_move.stale_to_spec``
-     - Not a transition of the specification: a stale symbol leaves that state only through a restore (interface specification, Snapshots).
+     - Not a transition of the specification. A stale symbol leaves that state only through a restore (interface specification, Snapshots).
+
+Every other bin that the partial measurement left open can be reached and has no waiver, so ``make coverage`` fails until a measurement hits it. The table names the test meant to reach each group, or the condition that no test creates yet.
+
+.. list-table:: Open bins without a waiver
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Bins
+     - Reached by
+   * - ``cg_register``: every open bin of ``cp_reg`` and ``x_reg_dir``
+     - ``cover_register_map``
+   * - ``cg_table_write``: ``cp_traffic.under_traffic`` and every bin of ``x_table_traffic``
+     - ``cover_register_map``
+   * - ``cg_gap_phase``: ``x_open_phase.open[2]_x_retried``, ``x_open_phase.open[3]_x_retried``, ``x_open_phase.open[4]_x_retried``, ``x_open_phase.open[2]_x_lost``, ``x_open_phase.open[3]_x_lost``
+     - ``cover_gaps_retried_lost``
+   * - ``cg_lost_cause``: ``cp_cause.life_limit``
+     - ``cover_life_limit``
+   * - ``cg_record_stall``: ``cp_stall.during_replay``, ``cp_stall.during_walk``
+     - ``cover_record_stall``
+   * - ``cg_drop``: ``cp_reason.fifo_ovf``, ``x_line_reason.line_a_x_fifo_ovf``, ``x_line_reason.line_b_x_fifo_ovf``
+     - ``cover_fifo_overflow``
+   * - ``cg_drop``: ``cp_reason.ip_hdr``, ``cp_reason.ip_csum``, ``cp_reason.udp_len``, ``cp_reason.group_miss``, ``cp_reason.trunc``, and the crosses of these reasons, ``bad_fcs``, ``overrun`` and ``count`` with the lines that can count them
+     - ``corruption_campaign``, which corrupts line A and B frames in every kind and recovery answers in kinds drawn at random
+   * - ``cg_retrans_mid_snapshot``: ``cp_mid.retransmission_mid_snapshot``
+     - ``retrans_mid_snapshot``, which sends two snapshot frames, two retransmission frames and two more snapshot frames
+   * - ``cg_drop``: ``x_line_reason.line_a_x_duplicate``, ``x_line_reason.line_a_x_retired``
+     - No test yet. A line A frame must arrive after line B has delivered its range, or after its session was retired, while the venue lets line B lag line A only. ``cover_fifo_overflow`` can reach the first, because both FIFOs cut frames there.
+   * - ``cg_drop``: ``x_line_reason.line_b_x_dropped``, ``x_line_reason.line_b_x_unknown_loc``, ``x_line_reason.line_r_x_duplicate``
+     - No test yet. A good line B frame must be dropped for the window limit or a missing gap entry, a line B frame that fills a line A loss must hold a message with an unknown locator, and a recovery frame must arrive whose whole range has been delivered.
+   * - ``cg_sym_move``: ``cp_move.clean_to_poisoned``, ``cp_move.lagging_to_poisoned``
+     - No test yet. A fill above ``C`` must reach a symbol that has had no post-gap message since the first gap opened, and a fill must reach a symbol while it walks.
+   * - ``cg_sym_move``: ``cp_move.lagging_to_stale``, ``cp_move.poisoned_to_stale``, ``cp_move.restoring_to_stale``, ``cp_move.restoring_to_lagging``
+     - No test yet. A ``LOST`` or ``SESSION`` record must go out while a symbol walks, is poisoned or is restoring, and a restored symbol must still have logged messages at or above ``T`` when the scan ends. The recovery tests that were not measured may reach some of them.
+
+The tests of ``TOP_TESTS_COVER`` in ``dv/tests.mk`` were written for the bins above. Each also checks the outcome against the model or the specification.
+
+.. list-table:: Coverage tests
+   :header-rows: 1
+   :widths: 24 6 70
+
+   * - Test
+     - Seed
+     - Stimulus and checks
+   * - ``cover_register_map``
+     - 70
+     - 16 symbols, line A at full rate, one loss filled after 300 cycles. With ``ENABLE`` clear, every configuration register is written with a legal value and read back against the model, then written back. The group and type tables read back as written, the write-only tables and ``LOC_CMD`` read zero, every read-only register keeps its value after a write, and a write to an unmapped address ends with ``pslverr``. ``IRQ_STATUS`` reads zero before traffic, the loss sets its gap cause and ``irq`` with that cause enabled, and a write of one clears both. Under traffic each table (group, type, three exp tables, band, one locator) is written again with the value the model holds, each within 256 cycles of the end of a frame, and the records must match the model.
+   * - ``cover_gaps_retried_lost``
+     - 71
+     - 8 symbols, line A only, four losses two frames apart, never answered, ``REQ_TIMEOUT`` 2,000 and ``RETRY_LIMIT`` 1. Four gaps must be open at once, each retried once, and four ``LOST`` records must go out.
+   * - ``cover_life_limit``
+     - 72
+     - 8 symbols, one loss never answered, ``REQ_TIMEOUT`` 2,000 and ``RETRY_LIMIT`` 1. ``m_gap_tready`` is held low from 256 cycles before the retry is due, so the gap reaches its life limit with the retry waiting. The ``LOST`` record must come no earlier than 4,016 cycles after the first request was accepted and within 64 cycles after that, and no retry may be accepted before it.
+   * - ``cover_record_stall``
+     - 73
+     - As ``gap_fill`` with ``m_rec_tready`` high 60% of cycles. The run must have ``REPLAY`` and ``SYM_COMMIT`` records, and the record stream must stall both with a ``REPLAY`` record waiting and while a symbol is between its first ``REPLAY`` record and its ``SYM_COMMIT`` record.
+   * - ``cover_fifo_overflow``
+     - 74
+     - 16 symbols, lines A and B at full rate, line B lagging 100 cycles. ``m_rec_tready`` is held low for 4,000 cycles after 2,000 cycles of traffic. ``FIFO_OVF`` of both lines must count, the cut frames must be requested as gaps, and every record must match the model.
 
 Continuous integration
 ======================
