@@ -664,7 +664,7 @@ Every uncovered point of that measurement is listed below by line. The points of
    * - ``rtl/sym/sfh_sym_stash.v``
      - 56, 62
 
-The six points of ``sym`` are a host write to a stash entry (``sfh_sym.v`` line 175, where such a write skips the set-row read, and ``sfh_sym_stash.v`` lines 56 and 62), a host read and a host write of a set row that wait because a lookup or the sweep holds the bank in that cycle (``sfh_sym.v`` lines 179 and 185), and a lookup that hits in bank 1 (``sfh_sym.v`` line 237). None of them is dead. The venue fills bank 0 first and places a locator in bank 1 or the stash only when the four ways of its bank-0 set are taken, which happens with the table of 4,096 symbols. ``locators_under_traffic`` and ``locator_full_load`` load that table and move locators while line A runs at full rate, and neither was among the measured runs. ``coverage/sym`` therefore stays in the known failures until a measurement that includes them meets the target.
+The six points of ``sym`` are a host write to a stash entry (``sfh_sym.v`` line 175, the arm that sends such a write past the set-row read, and ``sfh_sym_stash.v`` lines 56 and 62), a host read and a host write of a set row that wait because a lookup or the sweep holds the bank in that cycle (``sfh_sym.v`` lines 179 and 185), and a lookup that hits in bank 1 (``sfh_sym.v`` line 237). None of them is dead. The table writes of ``cover_register_map`` under full-rate traffic reach lines 179 and 185 (see `Separate runs`_). The venue fills bank 0 first and places a locator in bank 1 or the stash only when the four ways of its bank-0 set are taken, which happens with the table of 4,096 symbols. ``locators_under_traffic`` and ``locator_full_load`` load that table and move locators while line A runs at full rate, which is what the other four points need, but neither has been run with coverage.
 
 Functional coverage
 -------------------
@@ -743,7 +743,7 @@ In the partial measurement above 153 of the 267 bins were hit. The bins below ca
    * - ``cg_sym_move``: ``cp_move.stale_to_clean``, ``cp_move.stale_to_lagging``, ``cp_move.stale_to_poisoned``, ``cp_move.stale_to_spec``
      - Not a transition of the specification. A stale symbol leaves that state only through a restore (interface specification, Snapshots).
 
-Every other bin that the partial measurement left open can be reached and has no waiver, so ``make coverage`` fails until a measurement hits it. The table names the test meant to reach each group, or the condition that no test creates yet.
+Every other bin that the partial measurement left open can be reached and has no waiver, so ``make coverage`` fails until a measurement hits it. The table names the test meant to reach each group, or the condition that no test creates yet. Every bin assigned below to a ``cover_`` test or to ``retrans_mid_snapshot`` was hit in the `Separate runs`_, where ``corruption_campaign`` was not run.
 
 .. list-table:: Open bins without a waiver
    :header-rows: 1
@@ -768,13 +768,17 @@ Every other bin that the partial measurement left open can be reached and has no
    * - ``cg_retrans_mid_snapshot``: ``cp_mid.retransmission_mid_snapshot``
      - ``retrans_mid_snapshot``, which sends two snapshot frames, two retransmission frames and two more snapshot frames
    * - ``cg_drop``: ``x_line_reason.line_a_x_duplicate``, ``x_line_reason.line_a_x_retired``
-     - No test yet. A line A frame must arrive after line B has delivered its range, or after its session was retired, while the venue lets line B lag line A only. ``cover_fifo_overflow`` can reach the first, because both FIFOs cut frames there.
+     - No test yet. A line A frame must arrive after line B has delivered its range, or after its session was retired, while the venue lets line B lag line A only. ``cover_fifo_overflow`` cuts frames on both lines but did not reach the first.
    * - ``cg_drop``: ``x_line_reason.line_b_x_dropped``, ``x_line_reason.line_b_x_unknown_loc``, ``x_line_reason.line_r_x_duplicate``
      - No test yet. A good line B frame must be dropped for the window limit or a missing gap entry, a line B frame that fills a line A loss must hold a message with an unknown locator, and a recovery frame must arrive whose whole range has been delivered.
-   * - ``cg_sym_move``: ``cp_move.clean_to_poisoned``, ``cp_move.lagging_to_poisoned``
-     - No test yet. A fill above ``C`` must reach a symbol that has had no post-gap message since the first gap opened, and a fill must reach a symbol while it walks.
-   * - ``cg_sym_move``: ``cp_move.lagging_to_stale``, ``cp_move.poisoned_to_stale``, ``cp_move.restoring_to_stale``, ``cp_move.restoring_to_lagging``
-     - No test yet. A ``LOST`` or ``SESSION`` record must go out while a symbol walks, is poisoned or is restoring, and a restored symbol must still have logged messages at or above ``T`` when the scan ends. The recovery tests that were not measured may reach some of them.
+   * - ``cg_sym_move``: ``cp_move.clean_to_poisoned``
+     - Hit in the separate runs.
+   * - ``cg_sym_move``: ``cp_move.lagging_to_poisoned``
+     - No test yet. A fill must reach a symbol while it walks.
+   * - ``cg_sym_move``: ``cp_move.poisoned_to_stale``, ``cp_move.restoring_to_lagging``
+     - Hit in the separate runs.
+   * - ``cg_sym_move``: ``cp_move.lagging_to_stale``, ``cp_move.restoring_to_stale``
+     - No test yet. A ``LOST`` or ``SESSION`` record must go out while a symbol walks or is restoring. The recovery tests that have not been run with coverage may reach them.
 
 The tests of ``TOP_TESTS_COVER`` in ``dv/tests.mk`` were written for the bins above. Each also checks the outcome against the model or the specification.
 
@@ -800,6 +804,99 @@ The tests of ``TOP_TESTS_COVER`` in ``dv/tests.mk`` were written for the bins ab
    * - ``cover_fifo_overflow``
      - 74
      - 16 symbols, lines A and B at full rate, line B lagging 100 cycles. ``m_rec_tready`` is held low for 4,000 cycles after 2,000 cycles of traffic. ``FIFO_OVF`` of both lines must count, the cut frames must be requested as gaps, and every record must match the model.
+
+Separate runs
+-------------
+
+The tests below were run from a coverage build of the default testbench made outside ``make coverage``, on the RTL of commit e86f704. The build used the Verilator flags of ``make coverage`` and compiled the generated C++ at ``-O0`` instead of ``-O1``, which changes no coverage point and took the compile to 17 minutes. Each test ran with its listed seed and a wall-clock guard of 1,800 s, four at a time. Their data were merged with ``verilator_coverage`` and reported by ``dv/coverage/cov_report.py``, the two steps of ``coverage-report``. No other test, no other build and no unit bench was run in this form.
+
+.. list-table:: Tests of the separate runs
+   :header-rows: 1
+   :widths: 40 10 50
+
+   * - Test
+     - Seed
+     - Result
+   * - ``cover_register_map``
+     - 70
+     - passed
+   * - ``cover_gaps_retried_lost``
+     - 71
+     - passed
+   * - ``cover_life_limit``
+     - 72
+     - passed
+   * - ``cover_record_stall``
+     - 73
+     - passed
+   * - ``cover_fifo_overflow``
+     - 74
+     - passed
+   * - ``dr08_walk_live``
+     - 21
+     - passed
+   * - ``retrans_mid_snapshot``
+     - 42
+     - passed
+   * - ``dr10_restore_in_gap``
+     - 41
+     - passed
+   * - ``session_reset_in_gap``
+     - 35
+     - passed
+   * - ``snapshot_restore``
+     - 27
+     - passed
+   * - ``snapshot_before_loss``
+     - 43
+     - passed
+
+.. list-table:: Line and toggle coverage of the separate runs alone
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - Unit
+     - Line points covered
+     - Toggle points covered
+     - Target (90% of line points)
+   * - ``arb``
+     - 281 of 302 (93.0%)
+     - 41,247 of 42,712 (96.6%)
+     - met
+   * - ``common``
+     - 27 of 27 (100.0%)
+     - 8,847 of 8,960 (98.7%)
+     - met
+   * - ``fv``
+     - 1,081 of 1,171 (92.3%)
+     - 16,218 of 16,422 (98.8%)
+     - met
+   * - ``ing``
+     - 186 of 196 (94.9%)
+     - 25,892 of 26,528 (97.6%)
+     - met
+   * - ``msx``
+     - 107 of 112 (95.5%)
+     - 7,956 of 8,218 (96.8%)
+     - met
+   * - ``out``
+     - 222 of 226 (98.2%)
+     - 20,308 of 20,822 (97.5%)
+     - met
+   * - ``spc``
+     - 451 of 488 (92.4%)
+     - 100,130 of 108,522 (92.3%)
+     - met
+   * - ``sym``
+     - 55 of 59 (93.2%)
+     - 2,760 of 3,342 (82.6%)
+     - met
+   * - ``top``
+     - none (instances and assignments only)
+     - 8,386 of 8,416 (99.6%)
+     - no line points
+
+These 11 runs alone reach the line target in every unit. Line points are counted by source position, so further runs can only raise these figures, except in ``spc``, whose ``SFH_NO_SPEC`` code adds points of its own. ``sym`` has no code that depends on the build, so it meets its target, and ``coverage/sym`` is no longer listed as a known failure. The toggle totals of ``common``, ``fv`` and ``spc`` are smaller than in the partial measurement because the unit benches, whose instances add toggle points, were not run. Of the functional bins 197 of 267 were hit, and the bins that the table of open bins assigns to the five coverage tests and to ``retrans_mid_snapshot`` were all among them.
 
 Continuous integration
 ======================
