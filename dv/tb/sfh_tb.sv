@@ -1740,6 +1740,7 @@ module sfh_tb;
   `include "sfh_tb_tests_spc.svh"
   `include "sfh_tb_tests_review.svh"
   `include "sfh_tb_tests_mutants.svh"
+  `include "sfh_tb_tests_cover.svh"
 
   `SFH_TOP_TEST(smoke)
   `SFH_TOP_TEST(random_a)
