@@ -484,4 +484,15 @@ module sfh_spc_chk (
   assert property (@(posedge clk) disable iff (!rst_n) beyond == chain_beyond_q)
   else $error("sfh_spc: beyond bit %b, the gaps in turn give %b", beyond, chain_beyond_q);
 
+  // rows the rescan of a restore has not read yet
+  // The row write and its sequence number are taken from the bound instance by name, because the
+  // bind has no port for them.
+  localparam logic [SFH_SEQ_W:0] RESCAN_ROWS = SFH_REPLAY_DEPTH;
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sfh_spc.row_we && scan_pointer < spc_commit |->
+      {1'b0, sfh_spc.s1_seq} < {1'b0, scan_pointer} + RESCAN_ROWS)
+  else $error("sfh_spc: row %0d written over row %0d, which the rescan from %0d has not read",
+              sfh_spc.s1_seq, sfh_spc.s1_seq - RESCAN_ROWS[SFH_SEQ_W-1:0], scan_pointer);
+
 endmodule
