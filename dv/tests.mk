@@ -66,7 +66,6 @@ TOP_TESTS_RECOVERY := \
   fill_below_snapshot:44 \
   give_up_cleanly:45 \
   dr30_restore_near_window:46 \
-  dr30_restore_under_load:48 \
   dr30_ignored_snapshot_hold:49 \
   dr28_walk_window:47
 

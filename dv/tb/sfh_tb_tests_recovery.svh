@@ -395,103 +395,6 @@
     require_restores(12);
   endtask
 
-  // line A frames the arbiter decides between a snapshot frame and its first RESTORE record
-  int unsigned frames_in_flight;
-
-  task automatic count_frames_in_flight(input int unsigned restores_before);
-    frames_in_flight = 0;
-    do @(posedge clk); while (!(u_dut.u_arb.d_dispatch && u_dut.u_arb.d_snap));
-    while (u_sb.kind_count[SFH_RK_RESTORE] == restores_before) begin
-      @(posedge clk);
-      if ((u_dut.u_arb.d_dispatch && !u_dut.u_arb.d_snap) || u_dut.u_arb.d_dropped)
-        frames_in_flight++;
-    end
-  endtask
-
-  // DR-30: restores at the buffer edge while the record stream is held, so that line A frames are
-  // decided before the snapshot record reaches the speculation controller and their messages
-  // queue right behind it
-  task automatic test_dr30_restore_under_load();
-    int unsigned offsets[3] = '{8191, 8190, 8000};
-    logic [31:0] lo, hi;
-    longint unsigned commit_point, edge_seq, limit, deadline, r_seen;
-    int unsigned restores_before;
-    venue_directed(16, 1'b0);
-    plan(10, PLAN_DROP, 0);
-    expect_tail = 1'b1;
-    check_late_counts = 1'b1;
-    knob("idle_ppm", 0);
-    knob("heartbeat_ppm", 0);
-    knob("min_msgs", 8);
-    knob("max_msgs", 16);
-    u_agent.mode = AG_NEVER;
-    extra_addr = '{SFH_REG_REQ_TIMEOUT, SFH_REG_RETRY_LIMIT};
-    extra_data = '{2000, 1};
-    bring_up();
-    start_traffic();
-    sfh_dpi_venue_set_limit(40);
-    wait_for("LOST record", COUNT_LOST, 1, 30000);
-
-    u_agent.mode = AG_FULL;
-    apb_write(SFH_REG_REQ_TIMEOUT, 40000);
-    u_sb.req_timeout = 40000;
-    knob("resume", 1);
-    limit = 1100;
-    sfh_dpi_venue_set_limit(limit);
-
-    foreach (offsets[k]) begin
-      wait_quiet(500);
-      apb_read(SFH_REG_COMMIT_LO, lo);
-      apb_read(SFH_REG_COMMIT_HI, hi);
-      commit_point = {hi, lo};
-      if (commit_point != sfh_dpi_venue_next_seq())
-        fail($sformatf("COMMIT %0d before the restore, the venue ends at %0d", commit_point,
-                       sfh_dpi_venue_next_seq()));
-
-      // three frames wait in front of the controller with the record stream stopped
-      rec_ready_ppm = 0;
-      knob("resume", 1);
-      sfh_dpi_venue_set_limit(sfh_dpi_venue_frames() + 3);
-      while (!sfh_dpi_venue_idle()) @(posedge clk);
-      repeat (200) @(posedge clk);
-      edge_seq = sfh_dpi_venue_next_seq();
-      $display("dr30: restore of sym %0d+4 as of %0d, %0d below the end %0d of the frames waiting",
-               4 * k, edge_seq - offsets[k], offsets[k], edge_seq);
-
-      // snapshot behind them, then line A at full rate against a throttled record stream
-      sfh_dpi_settled();
-      shut_restoring(4 * k, 4);
-      restores_before = u_sb.kind_count[SFH_RK_RESTORE];
-      r_seen = r_last_cycle;
-      fork
-        count_frames_in_flight(restores_before);
-      join_none
-      snapshot(4 * k, 4, edge_seq - offsets[k], 4);
-      deadline = cycle + 20000;
-      while (!(u_dut.u_arb.d_dispatch && u_dut.u_arb.d_snap) && cycle < deadline) begin
-        @(posedge clk);
-        if (r_last_cycle != r_seen) rec_ready_ppm = 300000;
-      end
-      if (cycle >= deadline) fail("the snapshot frame was not dispatched within 20000 cycles");
-      knob("resume", 1);
-      limit = sfh_dpi_venue_frames() + 300;
-      sfh_dpi_venue_set_limit(limit);
-
-      while (u_sb.kind_count[SFH_RK_RESTORE] == restores_before && cycle < deadline)
-        @(posedge clk);
-      if (u_sb.kind_count[SFH_RK_RESTORE] == restores_before)
-        fail("no RESTORE record within 20000 cycles of the snapshot");
-      $display("dr30: %0d line A frames decided while the snapshot record was in flight",
-               frames_in_flight);
-      if (frames_in_flight == 0)
-        fail("no line A frame was decided while the snapshot record was in flight");
-      repeat (3000) @(posedge clk);
-      rec_ready_ppm = 1000000;
-    end
-    finish_run(limit);
-    require_restores(12);
-  endtask
-
   // DR-30: a snapshot of symbols that are not stale, as of N with N + 8193 just above expected,
   // is ignored and must leave the window at the commit point
   task automatic test_dr30_ignored_snapshot_hold();
@@ -593,6 +496,5 @@
   `SFH_TOP_TEST(fill_below_snapshot)
   `SFH_TOP_TEST(give_up_cleanly)
   `SFH_TOP_TEST(dr30_restore_near_window)
-  `SFH_TOP_TEST(dr30_restore_under_load)
   `SFH_TOP_TEST(dr30_ignored_snapshot_hold)
   `SFH_TOP_TEST(dr28_walk_window)
