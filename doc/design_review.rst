@@ -161,8 +161,8 @@ The plan was reviewed before design work by reviewers who had only the requireme
    * - DR-30
      - The arbiter checks the window against the commit point before a snapshot record reaches the speculation controller. A frame dispatched just after a restore as of ``N`` near ``C - 8,191`` overwrites replay rows that the rescan from ``N + 1`` still needs.
      - data corruption
-     - From the dispatch of a snapshot frame the arbiter holds its window base at ``N + 1`` until ``sfh_spc`` shows a restore for every snapshot frame held, commits past the ``expected`` of the last one, or a lost report or session change goes out. A snapshot frame with ``N + 8193`` below ``expected`` is late by rule 3 and takes no hold (arbiter chapter, section "Snapshot hold").
-     - ``dr30_restore_near_window`` (restores as of ``C - 8,191``, ``C - 8,190`` and ``C - 8,000``, each followed at once by line A at full rate, committed state against the model) passes, but it passes on the previous RTL as well, so the fault has no failing test and the fix rests on reasoning. Open.
+     - From the dispatch of a snapshot frame the arbiter holds its window base at ``N + 1`` until ``sfh_spc`` shows a restore for every snapshot frame held, commits past the ``expected`` of the last one, or a lost report or session change goes out. A snapshot frame with ``N + 8193`` below ``expected`` is late by rule 3 and takes no hold (arbiter chapter, section "Snapshot hold"). A record that is ignored keeps the hold until a frame that fits below ``N + 8193`` commits, so line frames are dropped when none does. No fix is made for this, because the arbiter is not told when a snapshot record has been decided.
+     - ``dr30_restore_near_window`` passes on the RTL before the hold as well. Line A restarts only after the snapshot frame has entered, so the restore has lowered ``spc_walk_low`` before the first new frame is decided. A variant that stopped the record stream with three line A frames waiting, then sent the snapshot and line A at full rate against 30% record acceptance, also passed on both versions, with identical runs of 113,613 cycles. The only frames decided with the record in flight were the waiting frames, which fit below ``N + 8193``, because the record path absorbed them without stalling ``sfh_spc``. It was not kept. The ``sfh_spc`` bound checker asserts that no row is written at or above the scan pointer + 8,192 while the scan pointer is below ``C``, and it fired in neither version. The fault has no failing test. ``dr30_ignored_snapshot_hold`` (seed 49) fails on the present RTL at that checker's commit-point assertion and passes on the RTL before the hold. Open.
    * - DR-31
      - The decision stage of ``sfh_spc`` reads the 4,096-way state multiplexer and the pointer RAM, makes several 64-bit sequence compares and writes back in one cycle, which will not meet 2,560 ps once buffered.
      - missed clock
