@@ -395,6 +395,44 @@
     require_restores(12);
   endtask
 
+  // DR-30: a snapshot of symbols that are not stale, as of N with N + 8193 just above expected,
+  // is ignored and must leave the window at the commit point
+  task automatic test_dr30_ignored_snapshot_hold();
+    longint unsigned end_seq, r_seen;
+    logic [31:0] value;
+    venue_directed(16, 1'b0);
+    expect_tail = 1'b1;
+    check_late_counts = 1'b1;
+    knob("idle_ppm", 0);
+    knob("heartbeat_ppm", 0);
+    knob("min_msgs", 8);
+    knob("max_msgs", 16);
+    u_agent.mode = AG_FULL;
+    extra_addr = '{SFH_REG_REQ_TIMEOUT, SFH_REG_RETRY_LIMIT};
+    extra_data = '{2000, 1};
+    bring_up();
+    start_traffic();
+    sfh_dpi_venue_set_limit(900);
+    wait_quiet(500);
+    end_seq = sfh_dpi_venue_next_seq();
+    if (end_seq < 8300) fail($sformatf("the venue ends at %0d, below the replay buffer", end_seq));
+
+    // N + 8193 is four above expected, and every line frame holds at least eight messages
+    sfh_dpi_settled();
+    r_seen = r_last_cycle;
+    snapshot(0, 4, end_seq - 8189, 4);
+    while (r_last_cycle == r_seen) @(posedge clk);
+    knob("resume", 1);
+    finish_run(sfh_dpi_venue_frames() + 100);
+
+    read_line_counter(0, SFH_LC_DROPPED, value);
+    $display("dr30: ignored snapshot as of %0d, %0d line A frames dropped, %0d LOST records",
+             end_seq - 8189, value, u_sb.kind_count[SFH_RK_LOST]);
+    if (value != 0) fail($sformatf("%0d line A frames dropped after an ignored snapshot", value));
+    if (u_sb.kind_count[SFH_RK_LOST] != 0)
+      fail($sformatf("%0d LOST records with every gap answered", u_sb.kind_count[SFH_RK_LOST]));
+  endtask
+
   // DR-28: a walking symbol holds the window base while line A runs at full rate
   longint unsigned walk_drops;
 
@@ -458,4 +496,5 @@
   `SFH_TOP_TEST(fill_below_snapshot)
   `SFH_TOP_TEST(give_up_cleanly)
   `SFH_TOP_TEST(dr30_restore_near_window)
+  `SFH_TOP_TEST(dr30_ignored_snapshot_hold)
   `SFH_TOP_TEST(dr28_walk_window)
