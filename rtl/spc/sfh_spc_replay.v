@@ -151,11 +151,11 @@ module sfh_spc_replay (
   wire room = (q_cnt_q + {{QUEUE_ADDR_W{1'b0}}, p1_valid_q}) <= 3'd2;
   wire scan_bank_free = !(row_we && row_bank == scan_rd_q[0]);
 
-  wire scan_want = scan_on && !resync_q && room && !clear && (scan_rd_q < scan_limit) &&
-      scan_bank_free;
+  wire scan_ready = scan_on && !resync_q && room && (scan_rd_q < scan_limit);
+  wire scan_want = scan_ready && !clear && scan_bank_free;
 
 `ifndef SFH_NO_SPEC
-  wire scan_req, walk_req, walk_try, rp_dead;
+  wire scan_req, scan_read, walk_req, walk_read, rp_dead;
   wire [SRC_W-1:0] walk_src;
   wire [CTX_W-1:0] pick_ctx;
   wire [SFH_SLOT_W-1:0] walk_slot;
@@ -175,6 +175,7 @@ module sfh_spc_replay (
       .rewind     (walk_rewind),
       .rollback   (rollback),
       .room       (room),
+      .scan_ready (scan_ready),
       .scan_want  (scan_want),
       .row_we     (row_we),
       .row_bank   (row_bank),
@@ -203,8 +204,9 @@ module sfh_spc_replay (
       .p1_ctx     (p1_ctx_q),
       .p1_ctx_sym (p1_ctx_sym),
       .scan_req   (scan_req),
+      .scan_read  (scan_read),
       .walk_req   (walk_req),
-      .walk_try   (walk_try),
+      .walk_read  (walk_read),
       .walk_src   (walk_src),
       .walk_slot  (walk_slot),
       .walk_seq   (walk_seq),
@@ -218,25 +220,32 @@ module sfh_spc_replay (
       .walk_hold  (walk_hold)
   );
 
-  // a walk row is read from the bank before its range check is known, and p1_valid_q drops it
   wire issue = scan_req || walk_req;
-  wire issue_row = scan_req || walk_try;
   wire [SFH_SLOT_W-1:0] issue_slot = scan_req ? scan_rd_q[SFH_SLOT_W-1:0] : walk_slot;
 `else
   // the scan is the only reader
   wire scan_req = scan_want;
-  wire issue_row = scan_req;
-  wire [SFH_SLOT_W-1:0] issue_slot = scan_rd_q[SFH_SLOT_W-1:0];
+  wire scan_read = scan_ready;
+  wire walk_read = 1'b0;
+  wire [SFH_SLOT_W-1:0] walk_slot = {SFH_SLOT_W{1'b0}};
   wire rp_dead = 1'b0;
 `endif
 
-  // replay buffer banks, even and odd slots
+  // Bank reads are enabled from flops, before the bank check, the range check and a clear are
+  // known, and p1_valid_q drops the word. A write takes the bank, and the scan takes it from a walk.
   wire [SFH_ROW_W-1:0] rd_even;
   wire [SFH_ROW_W-1:0] rd_odd;
+  wire [SFH_SLOT_W-1:0] scan_slot = scan_rd_q[SFH_SLOT_W-1:0];
   wire we_even = row_we && !row_bank;
   wire we_odd = row_we && row_bank;
-  wire re_even = issue_row && !issue_slot[0];
-  wire re_odd = issue_row && issue_slot[0];
+  wire scan_even = scan_read && !scan_slot[0];
+  wire scan_odd = scan_read && scan_slot[0];
+  wire re_even = scan_even || (walk_read && !walk_slot[0]);
+  wire re_odd = scan_odd || (walk_read && walk_slot[0]);
+  wire [BANK_ADDR_W-1:0] rd_addr_even = scan_even ? scan_slot[SFH_SLOT_W-1:1] :
+      walk_slot[SFH_SLOT_W-1:1];
+  wire [BANK_ADDR_W-1:0] rd_addr_odd = scan_odd ? scan_slot[SFH_SLOT_W-1:1] :
+      walk_slot[SFH_SLOT_W-1:1];
 
   sfh_ram_sp #(
       .DEPTH (BANK_DEPTH),
@@ -246,7 +255,7 @@ module sfh_spc_replay (
       .clk  (clk),
       .en   (we_even || re_even),
       .we   (we_even),
-      .addr (we_even ? row_slot[SFH_SLOT_W-1:1] : issue_slot[SFH_SLOT_W-1:1]),
+      .addr (we_even ? row_slot[SFH_SLOT_W-1:1] : rd_addr_even),
       .wdata(row_data),
       .rdata(rd_even)
   );
@@ -259,7 +268,7 @@ module sfh_spc_replay (
       .clk  (clk),
       .en   (we_odd || re_odd),
       .we   (we_odd),
-      .addr (we_odd ? row_slot[SFH_SLOT_W-1:1] : issue_slot[SFH_SLOT_W-1:1]),
+      .addr (we_odd ? row_slot[SFH_SLOT_W-1:1] : rd_addr_odd),
       .wdata(row_data),
       .rdata(rd_odd)
   );

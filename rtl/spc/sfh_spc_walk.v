@@ -7,6 +7,7 @@ module sfh_spc_walk (
     rewind,
     rollback,
     room,
+    scan_ready,
     scan_want,
     row_we,
     row_bank,
@@ -35,8 +36,9 @@ module sfh_spc_walk (
     p1_ctx,
     p1_ctx_sym,
     scan_req,
+    scan_read,
     walk_req,
-    walk_try,
+    walk_read,
     walk_src,
     walk_slot,
     walk_seq,
@@ -71,6 +73,7 @@ module sfh_spc_walk (
   input wire rewind;
   input wire rollback;
   input wire room;
+  input wire scan_ready;
   input wire scan_want;
   input wire row_we;
   input wire row_bank;
@@ -99,12 +102,13 @@ module sfh_spc_walk (
   input wire [CTX_W-1:0] p1_ctx;
   output wire [SFH_SYM_W-1:0] p1_ctx_sym;
   output wire scan_req;
+  output wire scan_read;
   output wire walk_req;
-  output wire walk_try;
+  output wire walk_read;
   output wire [SFH_SPC_SRC_W-1:0] walk_src;
   output wire [SFH_SLOT_W-1:0] walk_slot;
   output wire [SFH_SEQ_W-1:0] walk_seq;
-  output reg [CTX_W-1:0] pick_ctx;
+  output wire [CTX_W-1:0] pick_ctx;
   output wire ctx_busy;
   output reg [SFH_SEQ_W-1:0] ctx_low;
   input wire frame_end;
@@ -215,7 +219,10 @@ module sfh_spc_walk (
   reg [NUM_CTX-1:0] close_best;
   reg [NUM_CTX-1:0] other_req;
   reg close_want;
-  reg pick;
+  reg close_any;
+  reg other_any;
+  reg [CTX_W-1:0] close_ctx;
+  reg [CTX_W-1:0] other_ctx;
 
   always @(*) begin
     close_want = |(closing & (row_tent | fin_ok));
@@ -224,42 +231,72 @@ module sfh_spc_walk (
     for (c = 0; c < NUM_CTX; c = c + 1) begin
       close_best[c] = close_req[c] && !(|(colder[c] & close_req));
     end
-    pick = 1'b0;
-    pick_ctx = {CTX_W{1'b0}};
-    for (c = NUM_CTX - 1; c >= 0; c = c - 1) begin
-      if (close_best[c] || (other_req[c] && !close_want && !scan_req)) begin
-        pick = 1'b1;
-        pick_ctx = c[CTX_W-1:0];
-      end
-    end
+    close_any = |close_best;
+    other_any = |other_req && !close_want;
+    close_ctx = {CTX_W{1'b0}};
+    other_ctx = {CTX_W{1'b0}};
     for (c = NUM_CTX - 1; c >= 0; c = c - 1) begin
       if (close_best[c]) begin
-        pick_ctx = c[CTX_W-1:0];
+        close_ctx = c[CTX_W-1:0];
+      end
+      if (other_req[c]) begin
+        other_ctx = c[CTX_W-1:0];
       end
     end
   end
 
-  // the link store output reaches the addresses through one 2:1 multiplexer
-  wire pick_row = row_tent[pick_ctx] && !relink;
-  wire pick_kept = chave_q[pick_ctx];
-  wire [SFH_SLOT_W-1:0] row_slot_next = pick_kept ? cnext_q[pick_ctx] : chase_rdata;
-  wire [SFH_SEQ_W-1:0] row_seq_next = pick_kept ? cnext_seq_q[pick_ctx] : arr_seq;
-  wire walk_go = pick && room && !clear && !rewind && !rollback;
-  wire row_late_ok = (pick_kept || arr_in_range) && !(row_we && row_bank == row_slot_next[0]);
-  assign scan_req = scan_want && !close_want;
-  wire walk_row = walk_go && pick_row && row_late_ok;
-  assign walk_req = walk_go && (!pick_row || row_late_ok);
-  assign walk_try = walk_go && pick_row;
-  assign walk_src = pick_row ? SFH_SPC_SRC_ROW : start_ok[pick_ctx] ? SFH_SPC_SRC_START :
+  // The context is chosen from flops alone and the scan only gates the other contexts late. The
+  // read enables and addresses of the RAMs use this choice, so a read can be made that is dropped.
+  wire pick_any = close_any || other_any;
+  wire [CTX_W-1:0] pick_idx = close_any ? close_ctx : other_ctx;
+  assign scan_req  = scan_want && !close_want;
+  assign scan_read = scan_ready && !close_want;
+  wire pick = close_any || (other_any && !scan_req);
+  assign pick_ctx = pick ? pick_idx : {CTX_W{1'b0}};
+
+  // row of the picked context, kept or arriving from the link store
+  wire pick_row = row_tent[pick_idx] && !relink;
+  wire pick_kept = chave_q[pick_idx];
+  wire [SFH_SLOT_W-1:0] row_slot_next = pick_kept ? cnext_q[pick_idx] : chase_rdata;
+  wire [SFH_SEQ_W-1:0] row_seq_next = pick_kept ? cnext_seq_q[pick_idx] : arr_seq;
+
+  // The range check and bank check of the arriving link are one shared term, because only
+  // lk_ctx_q can use it. Each context loads its own row through a short multiplexer.
+  wire arr_ok = arr_in_range && !(row_we && row_bank == chase_rdata[0]);
+  wire walk_go = room && !clear && !rewind && !rollback && (close_any || !scan_req);
+  reg [NUM_CTX-1:0] pick_sel;
+  reg [NUM_CTX-1:0] row_sel;
+  reg [NUM_CTX-1:0] row_ok;
+  reg [NUM_CTX-1:0] ctx_req;
+  reg [NUM_CTX-1:0] row_load;
+  reg [SFH_SLOT_W-1:0] row_slot[0:NUM_CTX-1];
+  reg [SFH_SEQ_W-1:0] row_seq[0:NUM_CTX-1];
+
+  always @(*) begin
+    for (c = 0; c < NUM_CTX; c = c + 1) begin
+      pick_sel[c] = pick_any && pick_idx == c[CTX_W-1:0];
+      row_sel[c]  = pick_sel[c] && row_tent[c] && !relink;
+      row_ok[c]   = chave_q[c] ? !(row_we && row_bank == cnext_q[c][0]) : arr_ok;
+      ctx_req[c]  = walk_go && pick_sel[c] && (!row_sel[c] || row_ok[c]);
+      row_load[c] = walk_go && row_sel[c] && row_ok[c];
+      row_slot[c] = chave_q[c] ? cnext_q[c] : chase_rdata;
+      row_seq[c]  = chave_q[c] ? cnext_seq_q[c] : arr_seq;
+    end
+  end
+
+  wire walk_row = |row_load;
+  assign walk_req = |ctx_req;
+  assign walk_read = room && |row_sel;
+  assign walk_src = pick_row ? SFH_SPC_SRC_ROW : start_ok[pick_idx] ? SFH_SPC_SRC_START :
       SFH_SPC_SRC_FIN;
-  assign walk_slot = pick_row ? row_slot_next : crow_q[pick_ctx];
-  assign walk_seq = pick_row ? row_seq_next : crow_seq_q[pick_ctx];
+  assign walk_slot = pick_row ? row_slot_next : crow_q[pick_idx];
+  assign walk_seq = pick_row ? row_seq_next : crow_seq_q[pick_idx];
   wire relink_go = relink && !clear && !rewind && !rollback;
 
   // Second copy of the link store, read by the chase. Each link also keeps whether it points to a
   // higher slot, so the upper sequence bits of the next row do not wait for a compare on the RAM
   // output. The read is made before the range check is known, and an unused word is ignored.
-  wire [SFH_SLOT_W-1:0] chase_addr = relink_go ? crow_q[relink_ctx] : row_slot_next;
+  wire [SFH_SLOT_W-1:0] chase_addr = relink ? crow_q[relink_ctx] : row_slot_next;
 
   sfh_ram_1r1w #(
       .DEPTH (SFH_REPLAY_DEPTH),
@@ -267,7 +304,7 @@ module sfh_spc_walk (
       .ADDR_W(SFH_SLOT_W)
   ) u_chase (
       .clk  (clk),
-      .re   (walk_try || relink_go),
+      .re   (walk_read || relink),
       .raddr(chase_addr),
       .rdata({arr_above, chase_rdata}),
       .we   (link_we),
@@ -316,8 +353,8 @@ module sfh_spc_walk (
       lk_high_q <= {HIGH_W{1'b0}};
     end else begin
       lk_valid_q <= walk_row || relink_go;
-      lk_ok_q <= relink_go || (row_slot_next != ctail_q[pick_ctx]);
-      lk_ctx_q <= relink_go ? relink_ctx : pick_ctx;
+      lk_ok_q <= relink_go || (row_slot_next != ctail_q[pick_idx]);
+      lk_ctx_q <= relink_go ? relink_ctx : pick_idx;
       lk_row_q <= relink_go ? crow_q[relink_ctx] : row_slot_next;
       lk_high_q <= relink_go ? crow_seq_q[relink_ctx][SFH_SEQ_W-1:SFH_SLOT_W] :
           row_seq_next[SFH_SEQ_W-1:SFH_SLOT_W];
@@ -354,7 +391,7 @@ module sfh_spc_walk (
     end else begin
       for (c = 0; c < NUM_CTX; c = c + 1) begin
         // entries in flight
-        ccnt_q[c] <= ccnt_q[c] + {{(CNT_W - 1) {1'b0}}, walk_req && pick_ctx == c[CTX_W-1:0]} -
+        ccnt_q[c] <= ccnt_q[c] + {{(CNT_W - 1) {1'b0}}, ctx_req[c]} -
             {{(CNT_W - 1) {1'b0}}, rp_leave && rp_ctx == c[CTX_W-1:0]};
         if (cst_q[c] == CST_DRAIN && ccnt_q[c] == {CNT_W{1'b0}}) begin
           cst_q[c] <= CST_FREE;
@@ -380,17 +417,15 @@ module sfh_spc_walk (
         end
 
         // a read request of this context
-        if (walk_req && pick_ctx == c[CTX_W-1:0]) begin
-          if (walk_src == SFH_SPC_SRC_ROW) begin
-            chave_q[c] <= 1'b0;
-            cread_q[c] <= 1'b1;
-            crow_q[c] <= row_slot_next;
-            crow_seq_q[c] <= row_seq_next;
-          end else if (walk_src == SFH_SPC_SRC_START) begin
-            cstart_q[c] <= 1'b1;
-          end else begin
-            cfin_q[c] <= 1'b1;
-          end
+        if (row_load[c]) begin
+          chave_q[c] <= 1'b0;
+          cread_q[c] <= 1'b1;
+          crow_q[c] <= row_slot[c];
+          crow_seq_q[c] <= row_seq[c];
+        end else if (ctx_req[c] && start_ok[c]) begin
+          cstart_q[c] <= 1'b1;
+        end else if (ctx_req[c]) begin
+          cfin_q[c] <= 1'b1;
         end
 
         // a row past the last one read may belong to the rejected frame, so it is read again
