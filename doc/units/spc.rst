@@ -232,7 +232,11 @@ The link store output is used as an address in the cycle it returns only when al
 * ``n`` lies below the mirror of ``expected``. Because ``s`` lies below it and no row is more than 8,192 numbers behind it, this holds exactly when ``n`` lies in the circular slot range from ``s`` (excluded) to the low 13 bits of the mirror (excluded), or that range is the whole ring. Two 13-bit compares of ``n`` against flops decide it.
 * The context wins the read stage, and the bank of ``n`` is not written by the live row of that cycle.
 
-The path from the link store to the next read address is thus the fakeregfile clock-to-output time (218 ps in the ASAP7 library), the wrapper's row and lane multiplexers, a 2:1 multiplexer with the next-slot register, the read-stage request multiplexer and the banks' write-or-read address multiplexers, and the address pins of the link store and of both replay banks (48 macros, 50 ps setup). Both banks are reached because bit 0 of the same output chooses the bank. The read enables of the link store and of the replay banks do not wait for the range compares or the bank-conflict bit. A row is read whenever the context wins the read stage, and a row that fails them is never registered as a candidate, because the read stage's valid bit does take them. Every other select on the path comes from flops, and no adder or 64-bit compare is on it. The sequence number of ``n`` is that of ``s`` with the low 13 bits replaced by ``n`` and the upper bits incremented when ``n`` is not above ``s``. The link store keeps that bit beside each link, computed from the slot and the link when the link is written, so the upper bits are chosen by a bit of the same output rather than by a compare, with the increment taken from flops. The sequence number feeds only registers.
+The path from the link store to the next read address is thus the fakeregfile clock-to-output time (218 ps in the ASAP7 library), the wrapper's row and lane multiplexers, a 2:1 multiplexer with the next-slot register, the read-stage multiplexers and the banks' write-or-read address multiplexers, and the address pins of the link store and of both replay banks (48 macros, 50 ps setup). Both banks are reached because bit 0 of the same output chooses the bank. Every other select on the path comes from flops, and no adder or 64-bit compare is on it. The sequence number of ``n`` is that of ``s`` with the low 13 bits replaced by ``n`` and the upper bits incremented when ``n`` is not above ``s``. The link store keeps that bit beside each link, computed from the slot and the link when the link is written, so the upper bits are chosen by a bit of the same output rather than by a compare, with the increment taken from flops. The sequence number feeds only registers.
+
+The read stage chooses its context from flops alone. The scan request depends on the live row write and on a flush, both decided in the same cycle from ``out_accept``, so it only gates the other contexts after the choice. The read enables and read addresses of the link store and of both banks are formed from the chosen context and from a scan readiness that also comes from flops. A read that the scan, a flush, a rollback, the range compares or the bank-conflict bit then stop is made anyway. The read stage's valid bit takes all of them, so such a read never becomes a candidate. ``out_accept`` therefore reaches a bank's chip enable only through the live row write at the last gate. A bank or the link store can be read in a cycle that issues nothing, which costs power but no slot.
+
+The range compares and the bank-conflict bit of a returned link form one term, because only the context that made the link read can use it. Each context loads its last row read and its sequence number from its own next-slot register or from the link store output through one 2:1 multiplexer, enabled by that term and by the choice from flops.
 
 Rows reach the decision stage in chain order. The first row reads the committed bank and writes the other bank, later rows read and write the other bank (kind ``REPLAY``, hedge class 3).
 
