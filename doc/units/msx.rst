@@ -24,8 +24,8 @@ Storage
    * - end of the open frame (position after the last byte received)
      - 13
      - flops
-   * - markers (marker word, line, word tag)
-     - 4 x 139
+   * - markers (marker word, word tag)
+     - 4 x 137
      - ``sfh_fifo``
    * - long message window
      - 768 + 4 + 7 + 13
@@ -73,7 +73,7 @@ Input flow control
 Markers
 -------
 
-Every marker is tagged with the number of words received before it. The marker at the head of its FIFO is issued unless the walker holds a message that ends in a word before the tag, or is about to drop the rest of a frame when the next frame starts before the tag. A message whose length is not yet known ends at or after the tag, because every word before the tag has been received. A marker takes the token slot ahead of any message, so a message never overtakes a marker that it does not precede.
+Every marker is tagged with the number of words received before it. A marker item carries line 0, because ``frm_line`` is defined only with a word and can already belong to the next frame while a marker waits on the input. The marker at the head of its FIFO is issued unless the walker holds a message that ends in a word before the tag, or is about to drop the rest of a frame when the next frame starts before the tag. A message whose length is not yet known ends at or after the tag, because every word before the tag has been received. A marker takes the token slot ahead of any message, so a message never overtakes a marker that it does not precede.
 
 Extraction pipeline
 -------------------
@@ -127,7 +127,7 @@ Reset clears the ring count, the walker position and state, the FIFO pointers an
 Checker
 -------
 
-``sfh_msx_chk`` asserts the handshakes on both sides, one token per cycle and none during a stall, FIFO push and pop rules, that an issued message ends inside its frame, that markers keep their place among messages by end word, and that sequence numbers rise within a frame. It also asserts that every frame started before a ``FRAME_END`` has its end once the marker is taken, and that no message of a frame is issued after the frame's ``FRAME_END``.
+``sfh_msx_chk`` asserts the handshakes on both sides (``frm_line`` held only under a word), one token per cycle and none during a stall, FIFO push and pop rules, that an issued message ends inside its frame, that markers keep their place among messages by end word, and that sequence numbers rise within a frame. It also asserts that every frame started before a ``FRAME_END`` has its end once the marker is taken, and that no message of a frame is issued after the frame's ``FRAME_END``.
 
 Unit testbench
 --------------

@@ -81,6 +81,8 @@ module sfh_msx_chk (
   input logic [SFH_MARKER_W-1:0] mk_data;
 
   // handshakes
+  // frm_line is defined with words only. The arbiter dispatches the next frame once no word of the
+  // previous one is queued, so frm_line can move on under a held marker.
   a_frm_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       frm_valid && !frm_ready |=> frm_valid && $stable(
@@ -93,9 +95,9 @@ module sfh_msx_chk (
       frm_last
   ) && $stable(
       frm_bytes
-  ) && $stable(
+  ) && (frm_marker || $stable(
       frm_line
-  ));
+  )));
 
   a_frm_bytes :
   assert property (@(posedge clk) disable iff (!rst_n)

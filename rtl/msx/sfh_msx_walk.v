@@ -55,7 +55,7 @@ module sfh_msx_walk (
   localparam integer SIDE_ADDR_W = 2;
   localparam integer CTX_W = SFH_LINE_W + SFH_SEQ_W + SFH_COUNT_W + SFH_KEEP_W;
   localparam integer END_W = POS_W + WORD_IDX_W;
-  localparam integer MK_W = SFH_MARKER_W + SFH_LINE_W + WORD_IDX_W;
+  localparam integer MK_W = SFH_MARKER_W + WORD_IDX_W;
 
   input wire clk;
   input wire rst_n;
@@ -187,7 +187,7 @@ module sfh_msx_walk (
       .clk      (clk),
       .rst_n    (rst_n),
       .push     (frm_accept && frm_marker),
-      .push_data({frm_data, frm_line, wr_count_q}),
+      .push_data({frm_data, wr_count_q}),
       .pop      (mk_pop),
       .head     (mk_head),
       .empty    (mk_empty),
@@ -294,7 +294,6 @@ module sfh_msx_walk (
   // a marker waits for every message that ends in an earlier word
   wire mk_valid = !mk_empty;
   wire [WORD_IDX_W-1:0] mk_tag = mk_head[WORD_IDX_W-1:0];
-  wire [SFH_LINE_W-1:0] mk_line = mk_head[WORD_IDX_W+:SFH_LINE_W];
   wire [SFH_MARKER_W-1:0] mk_data = mk_head[MK_W-1-:SFH_MARKER_W];
   wire [POS_W-1:0] mk_pos = {mk_tag, {LANE_W{1'b0}}};
   wire [POS_W-1:0] mk_body_limit = mk_pos - body_pos;
@@ -404,7 +403,7 @@ module sfh_msx_walk (
   always @(posedge clk) begin
     if (!stall && (mk_issue || msg_issue)) begin
       tok_marker_s1 <= mk_issue;
-      tok_line_s1   <= mk_issue ? mk_line : ctx_line;
+      tok_line_s1   <= mk_issue ? {SFH_LINE_W{1'b0}} : ctx_line;
       tok_class_s1  <= mk_issue ? {SFH_CLASS_W{1'b0}} : kept_class;
       tok_gap_s1    <= mk_issue ? {SFH_GAP_ID_W{1'b0}} : kept_gap;
       tok_first_s1  <= !mk_issue && !kept_seen_q;
