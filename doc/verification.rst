@@ -384,7 +384,7 @@ The operation tests cover the corruption campaign, table loading under traffic, 
      - Lines A and B with 1% loss and the agent answering, then ``rst_n`` alone in mid-traffic, asserted at a recovery frame boundary. From the release on, both lines present a beat every cycle, the recovery stream holds a beat valid, and ``m_rec_tready`` and ``m_gap_tready`` are high. In the first cycles out of reset ``BWAIT`` and ``REQ_TIMEOUT`` are written, ``ID`` is read and one locator is written through ``LOC_CMD``. Checks: no transfer on any port until 4,096 cycles after the release and ``pready`` never high while ``rst_n`` is low, both register writes read back, ``STATUS`` shows the sweep running and the table write pending, the sweep ends no earlier than 4,096 cycles after the release, the recovery beat is taken within 64 cycles of the sweep's end with ``ENABLE`` clear, the table write is done, and every counter of the three lines reads zero. A second run of 150 frames on a fresh venue then gets every check, and the symbol whose locator was written in the first cycles must have records.
    * - ``backpressure_replay``
      - 44
-     - Line A only, 8 symbols, up to 16 messages per frame, 400 frames, frames 70, 130 and so on every 60 dropped and answered after 1,500 cycles, frames 40, 100 and so on every 60 with a bad FCS on line A. Once ``REPLAY`` records flow, ``m_rec_tready`` is held low for 200 to 2,000 cycles and then toggled at random for 100 to 500 cycles, and high 70% of cycles between spells. A planned bad frame that waits in the FIFO through a spell, or arrives while a real gap is open, is discarded whole before any of its messages is sent, so every other spell starts inside a line A frame that the testbench gives a bad FCS, once the record of one of its messages has been taken with ``m_rec_tready`` held high, trying up to eight frames. The run at seed 44 still has no bad ``VERDICT`` record, because a real gap is open for most of it and every armed frame that is not forwarded in time opens one more, and it stops at a checker assertion of ``sfh_msx`` (see the known failures). FIFO overflow is allowed and the strict lost check is off. At least three spells must fall while replay is running. A ``CORRECTION`` record is required, and at least one bad ``VERDICT`` must follow a ``PROVISIONAL`` record of its frame with ``m_rec_tready`` low for 200 cycles in a row between them, and be followed by a ``CORRECTION`` record. Counters below.
+     - Line A only, 8 symbols, up to 16 messages per frame, 400 frames, frames 70, 130 and so on every 60 dropped, frames 40, 100 and so on every 60 with a bad FCS on line A, and requests answered after 1,500 cycles. Once ``REPLAY`` records flow, ``m_rec_tready`` is held low for 200 to 2,000 cycles and then toggled at random for 100 to 500 cycles, and high 70% of cycles between spells. A bad frame that waits in the FIFO through a spell, or arrives while a gap is open, is discarded whole before any of its messages is sent. Every other spell therefore starts inside a line A frame that the testbench gives a bad FCS, once the record of one of its messages has been taken with ``m_rec_tready`` held high. That frame is armed only once ``STATUS`` reads no gap active, requests made while it is sought are answered after 300 cycles, and up to eight frames are tried. FIFO overflow is allowed and the strict lost check is off. At least three spells must fall while replay is running. A ``CORRECTION`` record is required, and at least one bad ``VERDICT`` must follow a ``PROVISIONAL`` record of its frame with ``m_rec_tready`` low for 200 cycles in a row between them, and be followed by a ``CORRECTION`` record. Counters below.
    * - ``apb_in_reset``
      - 46
      - Line A only, 8 symbols. After the configuration ``BWAIT`` is written, then ``rst_n`` is asserted and writes of ``BWAIT`` and ``TS_SHIFT`` and a read of ``ID`` are attempted, each with ``penable`` held for 8 to 16 cycles and then abandoned before the release, as a master reset with the block would. ``pready`` must read low in every one of those cycles. After the sweep both registers must read their reset values, and a run of 30 frames then gets every check.

@@ -665,18 +665,40 @@
   int unsigned stall_spells = 0;
   int unsigned stall_spells_in_replay = 0;
   int unsigned spells_in_bad_frames = 0;
+  int unsigned bad_frames_armed = 0;
   localparam int unsigned BAD_FRAME_TRIES = 8;
+  localparam int unsigned GAP_POLL_CYCLES = 16;
+  localparam int unsigned REPLAY_DELAY = 1500;
+  localparam int unsigned FAST_DELAY = 300;
 
-  // A planned bad frame that waits in the FIFO through a stall ends before any of its messages
-  // is sent, so it gives no CORRECTION. Some spells therefore start inside a corrupted line A
-  // frame, once the record of one of its messages has been taken.
+  // gap active as STATUS reads it
+  task automatic wait_no_gap();
+    logic [31:0] status;
+    forever begin
+      apb_read(SFH_REG_STATUS, status);
+      if (!status[SFH_STATUS_GAP_ACTIVE] || !stall_on) return;
+      repeat (GAP_POLL_CYCLES) @(posedge clk);
+    end
+  endtask
+
+  // A bad frame that waits in the FIFO through a stall ends before any of its messages is sent, so
+  // it gives no CORRECTION, and a frame that arrives while a gap is open is never sent cut-through.
+  // Some spells therefore start inside a corrupted line A frame armed with no gap active, once the
+  // record of one of its messages has been taken. Requests are answered sooner meanwhile, so that
+  // the gaps left by the last spell close.
   task automatic stall_inside_bad_frame();
     rec_ready_ppm = 1000000;
+    u_agent.delay_min = FAST_DELAY;
+    u_agent.delay_max = FAST_DELAY;
     for (int tries = 0; tries < BAD_FRAME_TRIES && stall_on; tries++) begin
-      int unsigned frame = a_frames_started + 1;
+      int unsigned frame;
       longint unsigned first, count;
       bit sent = 1'b0;
+      wait_no_gap();
+      if (!stall_on) break;
+      frame = a_frames_started + 1;
       corrupt_a_frame = frame;
+      bad_frames_armed++;
       while (a_frames_started < frame && stall_on) @(posedge clk);
       do begin
         @(posedge clk);
@@ -688,9 +710,11 @@
       end
       if (sent) begin
         spells_in_bad_frames++;
-        return;
+        break;
       end
     end
+    u_agent.delay_min = REPLAY_DELAY;
+    u_agent.delay_max = REPLAY_DELAY;
   endtask
 
   task automatic stall_driver();
@@ -754,8 +778,8 @@
     overflow_ok = 1'b1;
     sfh_dpi_set_strict_lost(0);
     u_agent.mode = AG_FULL;
-    u_agent.delay_min = 1500;
-    u_agent.delay_max = 1500;
+    u_agent.delay_min = REPLAY_DELAY;
+    u_agent.delay_max = REPLAY_DELAY;
     extra_addr = '{SFH_REG_BWAIT, SFH_REG_REQ_TIMEOUT, SFH_REG_RETRY_LIMIT};
     extra_data = '{150, 30000, 2};
     bring_up();
@@ -802,6 +826,7 @@
       fail($sformatf("LATE_FILLS reads %0d above %0d good recovery frames", value, good_recovery));
     require_kind(SFH_RK_MSG_REPLAY, "REPLAY");
     require_kind(SFH_RK_CORRECTION, "CORRECTION");
+    $display("backpressure: %0d bad frames armed with no gap active", bad_frames_armed);
     $display("backpressure: %0d spells started inside a bad frame, %0d bad frames stalled for %0d cycles after their first record, %0d CORRECTION records after them",
              spells_in_bad_frames, stalled_bad_frames, LONG_STALL, corrections_after_stall);
     if (stalled_bad_frames == 0 || corrections_after_stall == 0)
