@@ -566,7 +566,10 @@ module sfh_tb_scoreboard (
     commit_cycles.push_back(cycle);
     commit_seqs.push_back(seq);
     last_commit_cycle = cycle;
-    close_gaps(0, 0, 0, bound);
+
+    // A gap that starts at or above the COMMIT sequence opened after the flip. Its request can be
+    // seen ahead of the COMMIT record while the record stream is stalled, so it stays open.
+    close_gaps(0, 0, 0, bound, seq);
   endfunction
 
   // the symbol's state is still the one its last RESTORE set at seq
@@ -639,13 +642,15 @@ module sfh_tb_scoreboard (
   endfunction
 
   function automatic void close_gaps(input bit by_range, input longint unsigned first,
-                                     input longint unsigned length, input longint unsigned bound);
+                                     input longint unsigned length, input longint unsigned bound,
+                                     input longint unsigned below = NEVER);
     window_t w;
     bit any = 1'b0;
     foreach (gaps[g]) begin
       if (!gaps[g].valid) continue;
       if (by_range && (gaps[g].first + gaps[g].count <= first || first + length <= gaps[g].first))
         continue;
+      if (gaps[g].first >= below) continue;
       gaps[g].valid = 1'b0;
       begin
         closed_gap_t c;
@@ -665,6 +670,18 @@ module sfh_tb_scoreboard (
     if (by_range)
       foreach (gaps[g]) if (gaps[g].valid && delivered(g)) gaps[g].valid = 1'b0;
     foreach (gaps[g]) any |= gaps[g].valid;
+
+    // gaps left open by a COMMIT start a new window at their first request
+    if (any && below != NEVER && gap_window_open != NEVER) begin
+      w.all_symbols = 1;
+      w.symbol = 0;
+      w.open = gap_window_open;
+      w.close = bound;
+      windows.push_back(w);
+      gap_window_open = NEVER;
+      foreach (gaps[g])
+      if (gaps[g].valid && gaps[g].opened < gap_window_open) gap_window_open = gaps[g].opened;
+    end
     if (!any && gap_window_open != NEVER) begin
       w.all_symbols = 1;
       w.symbol = 0;
