@@ -248,3 +248,13 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - latent data corruption
      - The splitter keeps the position after the last byte received and closes the frame there.
      - ``make unit-msx`` (frames cut inside a message, inside a length prefix, at a word boundary and at a message boundary, each followed by a whole frame). It fails on the previous RTL at the cut inside a length prefix and passes.
+   * - DR-70
+     - ``backpressure_replay`` at seed 44 stopped at cycle 28,587 on ``a_frm_hold`` of the splitter's checker. With the record stream stalled, the ``FRAME_END`` of a recovery frame waited on the frame path after its last word had been taken, and the arbiter dispatched the next line A frame, which it may do once no word is queued. ``frm_line`` then changed under the held marker. The interface defines ``frm_line`` with words only, and ``a_frm_stable`` of the arbiter's checker allows the change, but ``a_frm_hold`` required ``frm_line`` held under markers too, and the splitter stored ``frm_line`` with each marker. No unit reads the line of a marker item, so no output was affected.
+     - checker fault
+     - ``a_frm_hold`` holds ``frm_line`` only under a word, as the arbiter's checker does. The splitter stores no line with a marker, and a marker item carries line 0.
+     - ``backpressure_replay`` passes at seeds 44, 45 and 46 in the default and the ``SFH_NO_LINEB`` build. ``make unit-msx`` passes. The splitter unit testbench drives ``frm_line`` at zero, so the change of ``frm_line`` under a held marker is reached only at the top level.
+   * - DR-71
+     - While the record stream is stalled, a ``COMMIT`` record can reach the scoreboard after the first request of a gap that opened after the flip. In ``backpressure_replay`` at seed 45 the request for 1035 + 9 was seen at cycle 26,349 and the ``COMMIT`` at 1035 at cycle 28,181. The scoreboard closed every gap at a ``COMMIT`` record, and then failed the ``SPECULATIVE`` records of the new gap as having no gap request.
+     - testbench fault
+     - A ``COMMIT`` record closes only the gaps that start below its sequence, which is ``expected`` at the flip. A gap left open starts a new gate window at its first request.
+     - ``backpressure_replay`` passes in the default build at seed 45, which failed on this check before.
