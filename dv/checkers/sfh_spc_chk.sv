@@ -264,7 +264,7 @@ module sfh_spc_chk (
 
   // commit point
   assert property (@(posedge clk) disable iff (!rst_n) spc_commit <= expected)
-  else $error("sfh_spc: commit point above expected");
+  else $error("sfh_spc: commit point %0d above expected %0d", spc_commit, expected);
 
   assert property (@(posedge clk) disable iff (!rst_n) !$past(
       session
@@ -285,9 +285,9 @@ module sfh_spc_chk (
   else $error("sfh_spc: RESTORE for a symbol that is not stale");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-    restore |=> session || stale_all || scan_pointer <= $past(
+    restore |=> session || stale_all || {1'b0, scan_pointer} <= {1'b0, $past(
       restore_n
-  ) + 64'd1)
+  )} + 65'd1)
   else $error("sfh_spc: scan pointer above N+1 after a restore");
 
   assert property (@(posedge clk) disable iff (!rst_n) scan_pointer <= spc_commit)
@@ -299,12 +299,12 @@ module sfh_spc_chk (
   else $error("sfh_spc: symbol made speculative from a state other than clean or speculative");
 
   // lost intervals seen on the item stream bound every accepted snapshot from below
-  logic [SFH_SEQ_W-1:0] lost_high;
+  logic [SFH_SEQ_W:0] lost_high;
   logic lost_high_known;
   wire lost_item = fvi_valid && fvi_op == 3'd3 && fvi_kind == SFH_RK_LOST;
   wire session_item = fvi_valid && fvi_op == 3'd3 && fvi_kind == SFH_RK_SESSION;
-  wire [SFH_SEQ_W-1:0] lost_item_end = fvi_seq + {48'd0, fvi_price[SFH_COUNT_W-1:0]};
-  wire [SFH_SEQ_W-1:0] session_first = {16'd0, fvi_size[15:0], fvi_price};
+  wire [SFH_SEQ_W:0] lost_item_end = {1'b0, fvi_seq} + {49'd0, fvi_price[SFH_COUNT_W-1:0]};
+  wire [SFH_SEQ_W:0] session_first = {17'd0, fvi_size[15:0], fvi_price};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -314,7 +314,7 @@ module sfh_spc_chk (
       if (fvi_valid && fvi_op == 3'd2) begin
         assert (fvi_kind == SFH_RK_RESTORE)
         else $error("sfh_spc: snapshot item with record kind %0d", fvi_kind);
-        assert (!lost_high_known || fvi_seq + 64'd1 >= lost_high)
+        assert (!lost_high_known || {1'b0, fvi_seq} + 65'd1 >= lost_high)
         else
           $error(
               "sfh_spc: RESTORE as of %0d below the lost interval ending at %0d", fvi_seq, lost_high
