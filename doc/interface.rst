@@ -586,7 +586,7 @@ The ``SFH_NO_SPEC`` build leaves out speculative execution: post-gap messages wa
 Records
 =======
 
-Every applied message, correction, verdict, commit, walk completion, lost interval, stale event, restore and session change produces one 128-bit record.
+Every applied message, correction, verdict, commit, walk completion, lost interval, restore and session change produces one 128-bit record.
 
 .. list-table::
    :header-rows: 1
@@ -643,8 +643,8 @@ Every applied message, correction, verdict, commit, walk completion, lost interv
      - ``LOST``
      - A lost interval. Sequence is its first sequence number, value bits 47:0 its length. Every symbol is stale.
    * - 9
-     - ``STALE``
-     - One symbol became stale. Sequence is its applied point.
+     - reserved
+     - Never sent. The code is kept so that the other kinds keep their values.
    * - 10
      - ``RESTORE``
      - A snapshot restored the symbol. Sequence is ``N``, value the reseeded fair value.
@@ -761,7 +761,7 @@ Registers are 32 bits wide. Reads of undefined bits return zero, writes to read-
      - ``IRQ_STATUS``
      - W1C
      - 0
-     - Bit 0 gap opened, 1 gap lost, 2 session change, 3 late fill, 4 late snapshot, 5 FIFO overflow, 6 symbol stale.
+     - Bit 0 gap opened, 1 gap lost, 2 session change, 3 late fill, 4 late snapshot, 5 FIFO overflow. Bit 6 is reserved and reads zero.
    * - 0x0010
      - ``IRQ_ENABLE``
      - RW

@@ -24,7 +24,7 @@ In-order reference
 
 The first good frame offered on line A or B starts the session. Messages are then applied in sequence order, one symbol state per symbol, with the arithmetic of the interface specification (section Fair value). The reference advances only when the testbench asks for a sequence number (``sfh_model_expect`` or ``sfh_model_advance``), and it stops with ``SFH_M_PENDING`` at the first sequence number that is neither offered nor inside a reported lost interval.
 
-The block's timing decides which ranges are lost, so the model takes ``LOST``, ``SESSION``, ``STALE`` and ``RESTORE`` records from the testbench.
+The block's timing decides which ranges are lost, so the model takes ``LOST``, ``SESSION`` and ``RESTORE`` records from the testbench.
 
 .. list-table::
    :header-rows: 1
@@ -36,8 +36,6 @@ The block's timing decides which ranges are lost, so the model takes ``LOST``, `
      - Marks the interval lost and makes every symbol stale from the commit point at the report, taken as the first sequence number at or above the reference point that is neither offered nor lost, or the interval's first if that is lower. A gap declared lost while an older one is open therefore leaves no record for the older gap's fill. The call fails if the interval overlaps an earlier one, starts below the reference point, or (with the strict check, on by default) holds a sequence number offered in a good frame.
    * - ``sfh_model_session``
      - Retires the current session, makes every symbol stale and restarts the reference at the new ``expected``. The high bits of ``expected`` are recovered from the frames offered for the new session.
-   * - ``sfh_model_stale``
-     - Makes one symbol stale for the snapshot rules below.
    * - ``sfh_model_restore``
      - Takes a restore that the snapshot rules predicted, sets the symbol from the snapshot record as of ``N`` and applies its messages above ``N`` that the reference had already passed. It fails for a restore that was not predicted.
 

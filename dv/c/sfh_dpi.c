@@ -98,8 +98,6 @@ int sfh_dpi_restore(int symbol, unsigned long long n, unsigned long long *value,
   return rc;
 }
 
-void sfh_dpi_stale(int symbol) { sfh_model_stale(the_model(), (unsigned)symbol); }
-
 void sfh_dpi_recovery_counts(int *late_fills, int *late_snaps, int *restores_due, int *undecided) {
   uint32_t f, s, r, u;
   sfh_model_recovery_counts(the_model(), &f, &s, &r, &u);

@@ -814,7 +814,7 @@ static void classify_recovery(sfh_model_t *m, const sfh_frame_t *fr) {
 }
 
 /* Each snapshot record is decided when its frame is offered, against the lost intervals and stale
-   symbols reported so far, so a test must keep snapshots away from LOST, STALE and SESSION records.
+   symbols reported so far, so a test must keep snapshots away from LOST and SESSION records.
    The replay buffer limit takes the highest sequence number offered for the highest one passed on,
    with a margin either side in which the outcome depends on timing and is left undecided. */
 static uint64_t oldest_held(const sfh_model_t *m, int64_t margin) {
@@ -1110,8 +1110,6 @@ int sfh_model_hedge(sfh_model_t *m, unsigned symbol, uint64_t fv, int *up) {
   sym_t *y = &m->sym[symbol & 4095u];
   return sfh_model_hedge_rule(&y->ref_valid, &y->ref, fv, m->band[symbol & 4095u], up);
 }
-
-void sfh_model_stale(sfh_model_t *m, unsigned symbol) { m->sym[symbol & 4095u].stale_now = 1; }
 
 void sfh_model_recovery_counts(const sfh_model_t *m, uint32_t *late_fills, uint32_t *late_snaps, uint32_t *restores_due, uint32_t *undecided) {
   *late_fills = m->late_fills;

@@ -25,7 +25,7 @@ enum {
   SFH_M_RK_COMMIT = 6,
   SFH_M_RK_SYM_COMMIT = 7,
   SFH_M_RK_LOST = 8,
-  SFH_M_RK_STALE = 9,
+  SFH_M_RK_RESERVED = 9,
   SFH_M_RK_RESTORE = 10,
   SFH_M_RK_SESSION = 11
 };
@@ -174,8 +174,6 @@ void sfh_model_set_strict_lost(sfh_model_t *m, int strict);
 int sfh_model_lost(sfh_model_t *m, uint64_t first, uint64_t length);
 int sfh_model_session(sfh_model_t *m, uint64_t session, uint64_t expected_low48);
 int sfh_model_restore(sfh_model_t *m, unsigned symbol, uint64_t n, uint64_t *value, int *fv_valid);
-/* one symbol made stale by a STALE record */
-void sfh_model_stale(sfh_model_t *m, unsigned symbol);
 /* recovery-stream frames and snapshot records as the block must count them: late fills, late or
    ignored snapshot records, restores still owed a RESTORE record, and records too close to the
    replay buffer limit to decide */

@@ -253,7 +253,7 @@ module sfh_spc_chk (
       if (replay_item) begin
         replay_open[fvi_sym] <= 1'b1;
       end
-      if (sym_commit_item || (fvi_valid && fvi_kind == SFH_RK_STALE)) begin
+      if (sym_commit_item) begin
         replay_open[fvi_sym] <= 1'b0;
       end
       if (stale_all) begin
@@ -261,6 +261,13 @@ module sfh_spc_chk (
       end
     end
   end
+
+  // record kind 9 is reserved, and no kind above SESSION is defined
+  localparam logic [SFH_RK_W-1:0] RESERVED_KIND = 4'd9;
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fvi_valid |-> fvi_kind != RESERVED_KIND && fvi_kind <= SFH_RK_SESSION)
+  else $error("sfh_spc: item with reserved or undefined record kind %0d", fvi_kind);
 
   // commit point
   assert property (@(posedge clk) disable iff (!rst_n) spc_commit <= expected)

@@ -64,7 +64,6 @@ package sfh_dpi_pkg;
     output int fv_valid
   );
 
-  import "DPI-C" function void sfh_dpi_stale(input int symbol);
   import "DPI-C" function void sfh_dpi_recovery_counts(
     output int late_fills,
     output int late_snaps,

@@ -812,11 +812,6 @@ module sfh_tb_scoreboard (
       SFH_RK_COMMIT: commit_record(seq);
       SFH_RK_SYM_COMMIT: sym_commit_record(symbol, seq, value);
       SFH_RK_LOST: lost_record(seq, value);
-      SFH_RK_STALE: begin
-        if (!stale_since.exists(symbol) || stale_since[symbol] == NEVER) stale_since[symbol] = cycle;
-        if (shut_from.exists(symbol)) end_shut(symbol, cycle);
-        sfh_dpi_stale(int'(symbol));
-      end
       SFH_RK_RESTORE: restore_record(symbol, seq, value);
       SFH_RK_SESSION: begin
         retire_session();

@@ -61,7 +61,7 @@ localparam integer SFH_IRQ_SESSION = 2;
 localparam integer SFH_IRQ_LATE_FILL = 3;
 localparam integer SFH_IRQ_LATE_SNAPSHOT = 4;
 localparam integer SFH_IRQ_FIFO_OVERFLOW = 5;
-localparam integer SFH_IRQ_STALE = 6;
+localparam integer SFH_IRQ_RESERVED = 6;
 
 // reset values
 localparam [5:0] SFH_HDR_LEN_RESET = 6'd20;

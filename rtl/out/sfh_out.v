@@ -322,7 +322,7 @@ module sfh_out (
     irq_evt[SFH_IRQ_LATE_FILL]     = arb_block_evt[SFH_BC_LATE_FILLS];
     irq_evt[SFH_IRQ_LATE_SNAPSHOT] = spc_block_evt[SFH_BC_LATE_SNAPS];
     irq_evt[SFH_IRQ_FIFO_OVERFLOW] = fifo_overflow_evt;
-    irq_evt[SFH_IRQ_STALE]         = rec_sent && (sent_kind == SFH_RK_STALE);
+    irq_evt[SFH_IRQ_RESERVED]      = 1'b0;
   end
 
   // counters and registers
