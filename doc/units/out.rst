@@ -77,7 +77,7 @@ Every record that matters to the gate enters a decision queue of 1,024 entries, 
      - none
      - no
 
-The first four rows apply to the records that carry a fair value of their symbol (kinds 0 to 3, ``CORRECTION``, ``SYM_COMMIT`` and ``RESTORE``), and every one of them also writes the last value of its symbol. The ``SYM_COMMIT``, ``RESTORE`` and ``COMMIT`` entries also start a walk when they reach the decision stage. ``LOST``, ``STALE`` and ``SESSION`` records do not enter the queue.
+The first four rows apply to the records that carry a fair value of their symbol (kinds 0 to 3, ``CORRECTION``, ``SYM_COMMIT`` and ``RESTORE``), and every one of them also writes the last value of its symbol. The ``SYM_COMMIT``, ``RESTORE`` and ``COMMIT`` entries also start a walk when they reach the decision stage. ``LOST`` and ``SESSION`` records do not enter the queue.
 
 The good bit of each ``VERDICT`` record (value bit 47) is pushed into a 64-entry outcome FIFO when the record arrives. A held entry at the head of the queue waits until the outcome FIFO is not empty, and then runs as written on a good outcome or as a no-op on a bad one. The ``VERDICT`` entry itself pops the outcome. Because one cut-through frame is in flight at a time, the head outcome always belongs to the held entries at the head.
 
@@ -265,7 +265,7 @@ The decode, the read data and ``pslverr`` are registered in the setup phase, and
    * - 5
      - ``FIFO_OVF`` of any line
    * - 6
-     - a ``STALE`` record accepted on ``m_rec``
+     - none (reserved, reads zero)
 
 Counters
 ========
