@@ -182,7 +182,7 @@ module sfh_spc_mirror (
 `ifndef SFH_NO_SPEC
       t_moved_q <= scan_to_fill || restore;
 `else
-      t_moved_q <= frame_end || session;
+      t_moved_q <= frame_end || gap_set || session;
 `endif
       raise_q <= row_we && session_based_q;
       first_q <= row_we && !session_based_q;
@@ -196,6 +196,12 @@ module sfh_spc_mirror (
       if (frame_end) begin
         expected_q <= mk_seq;
         cut_first_seen_q <= 1'b0;
+      end
+
+      // A gap that leaves B-wait moves expected to its end in the arbiter with no frame behind it,
+      // for instance when the window limit drops every frame beyond, so the mirror takes that end.
+      if (gap_set && mk_gap_state == SFH_GAP_REAL && s1_end_q > expected_q) begin
+        expected_q <= s1_end_q;
       end
 
       if (gap_set) begin
