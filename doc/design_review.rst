@@ -222,7 +222,7 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - The registered offsets were 64-bit differences, so a snapshot record whose ``N`` lies 2^63 or more above the scan pointer read as far below it. The restore moved the scan pointer forward past ``C``, the scan never ended, and the arbiter dropped every frame once ``expected`` passed ``C + 8,192``.
      - hang
      - Offsets are 65-bit differences saturated to -4..3. The bound checker compares every narrow compare of the decision stage with the full-width compare it replaces.
-     - ``spc_snapshot_far_ahead`` (top level, passes, a stale symbol restored as of ``expected`` + 2^63 + 5 near 1,000,000). The specification now takes ``N + 1`` without wrapping, so the third late rule never rejects a snapshot as of 2^64 - 1 (section Snapshots), and the reference model follows. ``dr42_snapshot_last_number`` (top level) restores a stale symbol as of 2^64 - 1 and fails: the bound checker's full-width reference reads that snapshot as late while the decision stage reads it as not late, so the run stops at the checker and the case is a listed known failure.
+     - ``spc_snapshot_far_ahead`` (top level, passes, a stale symbol restored as of ``expected`` + 2^63 + 5 near 1,000,000). The specification now takes ``N + 1`` without wrapping, so the third late rule never rejects a snapshot as of 2^64 - 1 (section Snapshots), and the reference model follows. ``dr42_snapshot_last_number`` (top level, passes at seed 60) restores a stale symbol as of 2^64 - 1 with no gap open. ``LATE_SNAPS`` is unchanged by that snapshot, the symbol's later messages produce no record, and the other symbols keep committing. The bound checker takes ``N + 1`` in 65 bits in its late and scan-back references, in its check of the scan pointer after a restore and in its check against the lost intervals, as the decision stage does.
    * - DR-43
      - The chapter stated that the decision stage compares nothing wider than 3 bits. The finish step (chain tail against the slot it carries) and the undo entry (head against the rejected frame) compare 13 bits on the pointer RAM output in the decision cycle. The closing hold would hang if its symbol compare were moved into the read-ahead stage with the present closing flags, because a held message can wait for the ``FRAME_END`` queued behind it.
      - missed clock
