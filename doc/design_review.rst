@@ -151,8 +151,8 @@ The plan was reviewed before design work by reviewers who had only the requireme
    * - DR-28
      - The specification says that a walking symbol hit by the window limit becomes stale, while the arbiter drops the frame past the lower of ``C`` and the lowest walk position plus 8,192, counts it, and recovers its range as a gap.
      - specification error
-     - The specification now gives the arbiter's behaviour (interface specification, section "Window limit and gap entries"). The window base is the lowest of ``C``, the scan pointer and the lowest row a lagging symbol has still to replay, and a good frame past the base plus 8,192 is dropped, counted in ``DROPPED`` and recovered as a gap, so the window limit makes no symbol stale. No RTL change.
-     - ``dr28_walk_window``: not run yet (see the known issues of the README)
+     - The specification now gives the arbiter's behaviour (interface specification, section "Window limit and gap entries"). The window base is the lowest of ``C``, the scan pointer and the lowest row a lagging symbol has still to replay, and a good frame past the base plus 8,192 is dropped, counted in ``DROPPED`` and recovered as a gap, so the window limit makes no symbol stale. The ``STALE`` record kind and interrupt bit 6, which nothing produces since, are reserved. The test of this row found DR-61.
+     - ``dr28_walk_window`` (default top level, seed 47) stops at the bound checker at cycle 59,033 on the RTL without the fix of DR-61. With that fix it has not been run yet, so it stays a listed known failure.
    * - DR-29
      - A snapshot that moves the scan pointer back while a walk is closing restarts that walk at its chain head and drops its hold, so with a long chain and a message of the symbol in every frame the walk-finish bound is missed. Only a bad ``VERDICT``, ``LOST`` or ``SESSION`` record lifts the bound.
      - missed bound
@@ -248,3 +248,8 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - latent data corruption
      - The splitter keeps the position after the last byte received and closes the frame there.
      - ``make unit-msx`` (frames cut inside a message, inside a length prefix, at a word boundary and at a message boundary, each followed by a whole frame). It fails on the previous RTL at the cut inside a length prefix and passes.
+   * - DR-61
+     - Line A at full rate while a walk holds the window base. Every frame beyond four gaps is dropped by the window limit, and the gaps leave B-wait one after the other. The arbiter moves ``expected`` to the end of each gap as it becomes real, but ``sfh_spc`` takes its copy of ``expected`` only from a frame end, so the copy stayed at the first gap (8,486 against 8,608). A fill at ``C`` then moved ``C`` above the copy. Had every gap closed before the next frame, the ``COMMIT`` record would have carried the old value and ``C`` would have been set back to it (found by reading the RTL, not run).
+     - wrong record
+     - A ``GAP_SET`` marker of a gap that becomes real raises the copy of ``expected`` to the gap's end. In the build without speculation, where ``T`` is ``expected``, the scan-end offset counts as stale in the cycle after such a marker. A gap longer than 65,535 numbers reports a saturated length, so the copy is raised only that far until the next frame end.
+     - ``dr28_walk_window`` (default top level, seed 47) reaches the case. Without the fix it stops at the bound checker with ``C`` at 8,487 against a copy of ``expected`` at 8,486. With the fix, ``make unit-spc`` passes (18 runs). The top-level tests with the fix and the build without speculation have not been run yet.
