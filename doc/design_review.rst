@@ -252,4 +252,4 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - Line A at full rate while a walk holds the window base. Every frame beyond four gaps is dropped by the window limit, and the gaps leave B-wait one after the other. The arbiter moves ``expected`` to the end of each gap as it becomes real, but ``sfh_spc`` takes its copy of ``expected`` only from a frame end, so the copy stayed at the first gap (8,486 against 8,608). A fill at ``C`` then moved ``C`` above the copy. Had every gap closed before the next frame, the ``COMMIT`` record would have carried the old value and ``C`` would have been set back to it (found by reading the RTL, not run).
      - wrong record
      - A ``GAP_SET`` marker of a gap that becomes real raises the copy of ``expected`` to the gap's end. In the build without speculation, where ``T`` is ``expected``, the scan-end offset counts as stale in the cycle after such a marker. A gap longer than 65,535 numbers reports a saturated length, so the copy is raised only that far until the next frame end.
-     - ``dr28_walk_window`` (default top level, seed 47) reaches the case. Without the fix it stops at the bound checker with ``C`` at 8,487 against a copy of ``expected`` at 8,486. With the fix, ``make unit-spc`` passes (18 runs). The top-level tests with the fix and the build without speculation have not been run yet.
+     - ``dr28_walk_window`` (default top level, seed 47) reaches the case. Without the fix it stops at the bound checker with ``C`` at 8,487 against a copy of ``expected`` at 8,486. With the fix, ``make unit-spc`` passes (18 runs), and so do ``dr42_snapshot_last_number``, ``snapshot_restore``, ``spc_snapshot_far_ahead``, ``dr05_snapshot_after_live``, ``dr10_restore_in_gap``, ``retrans_mid_snapshot``, ``snapshot_before_loss``, ``fill_below_snapshot`` and ``give_up_cleanly`` (default top level). ``dr28_walk_window`` itself has no result with the fix yet, and the build without speculation has not been run.
