@@ -152,7 +152,7 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - The specification says that a walking symbol hit by the window limit becomes stale, while the arbiter drops the frame past the lower of ``C`` and the lowest walk position plus 8,192, counts it, and recovers its range as a gap.
      - specification error
      - The specification now gives the arbiter's behaviour (interface specification, section "Window limit and gap entries"). The window base is the lowest of ``C``, the scan pointer and the lowest row a lagging symbol has still to replay, and a good frame past the base plus 8,192 is dropped, counted in ``DROPPED`` and recovered as a gap, so the window limit makes no symbol stale. The ``STALE`` record kind and interrupt bit 6, which nothing produces since, are reserved. The test of this row found DR-61.
-     - ``dr28_walk_window`` (default top level, seed 47) stops at the bound checker at cycle 59,033 on the RTL without the fix of DR-61. With that fix it has not been run yet, so it stays a listed known failure.
+     - ``dr28_walk_window`` (default top level, seed 47) stops at the bound checker at cycle 59,033 on the RTL without the fix of DR-61. With that fix the run ended at the wall-clock limit of 600 s with no assertion and no result, so it stays a listed known failure.
    * - DR-29
      - A snapshot that moves the scan pointer back while a walk is closing restarts that walk at its chain head and drops its hold, so with a long chain and a message of the symbol in every frame the walk-finish bound is missed. Only a bad ``VERDICT``, ``LOST`` or ``SESSION`` record lifts the bound.
      - missed bound
@@ -252,4 +252,4 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - Line A at full rate while a walk holds the window base. Every frame beyond four gaps is dropped by the window limit, and the gaps leave B-wait one after the other. The arbiter moves ``expected`` to the end of each gap as it becomes real, but ``sfh_spc`` takes its copy of ``expected`` only from a frame end, so the copy stayed at the first gap (8,486 against 8,608). A fill at ``C`` then moved ``C`` above the copy. Had every gap closed before the next frame, the ``COMMIT`` record would have carried the old value and ``C`` would have been set back to it (found by reading the RTL, not run).
      - wrong record
      - A ``GAP_SET`` marker of a gap that becomes real raises the copy of ``expected`` to the gap's end. In the build without speculation, where ``T`` is ``expected``, the scan-end offset counts as stale in the cycle after such a marker. A gap longer than 65,535 numbers reports a saturated length, so the copy is raised only that far until the next frame end.
-     - ``dr28_walk_window`` (default top level, seed 47) reaches the case. Without the fix it stops at the bound checker with ``C`` at 8,487 against a copy of ``expected`` at 8,486. With the fix, ``make unit-spc`` passes (18 runs), and so do ``dr42_snapshot_last_number``, ``snapshot_restore``, ``spc_snapshot_far_ahead``, ``dr05_snapshot_after_live``, ``dr10_restore_in_gap``, ``retrans_mid_snapshot``, ``snapshot_before_loss``, ``fill_below_snapshot`` and ``give_up_cleanly`` (default top level). ``dr28_walk_window`` itself has no result with the fix yet, and the build without speculation has not been run.
+     - ``dr28_walk_window`` (default top level, seed 47) reaches the case. Without the fix it stops at the bound checker with ``C`` at 8,487 against a copy of ``expected`` at 8,486. With the fix, ``make unit-spc`` passes (18 runs), and so do ``dr42_snapshot_last_number``, ``snapshot_restore``, ``spc_snapshot_far_ahead``, ``dr05_snapshot_after_live``, ``dr10_restore_in_gap``, ``retrans_mid_snapshot``, ``snapshot_before_loss``, ``fill_below_snapshot`` and ``give_up_cleanly`` (default top level). ``dr28_walk_window`` with the fix ended at the wall-clock limit with no result, and the build without speculation has not been run.
