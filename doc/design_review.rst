@@ -151,8 +151,8 @@ The plan was reviewed before design work by reviewers who had only the requireme
    * - DR-28
      - The specification says that a walking symbol hit by the window limit becomes stale, while the arbiter drops the frame past the lower of ``C`` and the lowest walk position plus 8,192, counts it, and recovers its range as a gap.
      - specification error
-     - The specification now gives the arbiter's behaviour (interface specification, section "Window limit and gap entries"). The window base is the lowest of ``C``, the scan pointer and the lowest row a lagging symbol has still to replay, and a good frame past the base plus 8,192 is dropped, counted in ``DROPPED`` and recovered as a gap, so the window limit makes no symbol stale. No RTL change.
-     - ``dr28_walk_window``: not run yet (see the known issues of the README)
+     - The specification now gives the arbiter's behaviour (interface specification, section "Window limit and gap entries"). The window base is the lowest of ``C``, the scan pointer and the lowest row a lagging symbol has still to replay, and a good frame past the base plus 8,192 is dropped, counted in ``DROPPED`` and recovered as a gap, so the window limit makes no symbol stale. The ``STALE`` record kind and interrupt bit 6, which nothing produces since, are reserved. The test of this row found DR-61.
+     - ``dr28_walk_window`` (default top level, seed 47) stops at the bound checker at cycle 59,033 on the RTL without the fix of DR-61. With that fix the run ended at the wall-clock limit of 600 s with no assertion and no result, so it stays a listed known failure.
    * - DR-29
      - A snapshot that moves the scan pointer back while a walk is closing restarts that walk at its chain head and drops its hold, so with a long chain and a message of the symbol in every frame the walk-finish bound is missed. Only a bad ``VERDICT``, ``LOST`` or ``SESSION`` record lifts the bound.
      - missed bound
@@ -222,7 +222,7 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - The registered offsets were 64-bit differences, so a snapshot record whose ``N`` lies 2^63 or more above the scan pointer read as far below it. The restore moved the scan pointer forward past ``C``, the scan never ended, and the arbiter dropped every frame once ``expected`` passed ``C + 8,192``.
      - hang
      - Offsets are 65-bit differences saturated to -4..3. The bound checker compares every narrow compare of the decision stage with the full-width compare it replaces.
-     - ``spc_snapshot_far_ahead`` (top level, passes, a stale symbol restored as of ``expected`` + 2^63 + 5 near 1,000,000). The specification now takes ``N + 1`` without wrapping, so the third late rule never rejects a snapshot as of 2^64 - 1 (section Snapshots), and the reference model follows. ``dr42_snapshot_last_number`` (top level) restores a stale symbol as of 2^64 - 1 and fails: the bound checker's full-width reference reads that snapshot as late while the decision stage reads it as not late, so the run stops at the checker and the case is a listed known failure.
+     - ``spc_snapshot_far_ahead`` (top level, passes, a stale symbol restored as of ``expected`` + 2^63 + 5 near 1,000,000). The specification now takes ``N + 1`` without wrapping, so the third late rule never rejects a snapshot as of 2^64 - 1 (section Snapshots), and the reference model follows. ``dr42_snapshot_last_number`` (top level, passes at seed 60) restores a stale symbol as of 2^64 - 1 with no gap open. ``LATE_SNAPS`` is unchanged by that snapshot, the symbol's later messages produce no record, and the other symbols keep committing. The bound checker takes ``N + 1`` in 65 bits in its late and scan-back references, in its check of the scan pointer after a restore and in its check against the lost intervals, as the decision stage does.
    * - DR-43
      - The chapter stated that the decision stage compares nothing wider than 3 bits. The finish step (chain tail against the slot it carries) and the undo entry (head against the rejected frame) compare 13 bits on the pointer RAM output in the decision cycle. The closing hold would hang if its symbol compare were moved into the read-ahead stage with the present closing flags, because a held message can wait for the ``FRAME_END`` queued behind it.
      - missed clock
@@ -248,6 +248,11 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - latent data corruption
      - The splitter keeps the position after the last byte received and closes the frame there.
      - ``make unit-msx`` (frames cut inside a message, inside a length prefix, at a word boundary and at a message boundary, each followed by a whole frame). It fails on the previous RTL at the cut inside a length prefix and passes.
+   * - DR-61
+     - Line A at full rate while a walk holds the window base. Every frame beyond four gaps is dropped by the window limit, and the gaps leave B-wait one after the other. The arbiter moves ``expected`` to the end of each gap as it becomes real, but ``sfh_spc`` takes its copy of ``expected`` only from a frame end, so the copy stayed at the first gap (8,486 against 8,608). A fill at ``C`` then moved ``C`` above the copy. Had every gap closed before the next frame, the ``COMMIT`` record would have carried the old value and ``C`` would have been set back to it (found by reading the RTL, not run).
+     - wrong record
+     - A ``GAP_SET`` marker of a gap that becomes real raises the copy of ``expected`` to the gap's end. In the build without speculation, where ``T`` is ``expected``, the scan-end offset counts as stale in the cycle after such a marker. A gap longer than 65,535 numbers reports a saturated length, so the copy is raised only that far until the next frame end.
+     - ``dr28_walk_window`` (default top level, seed 47) reaches the case. Without the fix it stops at the bound checker with ``C`` at 8,487 against a copy of ``expected`` at 8,486. With the fix, ``make unit-spc`` passes (18 runs), and so do ``dr42_snapshot_last_number``, ``snapshot_restore``, ``spc_snapshot_far_ahead``, ``dr05_snapshot_after_live``, ``dr10_restore_in_gap``, ``retrans_mid_snapshot``, ``snapshot_before_loss``, ``fill_below_snapshot`` and ``give_up_cleanly`` (default top level). ``dr28_walk_window`` with the fix ended at the wall-clock limit with no result, and the build without speculation has not been run.
    * - DR-70
      - ``backpressure_replay`` at seed 44 stopped at cycle 28,587 on ``a_frm_hold`` of the splitter's checker. With the record stream stalled, the ``FRAME_END`` of a recovery frame waited on the frame path after its last word had been taken, and the arbiter dispatched the next line A frame, which it may do once no word is queued. ``frm_line`` then changed under the held marker. The interface defines ``frm_line`` with words only, and ``a_frm_stable`` of the arbiter's checker allows the change, but ``a_frm_hold`` required ``frm_line`` held under markers too, and the splitter stored ``frm_line`` with each marker. No unit reads the line of a marker item, so no output was affected.
      - checker fault
