@@ -77,12 +77,12 @@ A second message record for a sequence number that is already final, a record wh
 
 A ``SESSION`` record ends the old session for the scoreboard. Its final records must all have been compared with the model by then, its ``SPECULATIVE`` records are void, and its records are set aside, because the new session numbers its messages again. The tests with a session change also count the message records after the ``SESSION`` record, which must be zero because every symbol is stale and no snapshot is sent.
 
-A ``LOST`` record voids every ``SPECULATIVE`` record that is not final yet, because every symbol turns stale and those records never reach a ``COMMIT``. A ``SPECULATIVE`` record inside the interval is a failure. ``LOST``, ``SESSION``, ``STALE`` and ``RESTORE`` records are passed to the model, which refuses an interval that overlaps an earlier one, starts below the applied reference, or holds a message offered in a good frame (the strict check, off only where the block may drop good frames itself), and refuses a restore that the late rules say the block must discard or ignore.
+A ``LOST`` record voids every ``SPECULATIVE`` record that is not final yet, because every symbol turns stale and those records never reach a ``COMMIT``. A ``SPECULATIVE`` record inside the interval is a failure. ``LOST``, ``SESSION`` and ``RESTORE`` records are passed to the model, which refuses an interval that overlaps an earlier one, starts below the applied reference, or holds a message offered in a good frame (the strict check, off only where the block may drop good frames itself), and refuses a restore that the late rules say the block must discard or ignore.
 
 No hedge during a gap
 ---------------------
 
-A gap is open at the ports from the first cycle its first request is valid until the ``COMMIT`` or ``LOST`` record that ends it. A gap filled while a later gap is open sends no record, because only the last gap to close sends a ``COMMIT``. It is taken as closed at the ``LOST`` record of that later gap when good frames received after its first request hold its whole range. A symbol is also shut from its first ``REPLAY`` record (or the last ``COMMIT`` before it) to its ``SYM_COMMIT``, from a ``STALE`` record to its ``RESTORE``, and every symbol from a ``LOST`` or ``SESSION`` record to its ``RESTORE``. Records pass the output FIFO after the hedge gate, so the end of each window is taken back to the start of the run of valid record cycles that ends at the closing record, less 24 cycles (the latency budget from the speculation controller to the record port, 2 + 18 + 3 cycles, rounded up). A hedge inside a window is a failure.
+A gap is open at the ports from the first cycle its first request is valid until the ``COMMIT`` or ``LOST`` record that ends it. A gap filled while a later gap is open sends no record, because only the last gap to close sends a ``COMMIT``. It is taken as closed at the ``LOST`` record of that later gap when good frames received after its first request hold its whole range. A symbol is also shut from its first ``REPLAY`` record (or the last ``COMMIT`` before it) to its ``SYM_COMMIT``, and every symbol from a ``LOST`` or ``SESSION`` record to its ``RESTORE``. Records pass the output FIFO after the hedge gate, so the end of each window is taken back to the start of the run of valid record cycles that ends at the closing record, less 24 cycles (the latency budget from the speculation controller to the record port, 2 + 18 + 3 cycles, rounded up). A hedge inside a window is a failure.
 
 In tests without gaps (``exact`` below) every final message record goes through the model's hedge rule in finalization order, and the hedges seen must equal the predicted ones per symbol, value and direction. In tests with gaps the reference of a symbol is not known after suppression, so each hedge after a symbol's first must be more than the band from the previous one and point the right way, and at the end every symbol's committed value must lie within the band of its last hedge.
 
@@ -392,7 +392,7 @@ The operation tests cover the corruption campaign, table loading under traffic, 
      - 47
      - Line A only, four symbols, ``TS_SHIFT`` 2, decay constant 0.5 s, timestamps moving by at most 3 ns a message. After every symbol has a valid tick, the timestamp jumps by 2^32 + 2^20 ticks, and symbols 0 and 1 get one frame each. The timestamp then jumps by 2^30 - 2^21 ticks and symbol 1 gets one frame, while symbols 2 and 3 carry the rest and symbol 0 stays quiet. The model's last tick must show symbol 0 waking 2^32 + 2^20 ticks (plus at most 2^12) after its last one and symbol 1 waking at least 2^30 - 2^21 and less than 2^30 ticks after its last one. Hedges are exact. Every fair value is checked against the model, which takes ``dt`` modulo 2^64 on 64-bit ticks, so the symbols woken after more than 2^32 ticks get full decay.
 
-Use case 3 acceptance is ``give_up_cleanly`` above. Its invariants fail any hedge of a stale symbol (from its ``STALE``, ``LOST`` or ``SESSION`` record to its ``RESTORE``) and any hedge during a gap, any record of a late fill (a second record for a final sequence number or a record inside a ``LOST`` interval), and it requires ``LATE_FILLS`` to equal the late answer's frames. The gate windows carry the skew allowance described under `Limits of the checks`_.
+Use case 3 acceptance is ``give_up_cleanly`` above. Its invariants fail any hedge of a stale symbol (from its ``LOST`` or ``SESSION`` record to its ``RESTORE``) and any hedge during a gap, any record of a late fill (a second record for a final sequence number or a record inside a ``LOST`` interval), and it requires ``LATE_FILLS`` to equal the late answer's frames. The gate windows carry the skew allowance described under `Limits of the checks`_.
 
 The three cases of the protocol models document (section Test cases from the counterexamples) are run by ``snapshot_before_loss``, ``undo_after_scan_pop`` and ``fill_below_snapshot``. In ``fill_below_snapshot`` the scan reaching two skipped rows of one symbol in consecutive cycles is not visible at the ports, so the test checks the outcome only.
 
@@ -571,7 +571,7 @@ Where the interface specification leaves an outcome open, the tests take the rea
 * A frame that triggers the window limit may be dropped and its range requested as a new gap (the ``DROPPED`` counter names the window limit), so ``overflow_two_gaps`` answers every request after the first two.
 * A corrupted line A frame during a gap may reveal one gap of its own range, which line B fills in B-wait, and that gap is counted in ``GAPS``.
 * A ``LOST`` record makes every symbol stale from the commit point at that moment, which the model takes as the first sequence number not yet delivered below the interval. The tests therefore let a loss be declared only while no scan is catching up.
-* A snapshot record is decided by the model when its frame's last beat is taken, against the ``LOST``, ``STALE`` and ``SESSION`` records seen by then. The tests send snapshots at least 300 cycles after such a record and long before the next one. A record within 256 sequence numbers of the replay buffer limit is left undecided, and an undecided record fails the test.
+* A snapshot record is decided by the model when its frame's last beat is taken, against the ``LOST`` and ``SESSION`` records seen by then. The tests send snapshots at least 300 cycles after such a record and long before the next one. A record within 256 sequence numbers of the replay buffer limit is left undecided, and an undecided record fails the test.
 * A request's timeout is the ``REQ_TIMEOUT`` value at its acceptance. ``snapshot_before_loss`` lowers the register between two requests to get gaps lost out of order, and the scoreboard bounds each gap's lifetime with the value its last request was taken with.
 * A recovery frame is a late fill when it is of a retired or never-seen session, or keeps no message and reaches into one of the last four lost intervals.
 

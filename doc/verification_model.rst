@@ -165,4 +165,4 @@ The testbench takes these readings where the microarchitecture specification is 
 Not covered
 -----------
 
-Reset in mid-traffic is not run on the ``sfh_fv`` testbench. The model does not predict ``FIFO_OVF``, record kinds or record timing. Its recovery decisions take the testbench's order of events for the block's, so they hold only when snapshots and late fills are kept away from ``LOST``, ``STALE`` and ``SESSION`` records.
+Reset in mid-traffic is not run on the ``sfh_fv`` testbench. The model does not predict ``FIFO_OVF``, record kinds or record timing. Its recovery decisions take the testbench's order of events for the block's, so they hold only when snapshots and late fills are kept away from ``LOST`` and ``SESSION`` records.

@@ -139,4 +139,4 @@ The specification leaves these points open. The testbench takes the reading give
 Not covered
 ===========
 
-Snapshots (``SNAP`` items and ``RESTORE`` records), ``cfg_init_stale``, the window limit and ``STALE`` records, and hedge decisions (``sfh_out``) are not exercised here.
+Snapshots (``SNAP`` items and ``RESTORE`` records), ``cfg_init_stale``, the window limit, and hedge decisions (``sfh_out``) are not exercised here.
