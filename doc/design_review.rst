@@ -151,8 +151,8 @@ The plan was reviewed before design work by reviewers who had only the requireme
    * - DR-28
      - The specification says that a walking symbol hit by the window limit becomes stale, while the arbiter drops the frame past the lower of ``C`` and the lowest walk position plus 8,192, counts it, and recovers its range as a gap.
      - specification error
-     - The specification now gives the arbiter's behaviour (interface specification, section "Window limit and gap entries"). The window base is the lowest of ``C``, the scan pointer and the lowest row a lagging symbol has still to replay, and a good frame past the base plus 8,192 is dropped, counted in ``DROPPED`` and recovered as a gap, so the window limit makes no symbol stale. No RTL change.
-     - ``dr28_walk_window``: not run yet (see the known issues of the README)
+     - The specification now gives the arbiter's behaviour (interface specification, section "Window limit and gap entries"). The window base is the lowest of ``C``, the scan pointer and the lowest row a lagging symbol has still to replay, and a good frame past the base plus 8,192 is dropped, counted in ``DROPPED`` and recovered as a gap, so the window limit makes no symbol stale. The ``STALE`` record kind and interrupt bit 6, which nothing produces since, are reserved. The test of this row found DR-61.
+     - ``dr28_walk_window`` (default top level, seed 47) stops at the bound checker at cycle 59,033 on the RTL without the fix of DR-61. With that fix the run ended at the wall-clock limit of 600 s with no assertion and no result, so it stays a listed known failure.
    * - DR-29
      - A snapshot that moves the scan pointer back while a walk is closing restarts that walk at its chain head and drops its hold, so with a long chain and a message of the symbol in every frame the walk-finish bound is missed. Only a bad ``VERDICT``, ``LOST`` or ``SESSION`` record lifts the bound.
      - missed bound
@@ -161,8 +161,8 @@ The plan was reviewed before design work by reviewers who had only the requireme
    * - DR-30
      - The arbiter checks the window against the commit point before a snapshot record reaches the speculation controller. A frame dispatched just after a restore as of ``N`` near ``C - 8,191`` overwrites replay rows that the rescan from ``N + 1`` still needs.
      - data corruption
-     - From the dispatch of a snapshot frame the arbiter holds its window base at ``N + 1`` until ``sfh_spc`` shows a restore for every snapshot frame held, commits past the ``expected`` of the last one, or a lost report or session change goes out. A snapshot frame with ``N + 8193`` below ``expected`` is late by rule 3 and takes no hold (arbiter chapter, section "Snapshot hold").
-     - ``dr30_restore_near_window`` (restores as of ``C - 8,191``, ``C - 8,190`` and ``C - 8,000``, each followed at once by line A at full rate, committed state against the model) passes, but it passes on the previous RTL as well, so the fault has no failing test and the fix rests on reasoning. Open.
+     - From the dispatch of a snapshot frame the arbiter holds its window base at ``N + 1`` until ``sfh_spc`` shows a restore for every snapshot frame held, commits past the ``expected`` of the last one, or a lost report or session change goes out. A snapshot frame with ``N + 8193`` below ``expected`` is late by rule 3 and takes no hold (arbiter chapter, section "Snapshot hold"). A record that is ignored keeps the hold until a frame that fits below ``N + 8193`` commits, so line frames are dropped when none does. No fix is made for this, because the arbiter is not told when a snapshot record has been decided.
+     - ``dr30_restore_near_window`` passes on the RTL before the hold as well. Line A restarts only after the snapshot frame has entered, so the restore has lowered ``spc_walk_low`` before the first new frame is decided. A variant that stopped the record stream with three line A frames waiting, then sent the snapshot and line A at full rate against 30% record acceptance, also passed on both versions, with identical runs of 113,613 cycles. The only frames decided with the record in flight were the waiting frames, which fit below ``N + 8193``, because the record path absorbed them without stalling ``sfh_spc``. It was not kept. The ``sfh_spc`` bound checker asserts that no row is written at or above the scan pointer + 8,192 while the scan pointer is below ``C``, and it fired in neither version. The fault has no failing test. ``dr30_ignored_snapshot_hold`` (seed 49) fails on the present RTL at that checker's commit-point assertion and passes on the RTL before the hold. Open.
    * - DR-31
      - The decision stage of ``sfh_spc`` reads the 4,096-way state multiplexer and the pointer RAM, makes several 64-bit sequence compares and writes back in one cycle, which will not meet 2,560 ps once buffered.
      - missed clock
@@ -222,7 +222,7 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - The registered offsets were 64-bit differences, so a snapshot record whose ``N`` lies 2^63 or more above the scan pointer read as far below it. The restore moved the scan pointer forward past ``C``, the scan never ended, and the arbiter dropped every frame once ``expected`` passed ``C + 8,192``.
      - hang
      - Offsets are 65-bit differences saturated to -4..3. The bound checker compares every narrow compare of the decision stage with the full-width compare it replaces.
-     - ``spc_snapshot_far_ahead`` (top level, passes, a stale symbol restored as of ``expected`` + 2^63 + 5 near 1,000,000). The specification now takes ``N + 1`` without wrapping, so the third late rule never rejects a snapshot as of 2^64 - 1 (section Snapshots), and the reference model follows. ``dr42_snapshot_last_number`` (top level) restores a stale symbol as of 2^64 - 1 and fails: the bound checker's full-width reference reads that snapshot as late while the decision stage reads it as not late, so the run stops at the checker and the case is a listed known failure.
+     - ``spc_snapshot_far_ahead`` (top level, passes, a stale symbol restored as of ``expected`` + 2^63 + 5 near 1,000,000). The specification now takes ``N + 1`` without wrapping, so the third late rule never rejects a snapshot as of 2^64 - 1 (section Snapshots), and the reference model follows. ``dr42_snapshot_last_number`` (top level, passes at seed 60) restores a stale symbol as of 2^64 - 1 with no gap open. ``LATE_SNAPS`` is unchanged by that snapshot, the symbol's later messages produce no record, and the other symbols keep committing. The bound checker takes ``N + 1`` in 65 bits in its late and scan-back references, in its check of the scan pointer after a restore and in its check against the lost intervals, as the decision stage does.
    * - DR-43
      - The chapter stated that the decision stage compares nothing wider than 3 bits. The finish step (chain tail against the slot it carries) and the undo entry (head against the rejected frame) compare 13 bits on the pointer RAM output in the decision cycle. The closing hold would hang if its symbol compare were moved into the read-ahead stage with the present closing flags, because a held message can wait for the ``FRAME_END`` queued behind it.
      - missed clock
@@ -248,3 +248,23 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - latent data corruption
      - The splitter keeps the position after the last byte received and closes the frame there.
      - ``make unit-msx`` (frames cut inside a message, inside a length prefix, at a word boundary and at a message boundary, each followed by a whole frame). It fails on the previous RTL at the cut inside a length prefix and passes.
+   * - DR-61
+     - Line A at full rate while a walk holds the window base. Every frame beyond four gaps is dropped by the window limit, and the gaps leave B-wait one after the other. The arbiter moves ``expected`` to the end of each gap as it becomes real, but ``sfh_spc`` takes its copy of ``expected`` only from a frame end, so the copy stayed at the first gap (8,486 against 8,608). A fill at ``C`` then moved ``C`` above the copy. Had every gap closed before the next frame, the ``COMMIT`` record would have carried the old value and ``C`` would have been set back to it (found by reading the RTL, not run).
+     - wrong record
+     - A ``GAP_SET`` marker of a gap that becomes real raises the copy of ``expected`` to the gap's end. In the build without speculation, where ``T`` is ``expected``, the scan-end offset counts as stale in the cycle after such a marker. A gap longer than 65,535 numbers reports a saturated length, so the copy is raised only that far until the next frame end.
+     - ``dr28_walk_window`` (default top level, seed 47) reaches the case. Without the fix it stops at the bound checker with ``C`` at 8,487 against a copy of ``expected`` at 8,486. With the fix, ``make unit-spc`` passes (18 runs), and so do ``dr42_snapshot_last_number``, ``snapshot_restore``, ``spc_snapshot_far_ahead``, ``dr05_snapshot_after_live``, ``dr10_restore_in_gap``, ``retrans_mid_snapshot``, ``snapshot_before_loss``, ``fill_below_snapshot`` and ``give_up_cleanly`` (default top level). ``dr28_walk_window`` with the fix ended at the wall-clock limit with no result, and the build without speculation has not been run.
+   * - DR-70
+     - ``backpressure_replay`` at seed 44 stopped at cycle 28,587 on ``a_frm_hold`` of the splitter's checker. With the record stream stalled, the ``FRAME_END`` of a recovery frame waited on the frame path after its last word had been taken, and the arbiter dispatched the next line A frame, which it may do once no word is queued. ``frm_line`` then changed under the held marker. The interface defines ``frm_line`` with words only, and ``a_frm_stable`` of the arbiter's checker allows the change, but ``a_frm_hold`` required ``frm_line`` held under markers too, and the splitter stored ``frm_line`` with each marker. No unit reads the line of a marker item, so no output was affected.
+     - checker fault
+     - ``a_frm_hold`` holds ``frm_line`` only under a word, as the arbiter's checker does. The splitter stores no line with a marker, and a marker item carries line 0.
+     - ``backpressure_replay`` passes at seeds 44, 45 and 46 in the default and the ``SFH_NO_LINEB`` build. ``make unit-msx`` passes. The splitter unit testbench drives ``frm_line`` at zero, so the change of ``frm_line`` under a held marker is reached only at the top level.
+   * - DR-71
+     - While the record stream is stalled, a ``COMMIT`` record can reach the scoreboard after the first request of a gap that opened after the flip. In ``backpressure_replay`` at seed 45 the request for 1035 + 9 was seen at cycle 26,349 and the ``COMMIT`` at 1035 at cycle 28,181. The scoreboard closed every gap at a ``COMMIT`` record, and then failed the ``SPECULATIVE`` records of the new gap as having no gap request.
+     - testbench fault
+     - A ``COMMIT`` record closes only the gaps that start below its sequence, which is ``expected`` at the flip. A gap left open starts a new gate window at its first request.
+     - ``backpressure_replay`` passes in the default build at seed 45, which failed on this check before.
+   * - DR-73
+     - Out of context ``sfh_spc`` met the clock by 33.7 ps after buffering and sizing (``make syn-units-default``). Its worst path, 57 cells, ran from the row register of the chase link store (``rrow_q`` of ``u_chase``) through the range compares, the read-stage choice of the context and the row multiplexer indexed by that choice into ``crow_seq_q``. A second path of 48 cells ran from ``out_accept`` (input delay 768 ps) to the chip enables of both replay banks, because the live row write and a flush decided from ``out_accept`` formed the scan request, which chose between the scan and the other walk contexts ahead of the read enables.
+     - missed clock
+     - The read stage chooses its context from flops alone, and the scan request only gates the other contexts after the choice. The read enables and addresses of the link store and of both banks come from that choice and from a scan readiness taken from flops, so ``out_accept`` reaches a bank's chip enable only through the live row write at the last gate. A read that is then stopped is made anyway and dropped by the read stage's valid bit. The range compares and the bank-conflict bit of a returned link form one term, and each context loads its last row read from its own next-slot register or the link store output through one 2:1 multiplexer.
+     - ``make unit-spc`` (18 tests pass). At the top level (default build) ``replay_rate``, ``replay_rate_one_chain``, ``busy_symbol_walk``, ``walk_close_latency``, ``walk_finish_after_stall``, ``spc_hold_during_close``, ``dr08_walk_live``, ``walk_then_new_gap``, ``undo_after_scan_pop``, ``dr29_restore_in_close``, ``random_skew``, ``smoke``, ``random_a`` and ``snapshot_restore`` pass at their seeds in ``dv/tests.mk``, with the same replay rate (0.761 ``REPLAY`` records per cycle, limit 0.6) and the same walk finish (24 cycles, limit 116) as before. Out of context (``make syn-units-tagged``, the flow of ``make syn-units-default`` on this RTL) ``sfh_spc`` meets the clock by 76.1 ps after buffering and sizing with no failing endpoint (425,525 cells, 99 macros). No path from ``out_accept`` to a bank chip enable is among the ten worst, and the worst ``out_accept`` path ends at ``u_ahead/r_off_q`` (40 cells, 83.7 ps). The aim of 250 ps and 40 cells is not met. The worst path still runs from ``rrow_q`` of ``u_chase`` to ``crow_seq_q`` (56 cells), now through the 51-bit increment of the upper sequence bits, into which synthesis folded the higher-slot bit as the carry input. The ``SFH_NO_SPEC`` build was not timed.

@@ -77,12 +77,12 @@ A second message record for a sequence number that is already final, a record wh
 
 A ``SESSION`` record ends the old session for the scoreboard. Its final records must all have been compared with the model by then, its ``SPECULATIVE`` records are void, and its records are set aside, because the new session numbers its messages again. The tests with a session change also count the message records after the ``SESSION`` record, which must be zero because every symbol is stale and no snapshot is sent.
 
-A ``LOST`` record voids every ``SPECULATIVE`` record that is not final yet, because every symbol turns stale and those records never reach a ``COMMIT``. A ``SPECULATIVE`` record inside the interval is a failure. ``LOST``, ``SESSION``, ``STALE`` and ``RESTORE`` records are passed to the model, which refuses an interval that overlaps an earlier one, starts below the applied reference, or holds a message offered in a good frame (the strict check, off only where the block may drop good frames itself), and refuses a restore that the late rules say the block must discard or ignore.
+A ``LOST`` record voids every ``SPECULATIVE`` record that is not final yet, because every symbol turns stale and those records never reach a ``COMMIT``. A ``SPECULATIVE`` record inside the interval is a failure. ``LOST``, ``SESSION`` and ``RESTORE`` records are passed to the model, which refuses an interval that overlaps an earlier one, starts below the applied reference, or holds a message offered in a good frame (the strict check, off only where the block may drop good frames itself), and refuses a restore that the late rules say the block must discard or ignore.
 
 No hedge during a gap
 ---------------------
 
-A gap is open at the ports from the first cycle its first request is valid until the ``COMMIT`` or ``LOST`` record that ends it. A gap filled while a later gap is open sends no record, because only the last gap to close sends a ``COMMIT``. It is taken as closed at the ``LOST`` record of that later gap when good frames received after its first request hold its whole range. A symbol is also shut from its first ``REPLAY`` record (or the last ``COMMIT`` before it) to its ``SYM_COMMIT``, from a ``STALE`` record to its ``RESTORE``, and every symbol from a ``LOST`` or ``SESSION`` record to its ``RESTORE``. Records pass the output FIFO after the hedge gate, so the end of each window is taken back to the start of the run of valid record cycles that ends at the closing record, less 24 cycles (the latency budget from the speculation controller to the record port, 2 + 18 + 3 cycles, rounded up). A hedge inside a window is a failure.
+A gap is open at the ports from the first cycle its first request is valid until the ``COMMIT`` or ``LOST`` record that ends it. A gap filled while a later gap is open sends no record, because only the last gap to close sends a ``COMMIT``. It is taken as closed at the ``LOST`` record of that later gap when good frames received after its first request hold its whole range. A symbol is also shut from its first ``REPLAY`` record (or the last ``COMMIT`` before it) to its ``SYM_COMMIT``, and every symbol from a ``LOST`` or ``SESSION`` record to its ``RESTORE``. Records pass the output FIFO after the hedge gate, so the end of each window is taken back to the start of the run of valid record cycles that ends at the closing record, less 24 cycles (the latency budget from the speculation controller to the record port, 2 + 18 + 3 cycles, rounded up). A hedge inside a window is a failure.
 
 In tests without gaps (``exact`` below) every final message record goes through the model's hedge rule in finalization order, and the hedges seen must equal the predicted ones per symbol, value and direction. In tests with gaps the reference of a symbol is not known after suppression, so each hedge after a symbol's first must be more than the band from the previous one and point the right way, and at the end every symbol's committed value must lie within the band of its last hedge.
 
@@ -384,7 +384,7 @@ The operation tests cover the corruption campaign, table loading under traffic, 
      - Lines A and B with 1% loss and the agent answering, then ``rst_n`` alone in mid-traffic, asserted at a recovery frame boundary. From the release on, both lines present a beat every cycle, the recovery stream holds a beat valid, and ``m_rec_tready`` and ``m_gap_tready`` are high. In the first cycles out of reset ``BWAIT`` and ``REQ_TIMEOUT`` are written, ``ID`` is read and one locator is written through ``LOC_CMD``. Checks: no transfer on any port until 4,096 cycles after the release and ``pready`` never high while ``rst_n`` is low, both register writes read back, ``STATUS`` shows the sweep running and the table write pending, the sweep ends no earlier than 4,096 cycles after the release, the recovery beat is taken within 64 cycles of the sweep's end with ``ENABLE`` clear, the table write is done, and every counter of the three lines reads zero. A second run of 150 frames on a fresh venue then gets every check, and the symbol whose locator was written in the first cycles must have records.
    * - ``backpressure_replay``
      - 44
-     - Line A only, 8 symbols, up to 16 messages per frame, 400 frames, frames 70, 130 and so on every 60 dropped and answered after 1,500 cycles, frames 40, 100 and so on every 60 with a bad FCS on line A. Once ``REPLAY`` records flow, ``m_rec_tready`` is held low for 200 to 2,000 cycles and then toggled at random for 100 to 500 cycles, and high 70% of cycles between spells. A planned bad frame that waits in the FIFO through a spell, or arrives while a real gap is open, is discarded whole before any of its messages is sent, so every other spell starts inside a line A frame that the testbench gives a bad FCS, once the record of one of its messages has been taken with ``m_rec_tready`` held high, trying up to eight frames. The run at seed 44 still has no bad ``VERDICT`` record, because a real gap is open for most of it and every armed frame that is not forwarded in time opens one more, and it stops at a checker assertion of ``sfh_msx`` (see the known failures). FIFO overflow is allowed and the strict lost check is off. At least three spells must fall while replay is running. A ``CORRECTION`` record is required, and at least one bad ``VERDICT`` must follow a ``PROVISIONAL`` record of its frame with ``m_rec_tready`` low for 200 cycles in a row between them, and be followed by a ``CORRECTION`` record. Counters below.
+     - Line A only, 8 symbols, up to 16 messages per frame, 400 frames, frames 70, 130 and so on every 60 dropped, frames 40, 100 and so on every 60 with a bad FCS on line A, and requests answered after 1,500 cycles. Once ``REPLAY`` records flow, ``m_rec_tready`` is held low for 200 to 2,000 cycles and then toggled at random for 100 to 500 cycles, and high 70% of cycles between spells. A bad frame that waits in the FIFO through a spell, or arrives while a gap is open, is discarded whole before any of its messages is sent. Every other spell therefore starts inside a line A frame that the testbench gives a bad FCS, once the record of one of its messages has been taken with ``m_rec_tready`` held high. That frame is armed only once ``STATUS`` reads no gap active, requests made while it is sought are answered after 300 cycles, and up to eight frames are tried. FIFO overflow is allowed and the strict lost check is off. At least three spells must fall while replay is running. A ``CORRECTION`` record is required, and at least one bad ``VERDICT`` must follow a ``PROVISIONAL`` record of its frame with ``m_rec_tready`` low for 200 cycles in a row between them, and be followed by a ``CORRECTION`` record. Counters below.
    * - ``apb_in_reset``
      - 46
      - Line A only, 8 symbols. After the configuration ``BWAIT`` is written, then ``rst_n`` is asserted and writes of ``BWAIT`` and ``TS_SHIFT`` and a read of ``ID`` are attempted, each with ``penable`` held for 8 to 16 cycles and then abandoned before the release, as a master reset with the block would. ``pready`` must read low in every one of those cycles. After the sweep both registers must read their reset values, and a run of 30 frames then gets every check.
@@ -392,7 +392,7 @@ The operation tests cover the corruption campaign, table loading under traffic, 
      - 47
      - Line A only, four symbols, ``TS_SHIFT`` 2, decay constant 0.5 s, timestamps moving by at most 3 ns a message. After every symbol has a valid tick, the timestamp jumps by 2^32 + 2^20 ticks, and symbols 0 and 1 get one frame each. The timestamp then jumps by 2^30 - 2^21 ticks and symbol 1 gets one frame, while symbols 2 and 3 carry the rest and symbol 0 stays quiet. The model's last tick must show symbol 0 waking 2^32 + 2^20 ticks (plus at most 2^12) after its last one and symbol 1 waking at least 2^30 - 2^21 and less than 2^30 ticks after its last one. Hedges are exact. Every fair value is checked against the model, which takes ``dt`` modulo 2^64 on 64-bit ticks, so the symbols woken after more than 2^32 ticks get full decay.
 
-Use case 3 acceptance is ``give_up_cleanly`` above. Its invariants fail any hedge of a stale symbol (from its ``STALE``, ``LOST`` or ``SESSION`` record to its ``RESTORE``) and any hedge during a gap, any record of a late fill (a second record for a final sequence number or a record inside a ``LOST`` interval), and it requires ``LATE_FILLS`` to equal the late answer's frames. The gate windows carry the skew allowance described under `Limits of the checks`_.
+Use case 3 acceptance is ``give_up_cleanly`` above. Its invariants fail any hedge of a stale symbol (from its ``LOST`` or ``SESSION`` record to its ``RESTORE``) and any hedge during a gap, any record of a late fill (a second record for a final sequence number or a record inside a ``LOST`` interval), and it requires ``LATE_FILLS`` to equal the late answer's frames. The gate windows carry the skew allowance described under `Limits of the checks`_.
 
 The three cases of the protocol models document (section Test cases from the counterexamples) are run by ``snapshot_before_loss``, ``undo_after_scan_pop`` and ``fill_below_snapshot``. In ``fill_below_snapshot`` the scan reaching two skipped rows of one symbol in consecutive cycles is not visible at the ports, so the test checks the outcome only.
 
@@ -571,7 +571,7 @@ Where the interface specification leaves an outcome open, the tests take the rea
 * A frame that triggers the window limit may be dropped and its range requested as a new gap (the ``DROPPED`` counter names the window limit), so ``overflow_two_gaps`` answers every request after the first two.
 * A corrupted line A frame during a gap may reveal one gap of its own range, which line B fills in B-wait, and that gap is counted in ``GAPS``.
 * A ``LOST`` record makes every symbol stale from the commit point at that moment, which the model takes as the first sequence number not yet delivered below the interval. The tests therefore let a loss be declared only while no scan is catching up.
-* A snapshot record is decided by the model when its frame's last beat is taken, against the ``LOST``, ``STALE`` and ``SESSION`` records seen by then. The tests send snapshots at least 300 cycles after such a record and long before the next one. A record within 256 sequence numbers of the replay buffer limit is left undecided, and an undecided record fails the test.
+* A snapshot record is decided by the model when its frame's last beat is taken, against the ``LOST`` and ``SESSION`` records seen by then. The tests send snapshots at least 300 cycles after such a record and long before the next one. A record within 256 sequence numbers of the replay buffer limit is left undecided, and an undecided record fails the test.
 * A request's timeout is the ``REQ_TIMEOUT`` value at its acceptance. ``snapshot_before_loss`` lowers the register between two requests to get gaps lost out of order, and the scoreboard bounds each gap's lifetime with the value its last request was taken with.
 * A recovery frame is a late fill when it is of a retired or never-seen session, or keeps no message and reaches into one of the last four lost intervals.
 
@@ -582,7 +582,7 @@ Coverage
 
 A line point is a statement block or one arm of a branch. Points are counted by source position and summed over instances, builds and benches, so a point is covered when any instance ran it in any run. The target is 90% of the line points of each unit, one unit per directory under ``rtl/``. A unit below it fails ``make coverage`` unless it is listed as ``coverage/UNIT`` in the known failures. Toggle coverage is printed beside it with no target. Verilator gives no toggle points to vectors wider than 256 bits, such as the per-symbol state vectors of ``sfh_spc_state``. The testbenches and the assertion checkers are excluded by ``dv/coverage/sfh_cov.vlt``. Every uncovered point is written to ``build/coverage/uncovered.txt``.
 
-The figures below come from coverage builds of this RTL and the runs that had ended when they were measured: 43 of the 61 tests of ``TOP_TESTS_default``, 14 of the 35 tests of ``TOP_TESTS_no_lineb``, the 18 runs of ``unit-spc`` (built with 256 symbols) and the eight runs of ``unit-fv``. The ``SFH_NO_SPEC`` list was not run with coverage, so the lines that exist only in that build are not counted, and ``make coverage`` was not run to its end. The merge and the report are those of ``coverage-report``.
+``make coverage`` has not been run to its end. The figures below come from a partial run of its coverage builds on this RTL, with the runs that had ended when they were measured: 43 of the 61 tests then in ``TOP_TESTS_default``, 14 of the 35 tests of ``TOP_TESTS_no_lineb``, the 18 runs of ``unit-spc`` (built with 256 symbols) and the eight runs of ``unit-fv``. The ``SFH_NO_SPEC`` list was not run with coverage, so the lines that exist only in that build are not counted. The tests of ``TOP_TESTS_COVER`` came later and are not in these figures. The merge and the report are those of ``coverage-report``. The ``unit-msx`` bench has no coverage build, so its runs are never counted. The coverage testbench of the default build is about 176 MB of generated C++, and its compile takes hours on a shared machine under load.
 
 .. list-table:: Line and toggle coverage per unit
    :header-rows: 1
@@ -629,7 +629,7 @@ The figures below come from coverage builds of this RTL and the runs that had en
      - 8,394 of 8,416 (99.7%)
      - no line points
 
-Every uncovered point of that measurement is listed below by line. None of them has been examined yet, so none is known to be dead, and each needs a test or a reason.
+Every uncovered point of that measurement is listed below by line. The points of ``sym`` are described after the table. The others have not been examined yet, so none of them is known to be dead, and each needs a test or a reason.
 
 .. list-table:: Uncovered line points
    :header-rows: 1
@@ -664,10 +664,12 @@ Every uncovered point of that measurement is listed below by line. None of them 
    * - ``rtl/sym/sfh_sym_stash.v``
      - 56, 62
 
+The six points of ``sym`` are a host write to a stash entry (``sfh_sym.v`` line 175, the arm that sends such a write past the set-row read, and ``sfh_sym_stash.v`` lines 56 and 62), a host read and a host write of a set row that wait because a lookup or the sweep holds the bank in that cycle (``sfh_sym.v`` lines 179 and 185), and a lookup that hits in bank 1 (``sfh_sym.v`` line 237). None of them is dead. The table writes of ``cover_register_map`` under full-rate traffic reach lines 179 and 185 (see `Separate runs`_). The venue fills bank 0 first and places a locator in bank 1 or the stash only when the four ways of its bank-0 set are taken, which happens with the table of 4,096 symbols. ``locators_under_traffic`` and ``locator_full_load`` load that table and move locators while line A runs at full rate, which is what the other four points need, but neither has been run with coverage.
+
 Functional coverage
 -------------------
 
-The monitors are bound checkers in ``dv/checkers/sfh_cov_*.sv``. They read internal signals to tell where the design is, and check nothing. Their covergroups are plain coverpoints and crosses, and the report reads the bins from the data file because ``get_coverage()`` returns 0 in Verilator. A bin that is never hit fails ``make coverage`` unless ``dv/coverage/waivers.txt`` lists it with its reason. The waived bins are repeated below.
+The monitors are bound checkers in ``dv/checkers/sfh_cov_*.sv``. They read internal signals to tell where the design is, and check nothing. Their covergroups are plain coverpoints and crosses, and the report reads the bins from the data file because ``get_coverage()`` returns 0 in Verilator. A bin that is never hit fails ``make coverage`` unless ``dv/coverage/waivers.txt`` lists it with its reason. A reason in that file states why the design or the specification rules the bin out. A bin that a test can reach is not waived.
 
 .. list-table::
    :header-rows: 1
@@ -710,44 +712,191 @@ The monitors are bound checkers in ``dv/checkers/sfh_cov_*.sv``. They read inter
      - ``sfh_out``
      - ``m_rec_tready`` low while a ``REPLAY`` record waits, and while a walk is pending.
 
-In the measurement above 153 of the 267 bins were hit. The open bins are waived in ``dv/coverage/waivers.txt`` with the reasons below. A bin waived as not reached needs a test.
+In the partial measurement above 153 of the 267 bins were hit. The bins below can never be hit and are waived.
 
-.. list-table:: Open bins
+.. list-table:: Waived bins
    :header-rows: 1
    :widths: 50 50
 
    * - Bins
      - Reason
-   * - ``cg_drop``: ``cp_reason.fifo_ovf``, ``cp_reason.group_miss``, ``cp_reason.ip_csum``, ``cp_reason.ip_hdr``, ``cp_reason.trunc``, ``cp_reason.udp_len``, ``x_line_reason.line_a_x_duplicate``, ``x_line_reason.line_a_x_fifo_ovf``, ``x_line_reason.line_a_x_group_miss``, ``x_line_reason.line_a_x_ip_csum``, ``x_line_reason.line_a_x_ip_hdr``, ``x_line_reason.line_a_x_retired``, ``x_line_reason.line_a_x_trunc``, ``x_line_reason.line_a_x_udp_len``, ``x_line_reason.line_b_x_bad_fcs``, ``x_line_reason.line_b_x_count``, ``x_line_reason.line_b_x_dropped``, ``x_line_reason.line_b_x_fifo_ovf``, ``x_line_reason.line_b_x_group_miss``, ``x_line_reason.line_b_x_ip_csum``, ``x_line_reason.line_b_x_ip_hdr``, ``x_line_reason.line_b_x_overrun``, ``x_line_reason.line_b_x_trunc``, ``x_line_reason.line_b_x_udp_len``, ``x_line_reason.line_b_x_unknown_loc``, ``x_line_reason.line_r_x_bad_fcs``, ``x_line_reason.line_r_x_count``, ``x_line_reason.line_r_x_duplicate``, ``x_line_reason.line_r_x_fifo_ovf``, ``x_line_reason.line_r_x_group_miss``, ``x_line_reason.line_r_x_ip_csum``, ``x_line_reason.line_r_x_ip_hdr``, ``x_line_reason.line_r_x_overrun``, ``x_line_reason.line_r_x_trunc``, ``x_line_reason.line_r_x_udp_len``
-     - Not reached by the measured runs.
-   * - ``cg_gap_phase``: ``x_open_phase.open[2]_x_lost``, ``x_open_phase.open[2]_x_retried``, ``x_open_phase.open[3]_x_lost``, ``x_open_phase.open[3]_x_retried``, ``x_open_phase.open[4]_x_lost``, ``x_open_phase.open[4]_x_retried``
-     - Not reached by the measured runs.
-   * - ``cg_lost_cause``: ``cp_cause.life_limit``
-     - Not reached by the measured runs.
-   * - ``cg_record_kind``: ``cp_kind.stale``
-     - Not reached by the measured runs.
-   * - ``cg_record_stall``: ``cp_stall.during_replay``, ``cp_stall.during_walk``
-     - Not reached by the measured runs.
-   * - ``cg_register``: ``cp_reg.count_off``, ``cp_reg.hdr_len``, ``cp_reg.irq_enable``, ``cp_reg.irq_status``, ``cp_reg.seq_off``, ``cp_reg.session_hi``, ``cp_reg.session_lo``, ``cp_reg.session_off``, ``cp_reg.ts_shift``, ``cp_reg.type_off``, ``x_reg_dir.band_x_read``, ``x_reg_dir.block_cnt_x_write``, ``x_reg_dir.commit_hi_x_write``, ``x_reg_dir.commit_lo_x_write``, ``x_reg_dir.count_off_x_read``, ``x_reg_dir.count_off_x_write``, ``x_reg_dir.ctrl_x_read``, ``x_reg_dir.exp0_x_read``, ``x_reg_dir.exp1_x_read``, ``x_reg_dir.exp2_x_read``, ``x_reg_dir.expected_hi_x_write``, ``x_reg_dir.expected_lo_x_write``, ``x_reg_dir.group_x_read``, ``x_reg_dir.hdr_len_x_read``, ``x_reg_dir.hdr_len_x_write``, ``x_reg_dir.id_x_write``, ``x_reg_dir.irq_enable_x_read``, ``x_reg_dir.irq_enable_x_write``, ``x_reg_dir.irq_status_x_read``, ``x_reg_dir.irq_status_x_write``, ``x_reg_dir.line_cnt_x_write``, ``x_reg_dir.loc_cmd_x_read``, ``x_reg_dir.loc_data_x_read``, ``x_reg_dir.loc_index_x_read``, ``x_reg_dir.loc_key_x_read``, ``x_reg_dir.lost_x_write``, ``x_reg_dir.req_timeout_x_read``, ``x_reg_dir.retry_limit_x_read``, ``x_reg_dir.seq_off_x_read``, ``x_reg_dir.seq_off_x_write``, ``x_reg_dir.session_hi_x_read``, ``x_reg_dir.session_hi_x_write``, ``x_reg_dir.session_lo_x_read``, ``x_reg_dir.session_lo_x_write``, ``x_reg_dir.session_off_x_read``, ``x_reg_dir.session_off_x_write``, ``x_reg_dir.status_x_write``, ``x_reg_dir.ts_shift_x_read``, ``x_reg_dir.ts_shift_x_write``, ``x_reg_dir.type_off_x_read``, ``x_reg_dir.type_off_x_write``, ``x_reg_dir.type_table_x_read``, ``x_reg_dir.unmapped_x_write``
-     - Not reached by the measured runs.
-   * - ``cg_retrans_mid_snapshot``: ``cp_mid.retransmission_mid_snapshot``
-     - Not reached by the measured runs.
-   * - ``cg_sym_move``: ``cp_move.clean_to_poisoned``, ``cp_move.clean_to_restoring``, ``cp_move.lagging_to_poisoned``, ``cp_move.lagging_to_restoring``, ``cp_move.lagging_to_stale``, ``cp_move.poisoned_to_restoring``, ``cp_move.poisoned_to_stale``, ``cp_move.restoring_to_lagging``, ``cp_move.restoring_to_stale``, ``cp_move.spec_to_restoring``
-     - Not reached by the measured runs.
-   * - ``cg_table_write``: ``cp_traffic.under_traffic``, ``x_table_traffic.band_x_under_traffic``, ``x_table_traffic.exp0_x_under_traffic``, ``x_table_traffic.exp1_x_under_traffic``, ``x_table_traffic.exp2_x_under_traffic``, ``x_table_traffic.group_x_under_traffic``, ``x_table_traffic.loc_x_under_traffic``, ``x_table_traffic.type_table_x_under_traffic``
-     - Not reached by the measured runs.
    * - ``cg_gap_phase``: ``x_open_phase.open[0]_x_bwait``, ``x_open_phase.open[0]_x_real_gap``, ``x_open_phase.open[0]_x_requested``, ``x_open_phase.open[0]_x_retried``
-     - Cannot occur: an entry in this phase is itself counted as an open gap.
+     - An entry in this phase is itself counted as an open gap.
+   * - ``cg_gap_phase``: ``x_open_phase.open[4]_x_lost``
+     - There are four gap entries (``SFH_NUM_GAPS``), so with four gaps open no entry is left to hold a lost gap.
+   * - ``cg_record_kind``: ``cp_kind.stale``
+     - Every event that makes a symbol stale makes all of them stale and is reported by a ``LOST`` or ``SESSION`` record, or by none for ``INIT_STALE``. The specification names no event that makes one symbol stale alone, and the design has no source of kind 9 (interface specification, Records and Snapshots).
+   * - ``cg_drop``: ``x_line_reason.line_r_x_group_miss``
+     - The recovery stream is not group-filtered (interface specification, Frames).
+   * - ``cg_drop``: ``x_line_reason.line_r_x_fifo_ovf``
+     - The recovery stream deasserts ``s_r_tready`` while a frame does not fit and loses nothing (interface specification, Line FIFOs).
+   * - ``cg_sym_move``: ``cp_move.clean_to_restoring``, ``cp_move.spec_to_restoring``, ``cp_move.poisoned_to_restoring``, ``cp_move.lagging_to_restoring``
+     - Not a transition of the specification. A snapshot record restores only a stale symbol and is ignored for any other (interface specification, Snapshots).
    * - ``cg_sym_move``: ``cp_move.clean_to_lagging``, ``cp_move.spec_to_lagging``
-     - Not a transition of the specification: a symbol becomes lagging only at the end of a scan, from poisoned or restoring (interface specification, Message handling).
+     - Not a transition of the specification. A symbol becomes lagging only at the end of a scan, from poisoned or restoring (interface specification, Message handling).
    * - ``cg_sym_move``: ``cp_move.lagging_to_spec``, ``cp_move.poisoned_to_spec``
-     - Not a transition of the specification: only a clean or speculative symbol becomes speculative (interface specification, Message handling).
+     - Not a transition of the specification. Only a clean or speculative symbol becomes speculative (interface specification, Message handling).
    * - ``cg_sym_move``: ``cp_move.restoring_to_poisoned``
-     - Not a transition of the specification: a fill of a restoring symbol leaves it restoring (interface specification, Message handling).
+     - Not a transition of the specification. A fill of a restoring symbol leaves it restoring (interface specification, Message handling).
    * - ``cg_sym_move``: ``cp_move.restoring_to_spec``
-     - Not a transition of the specification: a restoring symbol is never speculative (interface specification, Snapshots).
+     - Not a transition of the specification. A restoring symbol is never speculative (interface specification, Snapshots).
    * - ``cg_sym_move``: ``cp_move.stale_to_clean``, ``cp_move.stale_to_lagging``, ``cp_move.stale_to_poisoned``, ``cp_move.stale_to_spec``
-     - Not a transition of the specification: a stale symbol leaves that state only through a restore (interface specification, Snapshots).
+     - Not a transition of the specification. A stale symbol leaves that state only through a restore (interface specification, Snapshots).
+
+Every other bin that the partial measurement left open can be reached and has no waiver, so ``make coverage`` fails until a measurement hits it. The table names the test meant to reach each group, or the condition that no test creates yet. Every bin assigned below to a ``cover_`` test or to ``retrans_mid_snapshot`` was hit in the `Separate runs`_, where ``corruption_campaign`` was not run.
+
+.. list-table:: Open bins without a waiver
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Bins
+     - Reached by
+   * - ``cg_register``: every open bin of ``cp_reg`` and ``x_reg_dir``
+     - ``cover_register_map``
+   * - ``cg_table_write``: ``cp_traffic.under_traffic`` and every bin of ``x_table_traffic``
+     - ``cover_register_map``
+   * - ``cg_gap_phase``: ``x_open_phase.open[2]_x_retried``, ``x_open_phase.open[3]_x_retried``, ``x_open_phase.open[4]_x_retried``, ``x_open_phase.open[2]_x_lost``, ``x_open_phase.open[3]_x_lost``
+     - ``cover_gaps_retried_lost``
+   * - ``cg_lost_cause``: ``cp_cause.life_limit``
+     - ``cover_life_limit``
+   * - ``cg_record_stall``: ``cp_stall.during_replay``, ``cp_stall.during_walk``
+     - ``cover_record_stall``
+   * - ``cg_drop``: ``cp_reason.fifo_ovf``, ``x_line_reason.line_a_x_fifo_ovf``, ``x_line_reason.line_b_x_fifo_ovf``
+     - ``cover_fifo_overflow``
+   * - ``cg_drop``: ``cp_reason.ip_hdr``, ``cp_reason.ip_csum``, ``cp_reason.udp_len``, ``cp_reason.group_miss``, ``cp_reason.trunc``, and the crosses of these reasons, ``bad_fcs``, ``overrun`` and ``count`` with the lines that can count them
+     - ``corruption_campaign``, which corrupts line A and B frames in every kind and recovery answers in kinds drawn at random
+   * - ``cg_retrans_mid_snapshot``: ``cp_mid.retransmission_mid_snapshot``
+     - ``retrans_mid_snapshot``, which sends two snapshot frames, two retransmission frames and two more snapshot frames
+   * - ``cg_drop``: ``x_line_reason.line_a_x_duplicate``, ``x_line_reason.line_a_x_retired``
+     - No test yet. A line A frame must arrive after line B has delivered its range, or after its session was retired, while the venue lets line B lag line A only. ``cover_fifo_overflow`` cuts frames on both lines but did not reach the first.
+   * - ``cg_drop``: ``x_line_reason.line_b_x_dropped``, ``x_line_reason.line_b_x_unknown_loc``, ``x_line_reason.line_r_x_duplicate``
+     - No test yet. A good line B frame must be dropped for the window limit or a missing gap entry, a line B frame that fills a line A loss must hold a message with an unknown locator, and a recovery frame must arrive whose whole range has been delivered.
+   * - ``cg_sym_move``: ``cp_move.clean_to_poisoned``
+     - Hit in the separate runs.
+   * - ``cg_sym_move``: ``cp_move.lagging_to_poisoned``
+     - No test yet. A fill must reach a symbol while it walks.
+   * - ``cg_sym_move``: ``cp_move.poisoned_to_stale``, ``cp_move.restoring_to_lagging``
+     - Hit in the separate runs.
+   * - ``cg_sym_move``: ``cp_move.lagging_to_stale``, ``cp_move.restoring_to_stale``
+     - No test yet. A ``LOST`` or ``SESSION`` record must go out while a symbol walks or is restoring. The recovery tests that have not been run with coverage may reach them.
+
+The tests of ``TOP_TESTS_COVER`` in ``dv/tests.mk`` were written for the bins above. Each also checks the outcome against the model or the specification.
+
+.. list-table:: Coverage tests
+   :header-rows: 1
+   :widths: 24 6 70
+
+   * - Test
+     - Seed
+     - Stimulus and checks
+   * - ``cover_register_map``
+     - 70
+     - 16 symbols, line A at full rate, one loss filled after 300 cycles. With ``ENABLE`` clear, every configuration register is written with a legal value and read back against the model, then written back. The group and type tables read back as written, the write-only tables and ``LOC_CMD`` read zero, every read-only register keeps its value after a write, and a write to an unmapped address ends with ``pslverr``. ``IRQ_STATUS`` reads zero before traffic, the loss sets its gap cause and ``irq`` with that cause enabled, and a write of one clears both. Under traffic each table (group, type, three exp tables, band, one locator) is written again with the value the model holds, each within 256 cycles of the end of a frame, and the records must match the model.
+   * - ``cover_gaps_retried_lost``
+     - 71
+     - 8 symbols, line A only, four losses two frames apart, never answered, ``REQ_TIMEOUT`` 2,000 and ``RETRY_LIMIT`` 1. Four gaps must be open at once, each retried once, and four ``LOST`` records must go out.
+   * - ``cover_life_limit``
+     - 72
+     - 8 symbols, one loss never answered, ``REQ_TIMEOUT`` 2,000 and ``RETRY_LIMIT`` 1. ``m_gap_tready`` is held low from 256 cycles before the retry is due, so the gap reaches its life limit with the retry waiting. The ``LOST`` record must come no earlier than 4,016 cycles after the first request was accepted and within 64 cycles after that, and no retry may be accepted before it.
+   * - ``cover_record_stall``
+     - 73
+     - As ``gap_fill`` with ``m_rec_tready`` high 60% of cycles. The run must have ``REPLAY`` and ``SYM_COMMIT`` records, and the record stream must stall both with a ``REPLAY`` record waiting and while a symbol is between its first ``REPLAY`` record and its ``SYM_COMMIT`` record.
+   * - ``cover_fifo_overflow``
+     - 74
+     - 16 symbols, lines A and B at full rate, line B lagging 100 cycles. ``m_rec_tready`` is held low for 4,000 cycles after 2,000 cycles of traffic. ``FIFO_OVF`` of both lines must count, the cut frames must be requested as gaps, and every record must match the model.
+
+Separate runs
+-------------
+
+The tests below were run from a coverage build of the default testbench made outside ``make coverage``, on the RTL of commit e86f704. The build used the Verilator flags of ``make coverage`` and compiled the generated C++ at ``-O0`` instead of ``-O1``, which changes no coverage point and took the compile to 17 minutes. Each test ran with its listed seed and a wall-clock guard of 1,800 s, four at a time. Their data were merged with ``verilator_coverage`` and reported by ``dv/coverage/cov_report.py``, the two steps of ``coverage-report``. No other test, no other build and no unit bench was run in this form.
+
+.. list-table:: Tests of the separate runs
+   :header-rows: 1
+   :widths: 40 10 50
+
+   * - Test
+     - Seed
+     - Result
+   * - ``cover_register_map``
+     - 70
+     - passed
+   * - ``cover_gaps_retried_lost``
+     - 71
+     - passed
+   * - ``cover_life_limit``
+     - 72
+     - passed
+   * - ``cover_record_stall``
+     - 73
+     - passed
+   * - ``cover_fifo_overflow``
+     - 74
+     - passed
+   * - ``dr08_walk_live``
+     - 21
+     - passed
+   * - ``retrans_mid_snapshot``
+     - 42
+     - passed
+   * - ``dr10_restore_in_gap``
+     - 41
+     - passed
+   * - ``session_reset_in_gap``
+     - 35
+     - passed
+   * - ``snapshot_restore``
+     - 27
+     - passed
+   * - ``snapshot_before_loss``
+     - 43
+     - passed
+
+.. list-table:: Line and toggle coverage of the separate runs alone
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - Unit
+     - Line points covered
+     - Toggle points covered
+     - Target (90% of line points)
+   * - ``arb``
+     - 281 of 302 (93.0%)
+     - 41,247 of 42,712 (96.6%)
+     - met
+   * - ``common``
+     - 27 of 27 (100.0%)
+     - 8,847 of 8,960 (98.7%)
+     - met
+   * - ``fv``
+     - 1,081 of 1,171 (92.3%)
+     - 16,218 of 16,422 (98.8%)
+     - met
+   * - ``ing``
+     - 186 of 196 (94.9%)
+     - 25,892 of 26,528 (97.6%)
+     - met
+   * - ``msx``
+     - 107 of 112 (95.5%)
+     - 7,956 of 8,218 (96.8%)
+     - met
+   * - ``out``
+     - 222 of 226 (98.2%)
+     - 20,308 of 20,822 (97.5%)
+     - met
+   * - ``spc``
+     - 451 of 488 (92.4%)
+     - 100,130 of 108,522 (92.3%)
+     - met
+   * - ``sym``
+     - 55 of 59 (93.2%)
+     - 2,760 of 3,342 (82.6%)
+     - met
+   * - ``top``
+     - none (instances and assignments only)
+     - 8,386 of 8,416 (99.6%)
+     - no line points
+
+These 11 runs alone reach the line target in every unit. Line points are counted by source position, so further runs can only raise these figures, except in ``spc``, whose ``SFH_NO_SPEC`` code adds points of its own. ``sym`` has no code that depends on the build, so it meets its target, and ``coverage/sym`` is no longer listed as a known failure. The toggle totals of ``common``, ``fv`` and ``spc`` are smaller than in the partial measurement because the unit benches, whose instances add toggle points, were not run. Of the functional bins 197 of 267 were hit, and the bins that the table of open bins assigns to the five coverage tests and to ``retrans_mid_snapshot`` were all among them.
 
 Continuous integration
 ======================

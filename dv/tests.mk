@@ -66,6 +66,7 @@ TOP_TESTS_RECOVERY := \
   fill_below_snapshot:44 \
   give_up_cleanly:45 \
   dr30_restore_near_window:46 \
+  dr30_ignored_snapshot_hold:49 \
   dr28_walk_window:47
 
 # load tests: busy symbols, long chains, FIFO holds and request scheduling
@@ -108,8 +109,17 @@ TOP_TESTS_REVIEW := \
 TOP_TESTS_MUTANTS := \
   hedge_waits_verdict:70
 
+# coverage tests: every register, gap phases with several gaps open, the life limit, record stalls
+# and FIFO overflow
+TOP_TESTS_COVER := \
+  cover_register_map:70 \
+  cover_gaps_retried_lost:71 \
+  cover_life_limit:72 \
+  cover_record_stall:73 \
+  cover_fifo_overflow:74
+
 TOP_TESTS_default := $(TOP_TESTS) $(TOP_TESTS_RECOVERY) $(TOP_TESTS_LOAD) $(TOP_TESTS_OPERATION) \
-  $(TOP_TESTS_SPC) $(TOP_TESTS_REVIEW) $(TOP_TESTS_MUTANTS)
+  $(TOP_TESTS_SPC) $(TOP_TESTS_REVIEW) $(TOP_TESTS_MUTANTS) $(TOP_TESTS_COVER)
 
 # without speculation: every test that needs no SPECULATIVE, REPLAY or SYM_COMMIT record, same seeds
 TOP_TESTS_no_spec := \
