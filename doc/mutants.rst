@@ -227,13 +227,15 @@ Every row ran through ``make mutants-ci`` (263 s, with the unmutated objects in 
 Top-level rows
 --------------
 
-Only m01 and m14 ran to a result on this RTL, through ``dv/mutants/run.sh -j 1`` with ``MUTANT_TOP_LIMIT=2400`` and the ordinary optimisation of the testbench (the ``MUTANT_TOP_OPT=-O0`` of this and the earlier runs was overridden, see `Running`_). The build of m01 took 622 s in Verilator and 42 s to compile, every object coming from the cache. A top-level testbench whose objects are not in the cache took 3,852 s to build (872 s in Verilator, two compile jobs, at a load average between 30 and 40 from other builds). The run of m31 was stopped before its build ended, and the other rows were not run on this RTL.
+Every top-level row ran on the schema bench of the RTL of commit e86f704, with ``dv/mutants/schema.sh -c -j 4 rows`` on a bench built by the build step of ``make mutants-top`` (``tb-build`` in ``build/mutants_top/tree``). The bench took 2,445 s to build (670 s in Verilator and 1,732 s to compile with four jobs, most objects not in the cache, at a load average between 20 and 30 from other builds). The runs with no select passed every test of these rows in 6 minutes, and the 22 rows then took 7 minutes, four runs at a time, the ``eqy`` proof of m02 included.
 
-The unmutated testbench of this RTL passed the tests of every top-level row with the runner's plusargs: ``smoke:11`` (34 s), ``random_a:12`` (84 s), ``gap_fill:14`` (81 s), ``bad_fcs_cut:17`` (54 s), ``dr02_reverse_fill:19`` (61 s), ``fill_commit_latency:22`` (84 s), ``reset_mid:24`` (89 s), ``agent_random:25`` (143 s), ``late_fill:26`` (87 s), ``session_reset_in_gap:35`` (65 s), ``corruption_campaign:40`` (204 s), ``split_gap_lower_silent:44`` (159 s), ``apb_in_reset:46`` (98 s) and ``hedge_waits_verdict:70`` (28 s).
+No row has a result on the RTL of commit 009c9e1, the last change of ``rtl/`` when this chapter was updated. ``make mutants-top`` made its schema copy, which passes ``make lint-default``, and its build was stopped after Verilator and 36 of 193 compiled files. ``make mutants-top`` must still be run on that RTL.
+
+Two rows were compared with their run on a copy of their own (``run.sh``), on the same RTL. m01 gives the same result and failure line as its own copy (``corruption_campaign:40``, 1,872 errors), and m18 gives the same failure line on its own copy as on the schema bench (``smoke:11``, 220 errors).
 
 .. list-table::
    :header-rows: 1
-   :widths: 7 7 22 11 11 11 31
+   :widths: 6 6 22 10 10 10 36
 
    * - Row
      - Unit
@@ -241,168 +243,168 @@ The unmutated testbench of this RTL passed the tests of every top-level row with
      - f3e2b4f
      - 7c9efc4
      - e86f704
-     - Detail
+     - Detail (e86f704, schema bench)
    * - m01
      - ing
      - ``corruption_campaign:40``
      - SURVIVED
      - KILLED
      - KILLED
-     - ``corruption_campaign:40`` fails with a good ``VERDICT`` at 1,050+8 that matches no good frame offered (1,872 errors). On commit f3e2b4f the row named ``random_a:12``.
+     - ``good VERDICT 1050+8 matches no good frame offered (1872 errors)``
    * - m02
      - ing
      - ``smoke:11``
      - SURVIVED
      - not run
-     - not run
-     - ``eqy`` proved it equivalent on commit 7c9efc4 (see below). Not run on this RTL.
+     - EQUIVALENT
+     - ``eqy`` proves ``sfh_ing_walk`` unchanged.
    * - m06
      - arb
      - ``dr02_reverse_fill:19``
      - SURVIVED
      - not run
-     - not run
-     - Not run on this RTL.
+     - SURVIVED
+     - Open, see `Open survivors`_.
    * - m07
      - arb
      - ``gap_fill:14``
      - KILLED
      - not run
-     - not run
-     - Not run on this RTL.
+     - KILLED
+     - ``sequence 41 neither delivered nor reported lost (7 errors)``
    * - m08
      - arb
      - ``bad_fcs_cut:17``
      - SURVIVED
      - not run
-     - not run
-     - Not run on this RTL.
+     - SURVIVED
+     - Open, see `Open survivors`_.
    * - m14
      - out
      - ``hedge_waits_verdict:70``
      - SURVIVED
      - SURVIVED
      - SURVIVED
-     - Waived (see `Waivers`_). The earlier columns are for ``bad_fcs_cut:17``.
+     - Waived (see `Waivers`_).
    * - m15
      - out
      - ``fill_commit_latency:22``
      - KILLED
      - not run
-     - not run
-     - Not run on this RTL.
+     - KILLED
+     - Checker assertion ``dq_no_pop_when_empty`` (sfh_out_chk.sv) at cycle 29,440.
    * - m16
      - ing
      - ``smoke:11``
      - KILLED
      - not run
-     - not run
-     - Not run on this RTL.
+     - KILLED
+     - ``seq 1 (sym 3) has no final record (197 errors)``
    * - m17
      - ing
      - ``random_a:12``
      - SURVIVED
      - not run
-     - not run
-     - Not run on this RTL.
+     - SURVIVED
+     - Open, see `Open survivors`_.
    * - m18
      - ing
      - ``smoke:11``
      - KILLED
      - not run
-     - not run
-     - Not run on this RTL.
+     - KILLED
+     - ``seq 72 expected sym 0 value 00000000e873f517, seen sym 0 value 0000000000000000 (kind 0) (220 errors)``
    * - m19
      - ing
      - ``random_a:12``
      - KILLED
      - not run
-     - not run
-     - Not run on this RTL.
+     - KILLED
+     - ``bad VERDICT 93+7 matches no bad frame offered (1562 errors)``
    * - m20
      - ing
      - ``reset_mid:24``
      - SURVIVED
      - not run
-     - not run
-     - Not run on this RTL.
+     - SURVIVED
+     - Open, see `Open survivors`_.
    * - m22
      - arb
      - ``late_fill:26``
      - SURVIVED
      - not run
-     - not run
-     - Not run on this RTL.
+     - KILLED
+     - ``LOST 43+89 refused by the model (code -2) (759 errors)``
    * - m23
      - arb
      - ``agent_random:25``
      - KILLED
      - not run
-     - not run
-     - Not run on this RTL.
+     - KILLED
+     - ``VERDICT at 26 with no kept message (66 errors)``
    * - m24
      - arb
      - ``gap_fill:14``
      - KILLED
      - not run
-     - not run
-     - Not run on this RTL.
+     - KILLED
+     - ``LOST 41+2 refused by the model (code -2) (334 errors)``
    * - m29
      - out
      - ``smoke:11``
      - KILLED
      - not run
-     - not run
-     - Not run on this RTL.
+     - KILLED
+     - ``hedge sym 2 expected value 00000000f5d90000 up 1, seen value 0000000000000000 up 1 (24 errors)``
    * - m30
      - out
      - ``smoke:11``
      - KILLED
      - not run
-     - not run
-     - Not run on this RTL.
+     - KILLED
+     - ``seq 1 (sym 3) has no final record (197 errors)``
    * - m31
      - ing
      - ``agent_random:25``
      - not run
      - not run
-     - not run
-     - Not run on this RTL.
+     - KILLED
+     - Checker assertion ``a_ready_high`` (sfh_ing_chk.sv) at cycle 29,440.
    * - m32
      - ing
      - ``random_a:12``
      - not run
      - not run
-     - not run
-     - Not run on this RTL.
+     - SURVIVED
+     - Open, see `Open survivors`_.
    * - m33
      - arb
      - ``split_gap_lower_silent:44``
      - not run
      - not run
-     - not run
-     - Not run on this RTL.
+     - SURVIVED
+     - Open, see `Open survivors`_.
    * - m34
      - spc
      - ``session_reset_in_gap:35``
      - not run
      - not run
-     - not run
-     - Not run on this RTL.
+     - SURVIVED
+     - Open, see `Open survivors`_.
    * - m35
      - out
      - ``apb_in_reset:46``
      - not run
      - not run
-     - not run
-     - Not run on this RTL.
+     - KILLED
+     - ``BWAIT reads 4294902230 after a write in reset, reset value 470 (2 errors)``
    * - m36
      - out
      - ``corruption_campaign:40``
      - not run
      - not run
-     - not run
-     - Not run on this RTL.
+     - KILLED
+     - ``line 1 counter 0 reads 29, expected 829 (37 errors)``
 
 m02 survived on commit f3e2b4f, and ``eqy`` proves it equivalent in ``sfh_ing_walk`` (210 partitions, the ``sat`` strategy at depth 3). Its note reads ``equivalent: sfh_ing_walk``, so the runner repeats the proof when the row survives its test.
 
@@ -415,20 +417,28 @@ Open survivors
 
 m13 is the only open survivor listed in ``dv/mutants/known_survivors.txt``. ``clast_seq_q`` of a walk context is read only while its ``cbuilt_q`` bit is set (``rp_last_seq`` for the ``SYM_COMMIT`` of a built walk, the row to resume from after a rewind, and the low bound of running walks), and the write that sets ``cbuilt_q`` also loads ``clast_seq_q``. The reset value is therefore never read, and no test can kill the row. ``eqy`` matches ``clast_seq_q`` in both trees and fails on the register's reset value. An ``eqy`` setup that leaves ``clast_seq_q`` and ``cbuilt_q`` unmatched was not run. Its ``sby`` strategy proves a partition by plain induction, and a state with ``cbuilt_q`` set and two different ``clast_seq_q`` values can stay unread for any number of cycles, so it cannot succeed. The proof needs the invariant that a set ``cbuilt_q`` bit implies equal ``clast_seq_q`` values as a helper assertion in a miter, which neither ``eqy`` nor ``mcy`` takes.
 
-The top-level survivors of earlier RTL (m06, m08, m17, m20 and m22) were not run on this RTL and have no new test or proof. They need these, unless a run on this RTL kills them:
+The top-level rows below survived on the schema bench (RTL of commit e86f704) and are listed in ``dv/mutants/known_survivors.txt``. None of them has a new test or a proof yet.
 
 .. list-table::
    :header-rows: 1
-   :widths: 10 90
+   :widths: 8 92
 
    * - Row
-     - Test needed
+     - Reason and what it needs
+   * - m06
+     - The reset value of ``below_q`` changes. A gap becomes real only when it is allocated, and the allocation writes its row and its column of ``below_q``, which is read only between two real gaps. The reset value therefore looks unread. It needs a proof of that invariant, like m13.
    * - m08
-     - A checker assertion in the arbiter that a ``GAP_SET`` never reports an entry in the held state.
-   * - m22
-     - A run against ``late_fill:26``, which compares the lost interval that the ``GAP_SET`` count sets.
-   * - m06, m17, m20
-     - A proof at the level of the unit, or a test. m06 and m20 change a reset value, and m17 changes the output of ``sfh_ing_store`` past the frame's last byte, so none of the three is equivalent at its module's ports.
+     - A newly allocated gap starts with its report bit set. It needs a checker assertion in the arbiter that a ``GAP_SET`` never reports an entry in the held state.
+   * - m17
+     - The bytes above the beat pair in ``sfh_ing_store`` become ones. They lie past the last byte of the frame. It needs a checker assertion that the store writes zeros there, or a proof that they are never read.
+   * - m20
+     - The reset value of ``pos_q`` in ``sfh_ing_walk`` changes. Every frame loads ``pos_q`` in its header beats before a payload beat reads it, so the value looks unread. It needs a proof of that, or a test that sends a payload beat before any header beat after reset.
+   * - m32
+     - The walker starts a message at lane 0 of the current beat when the carried step equals ``LANES_S``. ``random_a:12`` gives no such step. It needs a test whose messages carry exactly one beat of step, for example a message that ends on the last lane of a beat.
+   * - m33
+     - A gap split off a parent is ordered against the other gaps as if the parent were every other gap. It needs a test that splits a gap while two other gaps are open and checks the order of their reports.
+   * - m34
+     - The reset value of ``session_based_q`` in ``sfh_spc_mirror`` changes. It needs a test with a session reset as the first event after reset, or a proof that the register is loaded before it is read.
 
 Waivers
 =======

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# usage: dv/mutants/schema.sh [-c] [-j JOBS] run | check [ID...]
+# usage: dv/mutants/schema.sh [-c] [-j JOBS] run | rows | check [ID...]
 set -u
 
 source "$(dirname "$0")/run.sh"
@@ -201,6 +201,21 @@ run_schema() {
     summarize $ids
     return
   fi
+  run_rows
+}
+
+# the rows of $out/rows on the bench already built in $out/tree
+run_rows() {
+  local id entry name seed rest tests
+  rest=$(cat "$out/rows")
+  for id in $ids; do
+    mkdir -p "$out/$id"
+    if grep -qx "$id" "$out/rows"; then
+      rm -f "$out/$id/result"
+    elif [ ! -f "$out/$id/result" ]; then
+      echo "$id NOT-RUN not in the schema bench of $out" >"$out/$id/result"
+    fi
+  done
 
   # every test first runs with no select
   mkdir -p "$out/baseline"
@@ -238,7 +253,7 @@ main() {
   done
   shift $((OPTIND - 1))
   mode=${1:-}
-  [ "$mode" = run ] || [ "$mode" = check ] || { echo "usage: $0 [-c] [-j JOBS] run | check [ID...]"; return 2; }
+  case $mode in run | rows | check) ;; *) echo "usage: $0 [-c] [-j JOBS] run | rows | check [ID...]"; return 2 ;; esac
   shift
 
   # rows on the top-level bench unless named
@@ -249,11 +264,11 @@ main() {
     ids=$(selected)
   fi
 
-  if [ "$mode" = check ]; then
-    check_schema
-  else
-    run_schema
-  fi
+  case $mode in
+    run) run_schema ;;
+    rows) run_rows ;;
+    check) check_schema ;;
+  esac
 }
 
 main "$@"; exit $?
