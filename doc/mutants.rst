@@ -2,7 +2,7 @@
 Planted RTL faults
 ==================
 
-The mutant table ``dv/mutants/mutants.tsv`` holds one-line faults in the RTL of the seven units. Three draws gave 36 rows (30, 4 and 2), and 30 remain since m03, m04, m05, m12, m21 and m26 left the table under the rules below. These are deliberate test bugs. Each one is applied only to a copy of the tree under ``build/mutants/<id>/``, the testbench of its named test is built from that copy, and the test is run with its seed. A fault is caught when the test fails. The product RTL never carries a mutant or a switch for one.
+The mutant table ``dv/mutants/mutants.tsv`` holds one-line faults in the RTL of the seven units. Three draws gave 36 rows (30, 4 and 2), and 30 remain since m03, m04, m05, m12, m21 and m26 left the table under the rules below. These are deliberate test bugs. Each one is applied only to a copy of the tree under ``build/mutants/<id>/``, the testbench of its named test is built from that copy, and the test is run with its seed. A fault is caught when the test fails. The rows of the top-level testbench can also share one copy under ``build/mutants_top/``, each behind a run-time select of that copy (see `Top-level rows in one build`_). The product RTL never carries a mutant or a switch for one.
 
 Table
 =====
@@ -138,7 +138,7 @@ A ternary keeps the operators of each side together, so every other precedence a
 
 ``make mutants-top`` builds the copy (four compile jobs, ``MUTANT_BUILD_JOBS``) and runs the test of every top-level row first with no select. A row whose test fails there is not run. Each row is then run with its select, four runs at a time (``MUTANTS_TOP_JOBS``), with the plusargs, the wall-clock limit and the result lines of ``run.sh``. A survivor noted as equivalent is proved with ``eqy`` on a plain copy of ``rtl/`` with only its row applied. The target fails like ``mutants-ci``.
 
-``make mutants-top-check`` checks the rewrite without a simulation. It runs ``make lint-default`` on the copy, which has no select set, and proves every rewritten module equal in two ways: with ``SFH_MUTANT_SELECT`` defined as K against a plain copy with only row K applied, and with it defined as 0 against ``rtl/``. Each proof reads both sides with the file lists of the unit and of ``rtl/common``, flattens them, turns asynchronous resets into synchronous ones (``async2sync``) and runs ``equiv_make``, ``equiv_simple -seq 3``, ``equiv_induct -seq 3`` and ``equiv_status -assert`` of Yosys. It passes only when every matched net is proved. ``eqy`` is not used here, because it splits the gap table of the arbiter into thousands of partitions with a solver process each. Under the define ``mutant_select`` is a ``localparam``, because the reset values of m06 and m20 must stay constant for Yosys. ``sfh_ing`` is compared at its default ``LINE`` and at ``LINE`` 2, the recovery stream, because m31 changes both of its generate blocks. The plusarg itself is outside these proofs. The runs with no select, which must pass, and the comparison with a row run on its own copy (see `Top-level rows`_) cover it.
+``make mutants-top-check`` checks the rewrite without a simulation. It runs ``make lint-default`` on the copy, which has no select set, and proves every rewritten module equal in two ways: with ``SFH_MUTANT_SELECT`` defined as K against a plain copy with only row K applied, and with it defined as 0 against ``rtl/``. Each proof reads both sides with the file lists of the unit and of ``rtl/common``, flattens them, turns asynchronous resets into synchronous ones (``async2sync``) and runs ``equiv_make``, ``equiv_simple -seq 3``, ``equiv_induct -seq 3`` and ``equiv_status -assert`` of Yosys. It passes only when every matched net is proved. ``eqy`` is not used here, because it splits the gap table of the arbiter into thousands of partitions with a solver process each. Under the define ``mutant_select`` is a ``localparam``, because the reset values of m06 and m20 must stay constant for Yosys. ``sfh_ing`` is compared at its default ``LINE`` and at ``LINE`` 2, the recovery stream, because m31 changes both of its generate blocks. The plusarg itself is outside these proofs. The evidence for it is the runs with no select, which must pass, and the comparison of rows with their runs on a copy of their own (see `Top-level rows`_).
 
 Make targets
 ------------
@@ -232,6 +232,8 @@ Every top-level row ran on the schema bench of the RTL of commit e86f704, with `
 No row has a result on the RTL of commit 009c9e1, the last change of ``rtl/`` when this chapter was updated. ``make mutants-top`` made its schema copy, which passes ``make lint-default``, and its build was stopped after Verilator and 36 of 193 compiled files. ``make mutants-top`` must still be run on that RTL.
 
 Two rows were compared with their run on a copy of their own (``run.sh``), on the same RTL. m01 gives the same result and failure line as its own copy (``corruption_campaign:40``, 1,872 errors), and m18 gives the same failure line on its own copy as on the schema bench (``smoke:11``, 220 errors).
+
+``make mutants-top-check`` on the RTL of commit 009c9e1 passed ``make lint-default`` on the copy and proved m01, m02, m06, m07 and m08 equal to their plain copies. Its proofs of the other rows and of the modules with no select were not finished, because ``sfh_out_gate`` holds the RAM of its decision queue, which ``memory_map`` turns into registers, and each of its proofs ran for more than 20 minutes. As a control, the proof fails for the plain copy of m06 and of m07 against the schema copy with no select.
 
 .. list-table::
    :header-rows: 1
