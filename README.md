@@ -36,7 +36,7 @@ The block is written in Verilog-2005 for ASAP7 at one 390.625 MHz clock. The tes
 
 ## Use
 
-The test command is `make -j"$(nproc)" -O lint test elab mutants-ci formal`, which is what `.ci/run` runs. Lint, elaboration, the testbench builds and the unit tests share the job slots of the one make, and `-O` keeps each target's output together. The proofs run beside them, at most three at a time. It needs Verilator 5, slang, Yosys with `read_slang` and ABC, SymbiYosys with yices, GCC and Python 3.
+The test command is `make -j"$(nproc)" -O lint test elab mutants-ci && make formal`, which is what `.ci/run` runs. The proofs run after the rest and alone, because beside the three testbench builds their bounded runs ran past their time guards. Lint, elaboration, the testbench builds and the unit tests share the job slots of the one make, and `-O` keeps each target's output together. The proofs run beside them, at most three at a time. It needs Verilator 5, slang, Yosys with `read_slang` and ABC, SymbiYosys with yices, GCC and Python 3.
 
 | Target | What it does |
 | --- | --- |
@@ -77,9 +77,10 @@ Each figure was measured on this repository by the make target named beside it. 
 | Speculation pipeline model with the walk chase and the read-ahead check, two configurations | no error, under 5 minutes each | 234,827 states in 10 s and 5,045,618 states in 145 s (loaded machine) | `make model` |
 | Arbiter ordering, nothing lost, nothing duplicated | proved at small sizes | bounded proofs at depths 20, 18 and 18 (3-bit sequence numbers, three or two sessions, the design's four gap entries) passed in 257, 522 and 330 s at a load average of 30 to 39 | `make formal` (`order`, `lost`, `dup`) |
 | Gap closed or declared lost after its first request, formal | within timeout x (retries + 1) + 64 cycles | timeout x (retries + 1) + 25: the request scheduler by k-induction at timeout 1 to 7 and 0 to 3 retries (passes on this RTL), and the gap table keeps to the scheduler's contract in a bounded proof of depth 24 | `make formal` (`sched`, `progress`) |
-| Setup slack after buffering and sizing, units out of context at the slow corner | at least 0 ps at 2,560 ps | `sfh_ing` +580, `sfh_arb` +537, `sfh_sym` +854, `sfh_msx` +599, `sfh_fv` +772, `sfh_out` +664 ps (RTL of commit 56b9a1b); recovery `sfh_ing` +356, `sfh_spc` with the read-ahead stage +2.7 ps (RTL of commit 752d4bb); the single-cycle `sfh_spc` it replaced -290.5 ps with 941 failing endpoints after buffering | `make syn-units-default` |
-| Setup slack of `sfh_spc` with the parallel oldest-gap compare and the shortened chase path, out of context after buffering and sizing, slow corner, no wire delay | at least 0 ps at 2,560 ps (aim 250 ps and 40 cells) | +33.7 ps, no failing endpoint; 425,002 cells, 112,681 um2, 99 macros; worst path `u_chase` row register to `u_walk/crow_seq_q`, 57 cells; the oldest-gap search is no longer among the ten worst | `make syn-units-default` (`sfh_spc`) |
-| Setup slack of the default block stitched from the units' buffered netlists, then buffered and sized as a whole, slow corner, no wire delay, RTL before the parallel oldest-gap compare | at least 0 ps at 2,560 ps | +0.3 ps, no failing endpoint, no slew or capacitance violation; 946,632 cells, 322,844 um2, 609 macros; worst path inside `sfh_spc` (oldest-gap search into `beyond_q`), worst between units +537 ps (`sfh_spc` to `sfh_arb`). Before the block-level buffering -1,542 ps, from nets between units that no unit run buffers | `make syn-top-default` |
+| Setup slack after buffering and sizing, units out of context at the slow corner | at least 0 ps at 2,560 ps | `sfh_ing` +580.5, recovery `sfh_ing` +356.3, `sfh_arb` +537.4, `sfh_sym` +880.4, `sfh_msx` +627.5, `sfh_fv` +870.9, `sfh_out` +491.6, `sfh_spc` +33.7 ps (RTL of commit f7d8517, before the read-stage change of DR-73) | `make syn-units-default` |
+| Setup slack of `sfh_spc` with the read stage chosen from flops and early bank enables (DR-73), out of context after buffering and sizing, slow corner, no wire delay | at least 0 ps at 2,560 ps (aim 250 ps and 40 cells) | +76.1 ps, no failing endpoint; 425,525 cells, 112,710 um2, 99 macros; worst path `u_chase` row register to `u_walk/crow_seq_q`, 56 cells; no path from `out_accept` to a bank chip enable among the ten worst | `make syn-units-default` (run on this RTL as `make syn-units-tagged`) |
+| Setup slack of the `SFH_NO_LINEB` block stitched from the units' buffered netlists (RTL of commit f7d8517), then buffered and sized as a whole, slow corner, no wire delay | at least 0 ps at 2,560 ps | +16.3 ps, no failing endpoint, no slew or capacitance violation; 948,578 cells, 317,075 um2, 587 macros; worst path inside `sfh_spc`; worst between units +495 ps (`paddr` to `pready` through `u_out`). Before the block-level buffering -1,574.5 ps with 2,278 failing endpoints, from nets between units that no unit run buffers | `make syn-top-no_lineb` |
+| Setup slack of the default block stitched from the units' buffered netlists, then buffered and sized as a whole, slow corner, no wire delay, RTL before the parallel oldest-gap compare (not run again on this RTL) | at least 0 ps at 2,560 ps | +0.3 ps, no failing endpoint, no slew or capacitance violation; 946,632 cells, 322,844 um2, 609 macros; worst path inside `sfh_spc` (oldest-gap search into `beyond_q`), worst between units +537 ps (`sfh_spc` to `sfh_arb`). Before the block-level buffering -1,542 ps, from nets between units that no unit run buffers | `make syn-top-default` |
 | Setup slack of `sfh_spc` in the `SFH_NO_SPEC` build, out of context after buffering and sizing (RTL of commit 752d4bb) | at least 0 ps at 2,560 ps | +0.3 ps; 285,131 cells, 78,574 um2, 33 macros | `make syn-units-no_spec` |
 | Layout of `sfh_ing` and `sfh_arb` in the stock flow, estimated wires, before detailed routing | no negative setup (slow corner) or hold (fast corner) slack after routing, every net routed, no DRC violation | `sfh_ing` after global routing +106.8 ps setup and +16.9 ps hold, 26,352 cells, 22 macros, 9,003 um2, 41.8% utilization; `sfh_arb` after clock tree synthesis +15.9 ps setup and 0.0 ps hold, 51,872 cells, 44.3% utilization (worst over both corners); detailed routing of both had not finished when the runs were stopped at the end of this work | `make pnr-ing`, `make pnr-arb` |
 | Line coverage per unit, branch arms counted (toggle coverage in brackets) | at least 90% of each unit's lines | `arb` 97.0% (97.9%), `ing` 96.9% (97.8%), `msx` 95.5% (97.3%), `sym` 89.8% (82.6%), `spc` 97.1% (94.5%), `fv` 100% (98.9%), `out` 91.2% (97.9%), `common` 100%; 153 of 267 functional bins hit; measured in part (see the known issues) | `make coverage` |
@@ -91,14 +92,11 @@ Not measured: detailed routing of any unit, placement of `sfh_spc`, `sfh_fv` and
 
 Each line names what does not work or was not done, and why. Tests listed in `dv/tests/known_failures.txt` stay in the suite and do not fail CI, and mutant rows listed in `dv/mutants/known_survivors.txt` are open survivors.
 
-- `backpressure_replay` fails in the default build: at seed 44 the frame-path hold assertion `a_frm_hold` of the `sfh_msx` checker fails at cycle 28,587, 35 cycles after a recovery fill ends, and the stimulus still puts no message of a bad cut-through frame out under a record stall, because real gaps are open for most of the run. In the single-line build it fails for want of a `CORRECTION` record (the new stimulus was not run there). Backpressure on the record and hedge streams during replay has no passing test, and the `a_frm_hold` failure between the arbiter and the splitter is not explained.
-- `lineb_fill_behind_close` fails at seed 46 (DR-26). With line B 390 cycles late, 1% loss per line and planned pairs of line A losses after four real gaps, the worst of 33 holes filled by line B is suppressed for 891 cycles against the limit of 422. Its one hole recorded across the end of a walk of the busy symbol took 373 cycles, and the seven holes over the limit lie outside any close, with their cause not found. While a caught-up walk closes, the held message of its symbol still blocks every item behind it for up to 2n + 40 cycles, and no design change was made for it.
-- `dr42_snapshot_last_number` (DR-42) fails at seed 60: the `sfh_spc` bound checker stops the run at cycle 19,558 with the scan pointer above `N + 1` after the restore as of 2^64 - 1. Its late and scan-back references now compare `N + 1` in 65 bits, as the decision stage and the specification (section Snapshots) do, but this check still takes `N + 1` in 64 bits, where it wraps to zero, so the outcome at the ports is not known.
+- DR-26 is open. While a walk closes, the held message of its symbol blocks every item behind it for up to 2n + 40 cycles, and a `FILL` message of a lagging symbol blocks them until its walk flips, with no bound when the walk trails its symbol. A line B fill behind either hold can be suppressed past the lag plus 32 cycles when the lag is shorter than the close, or at any lag behind a trailing walk. This was found by reasoning and no test shows it: `lineb_fill_behind_close` (seed 46, worst 419 cycles against 422) and `lineb_fill_close_short_lag` (seed 48, lags 20, 60 and 120) pass, and whether a fill waited behind a closing hold is not visible at the ports. Both tests charge a hole from the later of its reveal and the `COMMIT` of a requested gap below it, up to its last record that is not a `REPLAY` record, so holes applied only by the replay of an older gap are not measured against the lag (4 of 33 at seed 46). At seed 1 the test finds no hole behind a walk, and its worst hole is 3 cycles inside the limit at every seed run.
 - `dr28_walk_window` (DR-28) fails at seed 47: the `sfh_spc` bound checker finds the commit point above `expected` at cycle 59,033, while a walk holds the window base and line A runs at full rate. The cause is not found, so the window limit under a walking symbol has no passing test.
 - DR-30 has no test that fails on the RTL before its fix. `dr30_restore_near_window` passes on both, so the snapshot hold of the arbiter's window base rests on reasoning.
 - Found by reasoning in the snapshot hold: a snapshot record that is ignored, with `N + 8,193` just above `expected`, keeps the arbiter's window base at `N + 1` until a frame that fits below `N + 8,193` commits. If only longer frames come, line frames are dropped until a gap is declared lost.
-- The record table of `doc/interface.rst` keeps the `STALE` record kind and interrupt bit 6, which the window limit no longer produces, and nothing else in the RTL produces them.
-- Timing margin is thin. `sfh_spc` meets 2,560 ps by 33.7 ps out of context after buffering and sizing, with no wire delay, against the aim of 250 ps and 40 cells. Its worst path runs from the row register of the chase link store to `crow_seq_q`, 57 cells, after the change that took the 13-bit link compare off it (DR-45). The stitched default block was not timed again after this change (its +0.3 ps is of the earlier RTL), the other units were not synthesized again, although `sfh_arb` has gained the snapshot hold since its +537 ps, and the stitched `SFH_NO_SPEC` and `SFH_NO_LINEB` blocks were not timed after block-level buffering.
+- Timing margin is thin, and the aim of 250 ps and 40 cells for `sfh_spc` is missed after two attempts. Out of context after buffering and sizing, with no wire delay, `sfh_spc` meets 2,560 ps by 76.1 ps (`make syn-units-tagged` on this RTL, the flow of `make syn-units-default`). Its worst path still runs from the row register of the chase link store to `crow_seq_q`, 56 cells, through the 51-bit increment of the upper sequence bits, into which synthesis folds the link store's higher-slot bit as the carry input (DR-73). Precomputing the increment for every value the upper bits can be loaded from would take the adder off the RAM output; it is not written. The stitched blocks were timed with the `sfh_spc` before this change (see `doc/synthesis.rst`).
 - `make pnr` has not passed. Detailed routing of `sfh_ing` and `sfh_arb` had not finished when the runs were stopped at the end of this work (`sfh_ing` at 787 violations in its second optimization iteration, `sfh_arb` at 14,820 after its first pass), `ing_r`, `sym` and `msx` were not run (`msx`, about 93,000 cells, likely needs more memory than a 23 GB host has), `sfh_spc`, `sfh_fv` and `sfh_out` were not placed, and the netlist test from X was not run.
 - `sfh_spc_decide.v` is 604 lines, at the 600-line guide.
 - `spc_hold_during_close` (DR-41) makes the walk of the leading symbol reach the end of its rows below a real gap while post-gap frames append rows of it, and checks the flip at the gap. Whether the walk starts to close at a post-gap frame's end cannot be seen at the ports, so that part of the case is not shown to occur there. The unit testbench reaches it (`spc_dr41_closing_gap`).
