@@ -152,7 +152,7 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - The specification says that a walking symbol hit by the window limit becomes stale, while the arbiter drops the frame past the lower of ``C`` and the lowest walk position plus 8,192, counts it, and recovers its range as a gap.
      - specification error
      - The specification now gives the arbiter's behaviour (interface specification, section "Window limit and gap entries"). The window base is the lowest of ``C``, the scan pointer and the lowest row a lagging symbol has still to replay, and a good frame past the base plus 8,192 is dropped, counted in ``DROPPED`` and recovered as a gap, so the window limit makes no symbol stale. The ``STALE`` record kind and interrupt bit 6, which nothing produces since, are reserved. The test of this row found DR-61.
-     - ``dr28_walk_window`` (default top level, seed 47) stops at the bound checker at cycle 59,033 on the RTL without the fix of DR-61. With that fix the run ended at the wall-clock limit of 600 s with no assertion and no result, so it stays a listed known failure.
+     - ``dr28_walk_window`` (default top level, seed 47) stops at the bound checker at cycle 59,033 on the RTL without the fix of DR-61. With that fix the run goes on, and from cycle 115,365 committed records of symbols 2 to 6 carry fair values other than the model's and sequence 20070 commits twice (a ``REPLAY`` record after its ``COMMITTED`` record). The window limit under a walking symbol still corrupts committed state, the cause is not found, and the test stays a listed known failure. Open.
    * - DR-29
      - A snapshot that moves the scan pointer back while a walk is closing restarts that walk at its chain head and drops its hold, so with a long chain and a message of the symbol in every frame the walk-finish bound is missed. Only a bad ``VERDICT``, ``LOST`` or ``SESSION`` record lifts the bound.
      - missed bound
@@ -162,7 +162,7 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - The arbiter checks the window against the commit point before a snapshot record reaches the speculation controller. A frame dispatched just after a restore as of ``N`` near ``C - 8,191`` overwrites replay rows that the rescan from ``N + 1`` still needs.
      - data corruption
      - From the dispatch of a snapshot frame the arbiter holds its window base at ``N + 1`` until ``sfh_spc`` shows a restore for every snapshot frame held, commits past the ``expected`` of the last one, or a lost report or session change goes out. A snapshot frame with ``N + 8193`` below ``expected`` is late by rule 3 and takes no hold (arbiter chapter, section "Snapshot hold"). A record that is ignored keeps the hold until a frame that fits below ``N + 8193`` commits, so line frames are dropped when none does. No fix is made for this, because the arbiter is not told when a snapshot record has been decided.
-     - ``dr30_restore_near_window`` passes on the RTL before the hold as well. Line A restarts only after the snapshot frame has entered, so the restore has lowered ``spc_walk_low`` before the first new frame is decided. A variant that stopped the record stream with three line A frames waiting, then sent the snapshot and line A at full rate against 30% record acceptance, also passed on both versions, with identical runs of 113,613 cycles. The only frames decided with the record in flight were the waiting frames, which fit below ``N + 8193``, because the record path absorbed them without stalling ``sfh_spc``. It was not kept. The ``sfh_spc`` bound checker asserts that no row is written at or above the scan pointer + 8,192 while the scan pointer is below ``C``, and it fired in neither version. The fault has no failing test. ``dr30_ignored_snapshot_hold`` (seed 49) fails on the present RTL at that checker's commit-point assertion and passes on the RTL before the hold. Open.
+     - ``dr30_restore_near_window`` passes on the RTL before the hold as well. Line A restarts only after the snapshot frame has entered, so the restore has lowered ``spc_walk_low`` before the first new frame is decided. A variant that stopped the record stream with three line A frames waiting, then sent the snapshot and line A at full rate against 30% record acceptance, also passed on both versions, with identical runs of 113,613 cycles. The only frames decided with the record in flight were the waiting frames, which fit below ``N + 8193``, because the record path absorbed them without stalling ``sfh_spc``. It was not kept. The ``sfh_spc`` bound checker asserts that no row is written at or above the scan pointer + 8,192 while the scan pointer is below ``C``, and it fired in neither version. The fault has no failing test. ``dr30_ignored_snapshot_hold`` (seed 49) fails on the present RTL and passes on the RTL before the hold. Before the fix of DR-61 it stopped at the checker's commit-point assertion; with it, the arbiter drops 2 line A frames after the ignored snapshot, which are recovered as gaps. Open.
    * - DR-31
      - The decision stage of ``sfh_spc`` reads the 4,096-way state multiplexer and the pointer RAM, makes several 64-bit sequence compares and writes back in one cycle, which will not meet 2,560 ps once buffered.
      - missed clock
@@ -252,7 +252,7 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - Line A at full rate while a walk holds the window base. Every frame beyond four gaps is dropped by the window limit, and the gaps leave B-wait one after the other. The arbiter moves ``expected`` to the end of each gap as it becomes real, but ``sfh_spc`` takes its copy of ``expected`` only from a frame end, so the copy stayed at the first gap (8,486 against 8,608). A fill at ``C`` then moved ``C`` above the copy. Had every gap closed before the next frame, the ``COMMIT`` record would have carried the old value and ``C`` would have been set back to it (found by reading the RTL, not run).
      - wrong record
      - A ``GAP_SET`` marker of a gap that becomes real raises the copy of ``expected`` to the gap's end. In the build without speculation, where ``T`` is ``expected``, the scan-end offset counts as stale in the cycle after such a marker. A gap longer than 65,535 numbers reports a saturated length, so the copy is raised only that far until the next frame end.
-     - ``dr28_walk_window`` (default top level, seed 47) reaches the case. Without the fix it stops at the bound checker with ``C`` at 8,487 against a copy of ``expected`` at 8,486. With the fix, ``make unit-spc`` passes (18 runs), and so do ``dr42_snapshot_last_number``, ``snapshot_restore``, ``spc_snapshot_far_ahead``, ``dr05_snapshot_after_live``, ``dr10_restore_in_gap``, ``retrans_mid_snapshot``, ``snapshot_before_loss``, ``fill_below_snapshot`` and ``give_up_cleanly`` (default top level). ``dr28_walk_window`` with the fix ended at the wall-clock limit with no result, and the build without speculation has not been run.
+     - ``dr28_walk_window`` (default top level, seed 47) reaches the case. Without the fix it stops at the bound checker with ``C`` at 8,487 against a copy of ``expected`` at 8,486. With the fix, ``make unit-spc`` passes (18 runs), and so do ``dr42_snapshot_last_number``, ``snapshot_restore``, ``spc_snapshot_far_ahead``, ``dr05_snapshot_after_live``, ``dr10_restore_in_gap``, ``retrans_mid_snapshot``, ``snapshot_before_loss``, ``fill_below_snapshot`` and ``give_up_cleanly`` (default top level). With the fix the default list passes but for two listed failures, the ``SFH_NO_SPEC`` list (33 tests) and the ``SFH_NO_LINEB`` list (35 tests) pass, and ``dr28_walk_window`` runs past this case and fails later on committed values (see DR-28).
    * - DR-70
      - ``backpressure_replay`` at seed 44 stopped at cycle 28,587 on ``a_frm_hold`` of the splitter's checker. With the record stream stalled, the ``FRAME_END`` of a recovery frame waited on the frame path after its last word had been taken, and the arbiter dispatched the next line A frame, which it may do once no word is queued. ``frm_line`` then changed under the held marker. The interface defines ``frm_line`` with words only, and ``a_frm_stable`` of the arbiter's checker allows the change, but ``a_frm_hold`` required ``frm_line`` held under markers too, and the splitter stored ``frm_line`` with each marker. No unit reads the line of a marker item, so no output was affected.
      - checker fault

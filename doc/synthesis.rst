@@ -238,11 +238,9 @@ The ``default`` block holds 609 macros after the block repair (see `Results`_).
 ``syn/asap7/sim/run_ram_check.sh`` (``make syn-ram-check``) simulates both wrappers in Icarus against the generic ones for twelve sizes, covering every branch (flops, single and multiple rows and columns, folded words, a depth that is not a power of two, each register-file type). The first ``DEPTH`` cycles write every word, and 6,000 random cycles follow, with same-address reads and writes forced on a quarter of the register-file reads. The read data of every cycle must match, at least 4,000 cycles must return defined data, and the macro type and count must equal the expected ones in the script. The macro models are written by ``syn/asap7/sim/gen_macro_models.py`` from the platform's macro list, because the platform's own Verilog views have a different pin list and write by OR. The models drive X wherever the macro output is not defined. Three deliberate test bugs applied to copies of the wrappers (no output hold, wrong write-lane mask, hold select on writes) each made the check fail. ``make syn-ram-check`` passes on the RTL of commit 439b0ac.
 
 Results
-
-Results
 =======
 
-The target for a release is every net routed, no violation from the detailed router, and no negative setup slack at the slow corner (``WC``) or hold slack at the fast corner (``BC``), with the 2,560 ps clock and the port budgets above. Figures without placement carry no wire delay and have no hold figure, because the clock is ideal there. Layout was run on the RTL of commit 71957f7, whose ``sfh_spc`` is the read-ahead version of commit 752d4bb. The synthesis figures of the units were measured on the RTL of commit 56b9a1b, which differs from it only in ``sfh_spc`` and in constants of ``sfh_params.vh``, and those of ``sfh_spc`` and of the block on commit 752d4bb.
+The target for a release is every net routed, no violation from the detailed router, and no negative setup slack at the slow corner (``WC``) or hold slack at the fast corner (``BC``), with the 2,560 ps clock and the port budgets above. Figures without placement carry no wire delay and have no hold figure, because the clock is ideal there. The unit runs and the stitched blocks were made on the RTL of commit f7d8517. The rows marked DR-73 are ``sfh_spc`` with the read-stage change of that row, timed by ``make syn-units-tagged`` on that RTL. No run has the ``sfh_spc_mirror`` change of DR-61, which adds one 64-bit compare at a gap marker. ``sfh_ing`` was laid out on the RTL of commit f7d8517, ``sfh_arb`` on that of commit 71957f7, before its snapshot hold. Setup and hold figures before detailed routing are the worst over both corners, from the flow's own metrics.
 
 .. list-table::
    :header-rows: 1
@@ -258,9 +256,9 @@ The target for a release is every net routed, no violation from the detailed rou
      - Make target
    * - ``sfh_ing``
      - ``default``
-     - Global routing (detailed routing not finished)
-     - 106.8
-     - 16.9
+     - Detailed routing, stopped in its first optimization iteration (7,459 violations after the first pass)
+     - 106.8 after global routing
+     - 16.9 after global routing
      - 9,003.3
      - 26,352
      - 22
@@ -276,9 +274,9 @@ The target for a release is every net routed, no violation from the detailed rou
      - ``pnr-ing_r``
    * - ``sfh_arb``
      - ``default``
-     - Clock tree (routing not finished)
-     - 15.9
-     - 0.0
+     - Detailed routing of an earlier RTL (before the snapshot hold), 14,820 violations after the first pass; not run again
+     - 15.9 after clock tree
+     - 0.0 after clock tree
      - 6,201.2
      - 51,872
      - 0
@@ -351,85 +349,103 @@ The target for a release is every net routed, no violation from the detailed rou
      - Buffered
      - 537.4
      -
-     - 6,229.7
-     - 48,792
+     - 6,497.5
+     - 50,925
      - 0
      - ``syn-units-default``
    * - ``sfh_sym``
      - ``default``
      - Buffered
-     - 853.6
+     - 880.4
      -
-     - 14,788.0
-     - 44,257
+     - 14,895.2
+     - 44,984
      - 12
      - ``syn-units-default``
    * - ``sfh_msx``
      - ``default``
      - Buffered
-     - 599.4
+     - 627.5
      -
-     - 10,447.9
-     - 93,009
+     - 10,427.4
+     - 92,679
      - 0
      - ``syn-units-default``
    * - ``sfh_spc``
      - ``default``
      - Buffered
-     - 2.7
+     - 33.7
      -
-     - 112,189.9
-     - 422,228
+     - 112,681.3
+     - 425,002
      - 99
      - ``syn-units-default``
+   * - ``sfh_spc`` with DR-73
+     - ``default``
+     - Buffered
+     - 76.1
+     -
+     - 112,710
+     - 425,525
+     - 99
+     - ``syn-units-tagged``
    * - ``sfh_spc``
      - ``no_spec``
      - Buffered
-     - 0.3
+     - 190.8
      -
-     - 78,573.6
-     - 285,131
+     - 78,378.4
+     - 284,440
      - 33
      - ``syn-units-no_spec``
+   * - ``sfh_spc`` with DR-73
+     - ``no_spec``
+     - Buffered
+     - 190.7
+     -
+     - 78,339.9
+     - 284,191
+     - 33
+     - ``syn-units-tagged``
    * - ``sfh_fv``
      - ``default``
      - Buffered
-     - 772.1
+     - 870.9
      -
-     - 106,588.2
-     - 108,765
+     - 107,717.0
+     - 117,124
      - 332
      - ``syn-units-default``
    * - ``sfh_out``
      - ``default``
      - Buffered
-     - 663.7
+     - 491.6
      -
-     - 45,741.9
-     - 106,218
+     - 46,940.9
+     - 118,752
      - 114
      - ``syn-units-default``
    * - ``sfh_top`` stitched
      - ``default``
      - Buffered as a whole
-     - 0.3
+     - 16.3
      -
-     - 322,844.4
-     - 946,632
+     - 326,064.8
+     - 973,714
      - 609
      - ``syn-top-default``
    * - ``sfh_top`` stitched
      - ``no_lineb``
-     - Stitched, block repair not finished
-     - -1,542.1
+     - Buffered as a whole
+     - 16.3
      -
-     - 311,780.4
-     - 883,768
+     - 317,075.0
+     - 948,578
      - 587
      - ``syn-top-no_lineb``
    * - ``sfh_top`` stitched
      - ``no_spec``
-     - not run
+     - Stitched, block repair stopped at the end of this work
      -
      -
      -
@@ -440,56 +456,26 @@ The target for a release is every net routed, no violation from the detailed rou
 Layout runs
 -----------
 
-``make pnr-ing`` and ``make pnr-arb`` were run side by side. When this was written, ``sfh_ing`` was in detailed routing and ``sfh_arb`` in global routing, so the table gives the last figures of each from the flow's own metrics, with estimated wires: ``sfh_ing`` after global routing (``5_1_grt``), ``sfh_arb`` after clock tree synthesis and hold repair (``4_1_cts``). Those setup and hold figures are the worst over both corners, not the slow and the fast corner alone. The figures after detailed routing will be in ``build/pnr/default/UNIT/summary.txt``.
+``make pnr-ing`` was run a second time on a host that was also building testbenches and synthesizing the stitched blocks, at a load average of 20 to 40. Synthesis, floorplan, placement, clock tree and global routing took about 70 minutes and gave the same figures as the first run. The first pass of detailed routing took about 85 minutes and left 7,459 violations, and the run was stopped in the first optimization iteration. In the first attempt, on a less loaded host, it had reached 787 violations in its second optimization iteration. So detailed routing of ``sfh_ing`` has not finished in two attempts, and no unit has a routed result.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Step
-     - Setup slack (ps)
-     - Hold slack (ps)
-     - Hold buffers
-     - Utilization
-     - Worst setup path
-     - Depth
-   * - ``sfh_ing``
-     - Global routing
-     - 106.8
-     - 16.9
-     - 1,196
-     - 41.8 %
-     - ``u_hdr/rx_m1_q[8]`` to ``u_desc/free_words[10]``
-     - 31
-   * - ``sfh_arb``
-     - Clock tree
-     - 15.9
-     - 0.0
-     - 3,150
-     - 44.3 %
-     - ``u_sel/sel_count[3]`` through ``u_sel/u_keep`` to the output ``a_hd_pop``
-     - 20
-
-No path fails at these steps. With wires, the worst slack of ``sfh_ing`` drops from 580.5 ps without placement to 46.1 ps after detailed placement, on paths from the configuration input ``cfg_hdr_len`` to the frame FIFO macros, and those paths recover once the clock tree and the post-route repair are in. Its global routing needed extra iterations to remove overflow and converged. ``sfh_arb`` keeps 15.9 ps on a flop-to-output path with 1,792 ps of budget, so it is the first path to watch after routing. The hold repair of both units also buffers ``rst_n`` for the removal checks, because its minimum input delay of 128 ps arrives ahead of the propagated clock.
+After global routing ``sfh_ing`` has 106.8 ps of setup and 16.9 ps of hold slack, 41.8 % utilization and 1,196 hold buffers. Its worst setup path runs from ``u_hdr/rx_m1_q[8]`` to ``u_desc/free_words[10]`` (31 cells). With wires, the worst slack drops from 580.5 ps without placement to 46.1 ps after detailed placement, on paths from the configuration input ``cfg_hdr_len`` to the frame FIFO macros, and those paths recover once the clock tree and its repair are in. ``sfh_arb`` of the earlier RTL kept 15.9 ps after clock tree synthesis on a flop-to-output path with 1,792 ps of budget. The hold repair buffers ``rst_n`` for the removal checks, because its minimum input delay of 128 ps arrives ahead of the propagated clock.
 
 Synthesis
 ---------
 
-Every unit meets the target after buffering and sizing without wires. The worst path of most units starts at an input port, where the 768 ps input budget applies, and several of those inputs are configuration registers of ``u_out`` (``cfg_hdr_len``, ``cfg_type_off``). The update loop of ``sfh_fv`` (from ``fv_prev_s17`` through the multiply-add to ``fv_s18``) has 893.6 ps of slack at 37 cells.
+Every unit meets the target after buffering and sizing without wires. The worst path of most units starts at an input port, where the 768 ps input budget applies, and several of those inputs are configuration registers of ``u_out``.
 
-``sfh_spc`` meets the target by only 2.7 ps in ``default`` and 0.3 ps in ``no_spec``. Its worst path starts at the first sequence of a gap in ``u_mirror`` (``gap_first_q``), runs through ``oldest_c``, which walks the four gaps in turn and keeps the lower of each 64-bit compare, and ends after a 64-bit compare against ``oldest_c`` in ``u_ahead/beyond_q`` (62 cells in ``default``, 67 in ``no_spec``). The next nine paths of ``default`` run from ``u_replay/u_walk/u_chase/rrow_q`` to ``p1_seq_q`` of ``u_replay`` and ``crow_seq_q`` of ``u_walk``, with 90.6 to 121.2 ps of slack at 54 to 57 cells. Both paths are expected to fail once placement adds wire delay, and both are being pipelined in the RTL.
+``sfh_spc`` has the least margin. On the RTL of commit f7d8517 its worst path runs from the read register of the chase link store (``u_replay/u_walk/u_chase/rrow_q``) to ``crow_seq_q`` of ``u_walk``, 57 cells with 33.7 ps, and the next run from ``out_accept`` to the chip enables of the replay banks (48 cells). With the change of DR-73 the bank enables leave the ten worst and the slack is 76.1 ps, but the chase path stays at 56 cells, because synthesis folds the link store's higher-slot bit into a 51-bit increment of the upper sequence bits as its carry input. The aim of 250 ps and 40 cells is not met after two attempts. In ``no_spec`` the unit meets by 190.8 ps at 37 cells.
 
-The stitched ``default`` block meets the target by 0.3 ps after the block repair, with no slew or capacitance violation. Its worst path is the ``beyond_q`` path of ``u_spc``, 2.4 ps worse than in the unit's own run, and its next nine are the ``rrow_q`` paths, about 10 ps worse. The worst path between units, from ``walk_low_q`` of ``u_spc/u_mirror`` to ``spc_base_q`` of ``u_arb/u_seq``, has 537.0 ps of slack at 49 cells. As stitched, before the block repair, the block failed by 1,542.1 ps at 2,278 endpoints through nets between units that no unit run buffers. The worst was ``fvi_sym``, which leaves one flop of ``u_spc`` and reaches 323 loads in ``u_fv``. The block repair closes all of them without an RTL change. The run took 23.1 minutes at a peak of 6.2 GB. The stitched ``no_lineb`` block, as stitched, failed by the same 1,542.1 ps through the same nets, and its block repair did not finish in that run.
+Both stitched blocks meet the target by 16.3 ps after the block repair, with no slew or capacitance violation. Their worst path is the chase path of ``u_spc`` (59 cells), and the worst path between units, from ``paddr`` through ``u_out`` to ``pready``, has 495.2 ps. As stitched, before the block repair, both failed by 1,574.5 ps at 2,278 endpoints through nets between units that no unit run buffers, the worst being ``fvi_sym``, which leaves one flop of ``u_spc`` and reaches its loads in ``u_fv``. The block repair closes all of them without an RTL change. It took 58.2 minutes at a peak of 5.2 GB for ``default`` and 49.8 minutes at 5.7 GB for ``no_lineb``.
 
-The flat synthesis of the whole ``default`` block (the former ``make syn-default``) was started twice on the RTL of commit 56b9a1b and stopped both times inside the flow's Yosys step, after 47 and 21 minutes, at a peak of 1.0 GB. The flow's ABC mapping runs one module at a time, and ``sfh_spc_state`` (4,096 per-symbol state flops with three 4,096-way read ports) alone took about 20 minutes in an earlier run. That target has been removed, and ``make synth`` runs the stitched block.
+The flat synthesis of the whole ``default`` block was started twice on an earlier RTL and stopped both times inside the flow's Yosys step, after 47 and 21 minutes. The flow's ABC mapping runs one module at a time, and ``sfh_spc_state`` alone took about 20 minutes in an earlier run. ``make synth`` therefore runs the stitched block.
 
 Not run
 =======
 
-The host has 8 cores and 23 GB shared with other builds, and while the layout runs above were made its load average stayed between 35 and 55 with less than 4 GB available, so each flow step ran several times slower than the tool notes give.
-
-* ``make pnr-ing_r``, ``make pnr-sym`` and ``make pnr-msx`` had not started when this was written. Only two flow runs fit on the host at a time, and each waits for ``make pnr-ing`` or ``make pnr-arb`` to end. ``sfh_msx`` has about 93,000 cells after buffering, so by the tool notes its routing needs more memory than the host has.
-* ``make pnr-spc``, ``make pnr-fv`` and ``make pnr-out`` (placement and timing with placement parasitics) were not run, for the same reason. ``sfh_spc`` took 61 minutes to synthesize in an earlier run, and its pipelined RTL had not landed.
-* ``make syn-top-no_spec`` and the block repair of ``make syn-top-no_lineb`` were not run. Both need the unit runs of ``make syn-units`` (about four hours of flow time in earlier runs, of which ``sfh_spc`` took 99 minutes in ``default`` and 43 in ``no_spec``) and a block run of about 23 minutes and 6.2 GB each.
+* ``make pnr-ing_r``, ``make pnr-sym`` and ``make pnr-msx`` were not run, because ``make pnr-ing`` held the host's layout capacity for the whole session. ``sfh_msx`` has about 93,000 cells after buffering, so by the tool notes its routing needs more memory than the host has.
+* ``make pnr-spc``, ``make pnr-fv`` and ``make pnr-out`` (placement and timing with placement parasitics) were not run.
+* The block repair of ``make syn-top-no_spec`` was stopped at the end of this work, after the unit run of ``sfh_spc`` in ``no_spec``.
 * ``make synth`` and ``make pnr`` have not been run end to end.
-* Hold timing, placement and routing of the stitched block were not run. The block has about 950,000 cells, far beyond what this host routes.
+* Hold timing, placement and routing of the stitched block were not run. The block has about 970,000 cells, far beyond what this host routes.

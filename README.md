@@ -79,36 +79,37 @@ Each figure was measured on this repository by the make target named beside it. 
 | Gap closed or declared lost after its first request, formal | within timeout x (retries + 1) + 64 cycles | timeout x (retries + 1) + 25: the request scheduler by k-induction at timeout 1 to 7 and 0 to 3 retries (passes on this RTL), and the gap table keeps to the scheduler's contract in a bounded proof of depth 24 | `make formal` (`sched`, `progress`) |
 | Setup slack after buffering and sizing, units out of context at the slow corner | at least 0 ps at 2,560 ps | `sfh_ing` +580.5, recovery `sfh_ing` +356.3, `sfh_arb` +537.4, `sfh_sym` +880.4, `sfh_msx` +627.5, `sfh_fv` +870.9, `sfh_out` +491.6, `sfh_spc` +33.7 ps (RTL of commit f7d8517, before the read-stage change of DR-73) | `make syn-units-default` |
 | Setup slack of `sfh_spc` with the read stage chosen from flops and early bank enables (DR-73), out of context after buffering and sizing, slow corner, no wire delay | at least 0 ps at 2,560 ps (aim 250 ps and 40 cells) | +76.1 ps, no failing endpoint; 425,525 cells, 112,710 um2, 99 macros; worst path `u_chase` row register to `u_walk/crow_seq_q`, 56 cells; no path from `out_accept` to a bank chip enable among the ten worst | `make syn-units-default` (run on this RTL as `make syn-units-tagged`) |
-| Setup slack of the `SFH_NO_LINEB` block stitched from the units' buffered netlists (RTL of commit f7d8517), then buffered and sized as a whole, slow corner, no wire delay | at least 0 ps at 2,560 ps | +16.3 ps, no failing endpoint, no slew or capacitance violation; 948,578 cells, 317,075 um2, 587 macros; worst path inside `sfh_spc`; worst between units +495 ps (`paddr` to `pready` through `u_out`). Before the block-level buffering -1,574.5 ps with 2,278 failing endpoints, from nets between units that no unit run buffers | `make syn-top-no_lineb` |
-| Setup slack of the default block stitched from the units' buffered netlists, then buffered and sized as a whole, slow corner, no wire delay, RTL before the parallel oldest-gap compare (not run again on this RTL) | at least 0 ps at 2,560 ps | +0.3 ps, no failing endpoint, no slew or capacitance violation; 946,632 cells, 322,844 um2, 609 macros; worst path inside `sfh_spc` (oldest-gap search into `beyond_q`), worst between units +537 ps (`sfh_spc` to `sfh_arb`). Before the block-level buffering -1,542 ps, from nets between units that no unit run buffers | `make syn-top-default` |
-| Setup slack of `sfh_spc` in the `SFH_NO_SPEC` build, out of context after buffering and sizing (RTL of commit 752d4bb) | at least 0 ps at 2,560 ps | +0.3 ps; 285,131 cells, 78,574 um2, 33 macros | `make syn-units-no_spec` |
-| Layout of `sfh_ing` and `sfh_arb` in the stock flow, estimated wires, before detailed routing | no negative setup (slow corner) or hold (fast corner) slack after routing, every net routed, no DRC violation | `sfh_ing` after global routing +106.8 ps setup and +16.9 ps hold, 26,352 cells, 22 macros, 9,003 um2, 41.8% utilization; `sfh_arb` after clock tree synthesis +15.9 ps setup and 0.0 ps hold, 51,872 cells, 44.3% utilization (worst over both corners); detailed routing of both had not finished when the runs were stopped at the end of this work | `make pnr-ing`, `make pnr-arb` |
-| Line coverage per unit, branch arms counted (toggle coverage in brackets) | at least 90% of each unit's lines | `arb` 97.0% (97.9%), `ing` 96.9% (97.8%), `msx` 95.5% (97.3%), `sym` 89.8% (82.6%), `spc` 97.1% (94.5%), `fv` 100% (98.9%), `out` 91.2% (97.9%), `common` 100%; 153 of 267 functional bins hit; measured in part (see the known issues) | `make coverage` |
-| Unit-bench mutant rows (deliberate test bugs) | every row killed, proved equivalent or waived (at most two) | m09, m10, m11, m25 and m27 killed, m28 waived, m13 open | `make mutants-ci` |
+| Setup slack of the `SFH_NO_LINEB` block stitched from the units' buffered netlists (RTL of commit f7d8517), then buffered and sized as a whole, slow corner, no wire delay | at least 0 ps at 2,560 ps | +16.3 ps, no failing endpoint, no slew or capacitance violation; 948,578 cells, 317,075 um2, 587 macros; worst path inside `sfh_spc`, the chase row register to `crow_seq_q` (the path of DR-73), 59 cells; worst between units +495 ps (`paddr` to `pready` through `u_out`). Before the block-level buffering -1,574.5 ps with 2,278 failing endpoints, from nets between units that no unit run buffers | `make syn-top-no_lineb` |
+| Setup slack of the default block stitched from the units' buffered netlists (RTL of commit f7d8517), then buffered and sized as a whole, slow corner, no wire delay | at least 0 ps at 2,560 ps | +16.3 ps, no failing endpoint, no slew or capacitance violation; 973,714 cells, 326,065 um2, 609 macros; worst path inside `sfh_spc`, the chase row register to `crow_seq_q` (the path of DR-73), 59 cells; worst between units +495 ps (`paddr` to `pready` through `u_out`). Before the block-level buffering -1,574.5 ps with 2,278 failing endpoints, from nets between units that no unit run buffers | `make syn-top-default` |
+| Setup slack of `sfh_spc` in the `SFH_NO_SPEC` build, out of context after buffering and sizing | at least 0 ps at 2,560 ps | +190.8 ps on the RTL of commit f7d8517 (284,440 cells, 78,378 um2, 33 macros, depth 37), +190.7 ps with the change of DR-73 (`make syn-units-tagged`); neither has the `SFH_NO_SPEC` hunk of DR-61 | `make syn-units-no_spec` |
+| Layout of `sfh_ing` in the stock flow, estimated wires, before detailed routing | no negative setup (slow corner) or hold (fast corner) slack after routing, every net routed, no DRC violation | after global routing +106.8 ps setup and +16.9 ps hold (worst over both corners), 26,352 cells, 22 macros, 9,003 um2, 41.8% utilization; detailed routing stopped in its first optimization iteration with 7,459 violations after the first pass (see the known issues) | `make pnr-ing` |
+| Line coverage per unit, branch arms counted (toggle coverage in brackets) | at least 90% of each unit's lines | `arb` 93.0% (96.6%), `ing` 94.9% (97.6%), `msx` 95.5% (96.8%), `sym` 93.2% (82.6%), `spc` 92.4% (92.3%), `fv` 92.3% (98.8%), `out` 98.2% (97.5%), `common` 100% (98.7%); 197 of 267 functional bins hit, 22 waived; from 11 default tests in a separate coverage build of the RTL of commit e86f704, not from `make coverage` (see the known issues) | coverage build of `make coverage`'s flags |
+| Unit-bench mutant rows (deliberate test bugs) | every row killed, proved equivalent or waived (at most two) | m09, m10, m11, m25 and m27 killed, m28 and m14 waived, m13 open | `make mutants-ci` |
+| Top-level mutant rows (deliberate test bugs), one schema bench | every row killed, proved equivalent or waived (at most two) | RTL of commit e86f704: 14 killed, m02 proved equivalent, m14 waived, m06, m08, m17, m20, m32, m33 and m34 open; not run on this RTL | `make mutants-top` |
 
-Not measured: detailed routing of any unit, placement of `sfh_spc`, `sfh_fv` and `sfh_out`, layout of `ing_r`, `sym` and `msx`, the stitched blocks after the `sfh_spc` change and the stitched `SFH_NO_SPEC` and `SFH_NO_LINEB` blocks after block-level buffering, and the netlist test from X. The `SFH_NO_LINEB` build changes only `sfh_top`, so its units are those of the default build.
+Not measured: detailed routing to its end of any unit, layout of `ing_r`, `sym`, `arb` (this time) and `msx`, placement of `sfh_spc`, `sfh_fv` and `sfh_out`, the stitched blocks with the `sfh_spc` of DR-73 and the `sfh_spc_mirror` fix of DR-61, the stitched `SFH_NO_SPEC` block after block-level buffering (stopped in its block repair at the end of this work), `make coverage` to its end, the top-level mutant rows on this RTL, and the netlist test from X. The `SFH_NO_LINEB` build changes only `sfh_top`, so its units are those of the default build.
 
 ## Known issues
 
 Each line names what does not work or was not done, and why. Tests listed in `dv/tests/known_failures.txt` stay in the suite and do not fail CI, and mutant rows listed in `dv/mutants/known_survivors.txt` are open survivors.
 
 - DR-26 is open. While a walk closes, the held message of its symbol blocks every item behind it for up to 2n + 40 cycles, and a `FILL` message of a lagging symbol blocks them until its walk flips, with no bound when the walk trails its symbol. A line B fill behind either hold can be suppressed past the lag plus 32 cycles when the lag is shorter than the close, or at any lag behind a trailing walk. This was found by reasoning and no test shows it: `lineb_fill_behind_close` (seed 46, worst 419 cycles against 422) and `lineb_fill_close_short_lag` (seed 48, lags 20, 60 and 120) pass, and whether a fill waited behind a closing hold is not visible at the ports. Both tests charge a hole from the later of its reveal and the `COMMIT` of a requested gap below it, up to its last record that is not a `REPLAY` record, so holes applied only by the replay of an older gap are not measured against the lag (4 of 33 at seed 46). At seed 1 the test finds no hole behind a walk, and its worst hole is 3 cycles inside the limit at every seed run.
-- `dr28_walk_window` (DR-28) fails at seed 47: the `sfh_spc` bound checker finds the commit point above `expected` at cycle 59,033, while a walk holds the window base and line A runs at full rate. The cause is not found, so the window limit under a walking symbol has no passing test.
-- DR-30 has no test that fails on the RTL before its fix. `dr30_restore_near_window` passes on both, so the snapshot hold of the arbiter's window base rests on reasoning.
-- Found by reasoning in the snapshot hold: a snapshot record that is ignored, with `N + 8,193` just above `expected`, keeps the arbiter's window base at `N + 1` until a frame that fits below `N + 8,193` commits. If only longer frames come, line frames are dropped until a gap is declared lost.
+- `dr28_walk_window` (DR-28) fails at seed 47, with data corruption. It first stopped at cycle 59,033 because the speculation controller's copy of `expected` did not follow a gap leaving B-wait while the window limit dropped every frame beyond (DR-61, fixed in `sfh_spc_mirror`). With the fix the run goes on, and from cycle 115,365 committed records of symbols 2 to 6 carry fair values other than the model's, and sequence 20070 commits twice (a `REPLAY` record after its `COMMITTED` record). The window limit under a walking symbol therefore still corrupts committed state, and the cause is not found. On a loaded machine the run passes the 600 s wall-clock limit of the test list before it ends.
+- DR-30 has no test that fails on the RTL before its fix. `dr30_restore_near_window` passes on both versions, because the restore reaches `sfh_spc` before any new line A frame is decided, and a variant with the record stream stopped behind three waiting frames also passed on both, so the snapshot hold rests on reasoning. The `sfh_spc` bound checker asserts that no replay row is written over a row that the rescan of a restore has not read, and that assertion fired on neither version.
+- `dr30_ignored_snapshot_hold` fails at seed 49. A snapshot of symbols that are not stale, as of `N` with `N + 8,193` four above `expected`, keeps the arbiter's window base at `N + 1` until a frame that fits below `N + 8,193` commits, so the arbiter drops 2 line A frames, which are recovered as gaps (no `LOST` record). The test passes on the RTL before the hold. A fix needs a signal from `sfh_spc` that a snapshot frame's records have been decided, which the arbiter does not receive.
 - Timing margin is thin, and the aim of 250 ps and 40 cells for `sfh_spc` is missed after two attempts. Out of context after buffering and sizing, with no wire delay, `sfh_spc` meets 2,560 ps by 76.1 ps (`make syn-units-tagged` on this RTL, the flow of `make syn-units-default`). Its worst path still runs from the row register of the chase link store to `crow_seq_q`, 56 cells, through the 51-bit increment of the upper sequence bits, into which synthesis folds the link store's higher-slot bit as the carry input (DR-73). Precomputing the increment for every value the upper bits can be loaded from would take the adder off the RAM output; it is not written. The stitched blocks were timed with the `sfh_spc` before this change (see `doc/synthesis.rst`).
-- `make pnr` has not passed. Detailed routing of `sfh_ing` and `sfh_arb` had not finished when the runs were stopped at the end of this work (`sfh_ing` at 787 violations in its second optimization iteration, `sfh_arb` at 14,820 after its first pass), `ing_r`, `sym` and `msx` were not run (`msx`, about 93,000 cells, likely needs more memory than a 23 GB host has), `sfh_spc`, `sfh_fv` and `sfh_out` were not placed, and the netlist test from X was not run.
+- `make pnr` has not passed, after two attempts at the layout. Detailed routing of `sfh_ing` did not finish in either: in the first it reached 787 violations in its second optimization iteration, in the second, on a machine running test builds and block synthesis, its first pass left 7,459 violations after about 85 minutes and the run was stopped in the first optimization iteration. `sfh_arb` reached 14,820 violations after the first pass of the first attempt and was not run again. `ing_r`, `sym` and `msx` were never run, `sfh_spc`, `sfh_fv` and `sfh_out` were never placed, and the netlist test from X was not run.
 - `sfh_spc_decide.v` is 604 lines, at the 600-line guide.
 - `spc_hold_during_close` (DR-41) makes the walk of the leading symbol reach the end of its rows below a real gap while post-gap frames append rows of it, and checks the flip at the gap. Whether the walk starts to close at a post-gap frame's end cannot be seen at the ports, so that part of the case is not shown to occur there. The unit testbench reaches it (`spc_dr41_closing_gap`).
 - A cut-through frame whose messages are all no-ops does not mark itself active in `sfh_spc`, so the scan can end inside it (DR-50). `noop_cut_bad` (speculation unit testbench) shows no effect on records or symbol states, and no top-level test sends such a frame.
 - The retry of the upper part of a split gap is bounded from the split rather than from its parent's last accepted request, so its wait can add to its parent's. The gap life limit still applies.
 - A replayed message is completed to a 64-bit tick from the newest whole tick, so it must be replayed within 2^31 ticks of that tick (an operating condition of the interface specification, section "Decay"). No top-level test has a symbol quiet for more than 2^32 ticks whose next message is replayed; `unit-fv` covers that case.
 - Arbiter progress is proved in two parts: the request scheduler by k-induction, and the gap table keeping to the scheduler's contract by a bounded proof of 24 cycles only. Within that depth the longest freeze is 5 cycles against the assumed limit of 8, and back-to-back fill frames of one gap lie beyond it.
-- `make formal` runs in CI but was not timed beside the whole test command of `.ci/run`. It took 622 s at a load average of 30 to 39, and 790 s beside a build of the default testbench at 35 to 41, where the `lost` bmc took 646 s against its guard of 1,500 s.
+- `make formal` runs in CI after the tests and alone. Beside the three testbench builds and test lists of `.ci/run`, at a load average of about 30, the `lost`, `dup`, `order` and `progress` bounded runs went past their guards of 1,500, 1,200, 900 and 600 s (2,271 s wall), while every cover and both `sched` proofs passed. Alone, at a load average of 16 to 18, the whole target passed in 305 s.
 - The bounded proofs on the arbiter reach three or four frame decisions (depths 18 to 20). Several gaps open at once with retries, or a gap filled and then opened again, lie beyond them.
-- The mutant table has 30 rows. m03, m04, m05 and m21 left it because their lines are gone, and m31 to m36 were drawn to replace them. `make mutants-ci` passes in CI: m09, m10, m11, m25 and m27 are killed, m28 is waived, and m13 is an open survivor (it changes a reset value that is not read before the register is loaded again, which `eqy` could not prove). Of the top-level rows only m01 (killed by `corruption_campaign`) and m14 (survives `bad_fcs_cut`, no test checks that a hedge of a cut-through frame waits for its good `VERDICT`) were run, on the RTL before the arbiter and splitter changes of this block, and m02 is proved equivalent by `eqy`. m06 to m08, m15 to m20, m22 to m24 and m29 to m36 were not run on this RTL.
-- Coverage is measured in part. `make coverage` was not run to its end on this RTL. The figures of the measured-results table come from coverage builds of the default list (43 of its 61 tests), the single-line list (14 of its 35 tests), the `sfh_spc` bench (18 runs) and the `sfh_fv` bench (8 runs), without the `SFH_NO_SPEC` list. In that measurement `sym` is below the 90% line target (89.8%, listed as `coverage/sym`), 60 line and branch points are uncovered and not examined, and 114 of the 267 functional bins are open, 10 of them transitions that the specification does not allow and the rest listed in `dv/coverage/waivers.txt` as not reached by the measured runs.
-- CI takes longer than its aim. A run of `.ci/run` on a clean clone with an empty compiler cache, with coverage builds of the testbenches and the proofs in the same make and two layout runs and a synthesis on the machine, had not finished its testbench builds after 96 minutes, because one concatenated compile unit of the `SFH_NO_SPEC` testbench took over 80 minutes alone. The test builds are now plain builds with every generated file its own compile unit, and coverage and the proofs run outside CI. `.ci/run` in this form was not run as a whole, so its time is not measured. In this form the default and `SFH_NO_SPEC` testbenches built side by side in 20 minutes (`make -j6`, on a machine running other test lists, with a compiler cache that held objects of earlier versions).
+- The mutant table has 30 rows. `make mutants-ci` passes in CI: m09, m10, m11, m25 and m27 are killed, m28 and m14 are waived (the two allowed; m14 changes a condition whose two terms always agree, which `make mutants-proofs` proves for `sfh_spc_decide`), and m13 is an open survivor (a reset value that is never read before it is loaded again, which `eqy` cannot prove). The top-level rows ran on one schema bench (`make mutants-top`) on the RTL of commit e86f704 only, before the RTL changes of DR-61, DR-70 and DR-73: 14 killed, m02 proved equivalent, and m06, m08, m17, m20, m32, m33 and m34 survive, each listed in `dv/mutants/known_survivors.txt` with the test or proof it needs and none written yet. `make mutants-top-check` finished only for m01, m02, m06, m07 and m08, because the proofs of `sfh_out_gate` ran for more than 20 minutes each.
+- Coverage is measured in part, and `make coverage` has not run to its end. Started on this RTL beside the other builds of this change, its three coverage testbenches had not finished compiling after 50 minutes and it was stopped. The figures of the measured-results table come from a separate coverage build of the default testbench (the flags of `make coverage`, C++ at -O0) with 11 tests on the RTL of commit e86f704, so the `SFH_NO_SPEC`, `SFH_NO_LINEB` and unit-bench runs are not in them. There 197 of 267 functional bins were hit, 22 are waived with a reason of the design in `dv/coverage/waivers.txt`, and 48 reachable bins are open, so `make coverage` fails until a run hits them. Still open with no test: `lagging_to_poisoned`, `lagging_to_stale`, `restoring_to_stale`, line A duplicate and retired drops, line B dropped and unknown-locator drops, line R duplicate drops. A test that stops at an assertion writes no coverage data.
+- `.ci/run` was not timed as a whole on this change. The last landed version passed CI in 937 s (without the proofs). On a clean clone of this change with an empty compiler cache, on a machine also running block synthesis and other test builds at a load average of 20 to 30, the three testbenches took about 49 minutes to build, and the run was not carried to its end before this was written. `make formal` alone adds about 5 minutes.
 - The speculation protocol model's earlier `CLOSE_MAX` results were measured before the read-ahead stage was added and were not run again.
 - B-wait expiry and the closing of a held gap are acted on between frames only, so B-wait can end up to one frame late.
 - A frame that triggers the window limit is dropped and its range requested again, rather than delivered once it fits.
