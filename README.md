@@ -109,7 +109,7 @@ Each line names what does not work or was not done, and why. Tests listed in `dv
 - The bounded proofs on the arbiter reach three or four frame decisions (depths 18 to 20). Several gaps open at once with retries, or a gap filled and then opened again, lie beyond them.
 - The mutant table has 30 rows. `make mutants-ci` passes in CI: m09, m10, m11, m25 and m27 are killed, m28 and m14 are waived (the two allowed; m14 changes a condition whose two terms always agree, which `make mutants-proofs` proves for `sfh_spc_decide`), and m13 is an open survivor (a reset value that is never read before it is loaded again, which `eqy` cannot prove). The top-level rows ran on one schema bench (`make mutants-top`) on the RTL of commit e86f704 only, before the RTL changes of DR-61, DR-70 and DR-73: 14 killed, m02 proved equivalent, and m06, m08, m17, m20, m32, m33 and m34 survive, each listed in `dv/mutants/known_survivors.txt` with the test or proof it needs and none written yet. `make mutants-top-check` finished only for m01, m02, m06, m07 and m08, because the proofs of `sfh_out_gate` ran for more than 20 minutes each.
 - Coverage is measured in part, and `make coverage` has not run to its end. Started on this RTL beside the other builds of this change, its three coverage testbenches had not finished compiling after 50 minutes and it was stopped. The figures of the measured-results table come from a separate coverage build of the default testbench (the flags of `make coverage`, C++ at -O0) with 11 tests on the RTL of commit e86f704, so the `SFH_NO_SPEC`, `SFH_NO_LINEB` and unit-bench runs are not in them. There 197 of 267 functional bins were hit, 22 are waived with a reason of the design in `dv/coverage/waivers.txt`, and 48 reachable bins are open, so `make coverage` fails until a run hits them. Still open with no test: `lagging_to_poisoned`, `lagging_to_stale`, `restoring_to_stale`, line A duplicate and retired drops, line B dropped and unknown-locator drops, line R duplicate drops. A test that stops at an assertion writes no coverage data.
-- `.ci/run` was not timed as a whole on this change. The last landed version passed CI in 937 s (without the proofs). On a clean clone of this change with an empty compiler cache, on a machine also running block synthesis and other test builds at a load average of 20 to 30, the three testbenches took about 49 minutes to build, and the run was not carried to its end before this was written. `make formal` alone adds about 5 minutes.
+- `.ci/run` in its final form was not timed. The last landed version passed CI in 937 s (without the proofs). A run of this change on a clean clone with an empty compiler cache, with the proofs still in the same make and a machine also running block synthesis and other test builds at a load average of 20 to 30, took 4,313 s: the three testbenches took about 49 minutes to build, every test list, the record comparison, the unit benches, the accuracy runs and `mutants-ci` passed, and only the proofs failed, past their guards. `make formal` alone then passed in 305 s, and `.ci/run` now runs it after the rest.
 - The speculation protocol model's earlier `CLOSE_MAX` results were measured before the read-ahead stage was added and were not run again.
 - B-wait expiry and the closing of a held gap are acted on between frames only, so B-wait can end up to one frame late.
 - A frame that triggers the window limit is dropped and its range requested again, rather than delivered once it fits.
