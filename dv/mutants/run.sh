@@ -64,6 +64,28 @@ build_bench() {
   esac
 }
 
+# KILLED or SURVIVED from a test result; a survivor noted as equivalent counts only with a passing
+# eqy proof of the named module in the mutated tree given
+verdict() {
+  local status=$1 note=$2 tree=$3 dir=$4 unit=$5 top proof
+  case $status in
+    FAIL*) status="KILLED ${status#FAIL }" ;;
+    PASS*) status="SURVIVED ${status#PASS }" ;;
+  esac
+  if [[ $status == SURVIVED* ]] && [[ $note == equivalent:* ]]; then
+    top=${note#equivalent:}
+    top=${top# }
+    top=${top%% *}
+    proof=$(prove_equivalent "$tree" "$dir" "$unit" "$top")
+    if [ "$proof" = PASS ]; then
+      status="EQUIVALENT eqy proves $top unchanged"
+    else
+      status="$status, $proof"
+    fi
+  fi
+  echo "$status"
+}
+
 # run one test, print "PASS|FAIL|NOT-RUN detail", further arguments go to the test
 run_test() {
   local tree=$1 log=$2 bench=$3 name=$4 seed=$5
@@ -176,7 +198,7 @@ prove_equivalent() {
 # one mutant: copy, check the line, apply, build, run
 one() {
   local row=$1
-  local id unit file line old new test note bench name seed dir tree current status proof top
+  local id unit file line old new test note bench name seed dir tree current status
   id=$(field "$row" 1)
   unit=$(field "$row" 2)
   file=$(field "$row" 4)
@@ -258,23 +280,7 @@ one() {
     return
   fi
   status=$(run_test "$tree" "$dir/test.log" "$bench" "$name" "$seed")
-  case $status in
-    FAIL*) status="KILLED ${status#FAIL }" ;;
-    PASS*) status="SURVIVED ${status#PASS }" ;;
-  esac
-
-  # a survivor noted as equivalent counts only with a passing eqy proof of the named module
-  if [[ $status == SURVIVED* ]] && [[ $note == equivalent:* ]]; then
-    top=${note#equivalent:}
-    top=${top# }
-    top=${top%% *}
-    proof=$(prove_equivalent "$tree" "$dir" "$unit" "$top")
-    if [ "$proof" = PASS ]; then
-      status="EQUIVALENT eqy proves $top unchanged"
-    else
-      status="$status, $proof"
-    fi
-  fi
+  status=$(verdict "$status" "$note" "$tree" "$dir" "$unit")
   echo "$id $status$moved" >"$dir/result"
 
   # a survivor's bench is kept for trying other tests on it

@@ -141,7 +141,7 @@ check_schema() {
 
 # one row on the schema bench, with the result in the form of run.sh
 one_schema() {
-  local id=$1 dir=$out/$1 row unit test note name seed base status proof top
+  local id=$1 dir=$out/$1 row unit test note name seed base status
   mkdir -p "$dir"
   row=$(rows | awk -F '\t' -v id="$id" '$1 == id')
   unit=$(field "$row" 2)
@@ -157,24 +157,12 @@ one_schema() {
   fi
 
   status=$(run_test "$out/tree" "$dir/test.log" top "$name" "$seed" +mutant="$(number "$id")")
-  case $status in
-    FAIL*) status="KILLED ${status#FAIL }" ;;
-    PASS*) status="SURVIVED ${status#PASS }" ;;
-  esac
 
-  # a survivor noted as equivalent counts only with a passing eqy proof of the named module
-  if [[ $status == SURVIVED* ]] && [[ $note == equivalent:* ]]; then
-    top=${note#equivalent:}
-    top=${top# }
-    top=${top%% *}
+  # the proof of an equivalent row needs that row alone applied to a copy
+  if [[ $status == PASS* ]] && [[ $note == equivalent:* ]]; then
     plain_copy "$id" "$dir/plain"
-    proof=$(prove_equivalent "$dir/plain" "$dir" "$unit" "$top")
-    if [ "$proof" = PASS ]; then
-      status="EQUIVALENT eqy proves $top unchanged"
-    else
-      status="$status, $proof"
-    fi
   fi
+  status=$(verdict "$status" "$note" "$dir/plain" "$dir" "$unit")
   echo "$id $status" >"$dir/result"
 }
 
