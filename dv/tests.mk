@@ -118,8 +118,25 @@ TOP_TESTS_COVER := \
   cover_record_stall:73 \
   cover_fifo_overflow:74
 
+# hedge gate: pending decisions, values after restores, flips and scans, start-up state
+TOP_TESTS_GATE :=
+
+# gap table and arbiter: out-of-order fills, session start, window limit, request sink, counters
+TOP_TESTS_GAPS :=
+
 TOP_TESTS_default := $(TOP_TESTS) $(TOP_TESTS_RECOVERY) $(TOP_TESTS_LOAD) $(TOP_TESTS_OPERATION) \
-  $(TOP_TESTS_SPC) $(TOP_TESTS_REVIEW) $(TOP_TESTS_MUTANTS) $(TOP_TESTS_COVER)
+  $(TOP_TESTS_SPC) $(TOP_TESTS_REVIEW) $(TOP_TESTS_MUTANTS) $(TOP_TESTS_COVER) $(TOP_TESTS_GATE) \
+  $(TOP_TESTS_GAPS)
+
+# tests of the gate and gap lists that also run without speculation
+TOP_TESTS_GATE_no_spec :=
+
+TOP_TESTS_GAPS_no_spec :=
+
+# tests of the gate and gap lists that also run on the single-line build
+TOP_TESTS_GATE_no_lineb :=
+
+TOP_TESTS_GAPS_no_lineb :=
 
 # without speculation: every test that needs no SPECULATIVE, REPLAY or SYM_COMMIT record, same seeds
 TOP_TESTS_no_spec := \
@@ -155,7 +172,9 @@ TOP_TESTS_no_spec := \
   locators_under_traffic:42 \
   reset_first_cycle:43 \
   apb_in_reset:46 \
-  tick_wrap:47
+  tick_wrap:47 \
+  $(TOP_TESTS_GATE_no_spec) \
+  $(TOP_TESTS_GAPS_no_spec)
 
 # single line: tests on line A and the recovery stream only
 TOP_TESTS_no_lineb := \
@@ -188,7 +207,9 @@ TOP_TESTS_no_lineb := \
   backpressure_replay:44 \
   apb_in_reset:46 \
   tick_wrap:47 \
-  $(TOP_TESTS_SPC)
+  $(TOP_TESTS_SPC) \
+  $(TOP_TESTS_GATE_no_lineb) \
+  $(TOP_TESTS_GAPS_no_lineb)
 
 # builds with a top-level run, each with its own testbench binary
 TOP_BUILDS := default no_spec no_lineb

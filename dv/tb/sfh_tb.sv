@@ -1741,6 +1741,8 @@ module sfh_tb;
   `include "sfh_tb_tests_review.svh"
   `include "sfh_tb_tests_mutants.svh"
   `include "sfh_tb_tests_cover.svh"
+  `include "sfh_tb_tests_gate.svh"
+  `include "sfh_tb_tests_gaps.svh"
 
   `SFH_TOP_TEST(smoke)
   `SFH_TOP_TEST(random_a)

@@ -1,0 +1,1 @@
+  // gap table and arbiter: out-of-order fills, session start, window limit, request sink, counters

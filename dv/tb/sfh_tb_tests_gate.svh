@@ -1,0 +1,1 @@
+  // hedge gate: pending decisions, values after restores, flips and scans, start-up state
