@@ -111,6 +111,7 @@ struct sfh_venue {
 
   unsigned turn;
   int leading;
+  int marked;
   int32_t *frame_syms;
   size_t n_frame_syms;
   int frame_symbol;
@@ -209,6 +210,9 @@ int sfh_venue_cfg_knob(sfh_venue_cfg_t *c, const char *name, uint64_t value) {
   else if (!strcmp(name, "calm_time")) c->calm_time = u;
   else if (!strcmp(name, "time_jump")) c->time_jump = value;
   else if (!strcmp(name, "long_idle")) c->long_idle = u;
+  else if (!strcmp(name, "empty_ppm")) c->empty_ppm = u;
+  else if (!strcmp(name, "mark_frame")) c->mark_frame = u;
+  else if (!strcmp(name, "no_ifg")) c->no_ifg = u;
   else if (!strcmp(name, "tau_ns")) c->tau_ns = u ? u : 1;
   else if (!strcmp(name, "band")) c->band = u;
   else if (!strcmp(name, "hedge_en")) c->hedge_en = u;
@@ -637,7 +641,8 @@ static uint16_t make_message(sfh_venue_t *v, uint8_t *b, uint64_t seq) {
   int unknown_loc;
 
   advance_time(v);
-  if (chance(v, c->unknown_type_ppm)) {
+  if (c->empty_ppm && chance(v, c->empty_ppm)) return 0;
+  if (chance(v, c->unknown_type_ppm) || v->marked == 1) {
     unsigned i;
     b[0] = TYPE_UNKNOWN;
     for (i = 1; i < LEN_UNKNOWN; i++) b[i] = (uint8_t)rnd(v);
@@ -651,7 +656,7 @@ static uint16_t make_message(sfh_venue_t *v, uint8_t *b, uint64_t seq) {
     if (s == c->mute_symbol - 1) s = (s + 1) % c->symbols;
   }
   y = &v->syms[s];
-  unknown_loc = chance(v, c->unknown_loc_ppm);
+  unknown_loc = chance(v, c->unknown_loc_ppm) || v->marked == 2;
   loc = unknown_loc ? (c->unknown_syms ? v->unknown_locators[rnd_below(v, c->unknown_syms)] : (uint32_t)rnd(v)) : v->locators[s];
 
   /* random walk of the mid */
@@ -893,8 +898,10 @@ static void build_frame(sfh_venue_t *v) {
     uint8_t body[64];
     uint16_t len;
     v->leading = count == 0;
+    v->marked = c->mark_frame && v->frames + 1 == c->mark_frame ? (int)count + 1 : 0;
     len = make_message(v, body, v->next_seq);
     v->leading = 0;
+    v->marked = 0;
     if (plen + 2 + len > c->max_payload) break;
     put_be(payload + plen, len, 2);
     memcpy(payload + plen + 2, body, len);
@@ -940,7 +947,7 @@ static void build_frame(sfh_venue_t *v) {
     q_push(&v->line_q[i], lf);
   }
   /* an oversized copy is longer than the source frame, and the next frame waits for it */
-  v->next_start += longest + IFG_CYCLES;
+  v->next_start += longest + (c->no_ifg ? 0 : IFG_CYCLES);
   if (chance(v, c->idle_ppm)) v->next_start += rnd_below(v, c->idle_max + 1);
   free(f.bytes);
   v->frames++;

@@ -130,6 +130,12 @@ module sfh_tb_agent (
     case (how)
       AG_FULL:  schedule(first, count, delay, frame_msgs);
       AG_SPLIT: schedule(first, count, delay, 1);
+      AG_SHUFFLE: begin
+        longint unsigned order[$];
+        for (longint unsigned s = first; s < first + count; s++) order.push_back(s);
+        order.shuffle();
+        foreach (order[i]) schedule(order[i], 1, delay, 1);
+      end
       AG_DUP: begin
         schedule(first, count, delay, frame_msgs);
         schedule(first, count, delay + 40, frame_msgs);

@@ -12,7 +12,8 @@ package sfh_tb_pkg;
     AG_OVERLAP,
     AG_REVERSE,
     AG_MIX,
-    AG_SCRIPT
+    AG_SCRIPT,
+    AG_SHUFFLE
   } agent_mode_e;
 
   // answer of one gap in script mode

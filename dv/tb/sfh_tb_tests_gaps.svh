@@ -1,1 +1,273 @@
   // gap table and arbiter: out-of-order fills, session start, window limit, request sink, counters
+  localparam longint unsigned WINDOW_ROWS = 8192;
+  localparam longint unsigned HIGH_SESSION_START = 435245;
+  localparam longint unsigned NEAR_TOP_START = 64'hFFFF_FFFF_FFFF_FC17;
+  localparam int unsigned LIFE_BOUND_SLACK = 64;
+  localparam int unsigned MARKED_FRAME = 20;
+
+  longint unsigned bad_verdict_seqs[$];
+
+  always @(posedge clk)
+    if (monitors_on && m_rec_tvalid && m_rec_tready &&
+        m_rec_tdata[SFH_REC_KIND_LSB+:SFH_RK_W] == SFH_RK_VERDICT && !m_rec_tdata[SFH_REC_FV_LSB+47])
+      bad_verdict_seqs.push_back(m_rec_tdata[SFH_REC_SEQ_LSB+:SFH_SEQ_W]);
+
+  task automatic expect_counter(input string name, input bit block, input int line, input int c,
+                                input logic [31:0] expect_value);
+    logic [31:0] value;
+    if (block) read_block_counter(c, value);
+    else read_line_counter(line, c, value);
+    if (value != expect_value) fail($sformatf("%s reads %0d, expected %0d", name, value, expect_value));
+  endtask
+
+  // a gap of about 150 messages answered one message per recovery frame, in random order
+  task automatic test_fill_out_of_order();
+    longint unsigned prev = 0;
+    int unsigned fills = 0, inversions = 0;
+    venue_directed(12, 1'b0);
+    knob("first_seq", 700);
+    knob("min_msgs", 2);
+    knob("max_msgs", 4);
+    knob("heartbeat_ppm", 0);
+    knob("idle_ppm", 1000000);
+    knob("idle_max", 10);
+    for (int f = 30; f < 80; f++) plan(f, PLAN_DROP, 0);
+    extra_addr = '{SFH_REG_BWAIT, SFH_REG_REQ_TIMEOUT, SFH_REG_RETRY_LIMIT};
+    extra_data = '{20, 2500, 2};
+    expect_tail = 1'b1;
+    u_agent.mode = AG_SHUFFLE;
+    u_agent.delay_min = 200;
+    u_agent.delay_max = 200;
+    bring_up();
+    start_traffic();
+    finish_run(200);
+
+    find_line_a_holes();
+    if (hole_first.size() != 1 || hole_end[0] - hole_first[0] < 100) begin
+      fail($sformatf("%0d losses on line A, one of at least 100 messages needed", hole_first.size()));
+      return;
+    end
+    if (u_sb.request_log.size() == 0 || u_sb.request_log[0].first != hole_first[0] ||
+        u_sb.request_log[0].count != hole_end[0] - hole_first[0])
+      fail($sformatf("the first gap request does not ask for the loss %0d to %0d", hole_first[0],
+                     hole_end[0] - 1));
+    foreach (u_sb.frames[i])
+      if (u_sb.frames[i].line == 2 && u_sb.frames[i].verdict == 0 && u_sb.frames[i].count == 1 &&
+          u_sb.frames[i].first >= hole_first[0] && u_sb.frames[i].first < hole_end[0]) begin
+        if (fills > 0 && u_sb.frames[i].first < prev) inversions++;
+        prev = u_sb.frames[i].first;
+        fills++;
+      end
+    $display("fill_out_of_order: loss %0d to %0d, %0d fill frames, %0d out of order, %0d requests, %0d retries",
+             hole_first[0], hole_end[0] - 1, fills, inversions, u_sb.n_requests, u_sb.n_retries);
+    if (fills < hole_end[0] - hole_first[0] || inversions == 0)
+      fail($sformatf("%0d single-message fill frames with %0d out of order for a loss of %0d", fills,
+                     inversions, hole_end[0] - hole_first[0]));
+    if (u_sb.kind_count[SFH_RK_LOST] != 0)
+      fail($sformatf("%0d LOST records for a gap answered in full", u_sb.kind_count[SFH_RK_LOST]));
+    expect_counter("NO_ENTRY", 1'b1, 0, SFH_BC_NO_ENTRY, 0);
+    expect_counter("recovery DROPPED", 1'b0, 2, SFH_LC_DROPPED, 0);
+  endtask
+
+  // the second frame of a session that starts above 8,192 follows the first with no idle cycle
+  task automatic test_session_start_high();
+    venue_directed(16, 1'b0);
+    knob("first_seq", HIGH_SESSION_START);
+    knob("heartbeat_ppm", 0);
+    knob("idle_ppm", 0);
+    knob("no_ifg", 1);
+    exact_line_a = 1'b1;
+    expect_tail = 1'b1;
+    u_sb.exact_hedges = 1'b1;
+    bring_up();
+    start_traffic();
+    finish_run(40);
+
+    if (u_sb.frames.size() < 2 || u_sb.frames[0].line != 0 || u_sb.frames[0].verdict != 0 ||
+        u_sb.frames[0].first != HIGH_SESSION_START || u_sb.frames[1].line != 0 ||
+        u_sb.frames[1].verdict != 0 || u_sb.frames[1].first_beat != u_sb.frames[0].last_beat + 1)
+      fail("the session does not start with two good line A frames back to back");
+    if (u_sb.request_log.size() != 0)
+      fail($sformatf("gap request %0d+%0d in a run without loss", u_sb.request_log[0].first,
+                     u_sb.request_log[0].count));
+    expect_counter("line A DROPPED", 1'b0, 0, SFH_LC_DROPPED, 0);
+    expect_counter("GAPS", 1'b1, 0, SFH_BC_GAPS, 0);
+    expect_counter("SUPPRESSED", 1'b1, 0, SFH_BC_SUPPRESSED, 0);
+  endtask
+
+  // An unanswered gap holds the commit point, and sparse frames of mostly empty messages reach the
+  // window limit. Frames are released one at a time, 800 cycles apart.
+  task automatic test_window_trigger_frame();
+    longint unsigned lost_first = 1030, trigger_first = 0, trigger_end = 0;
+    venue_directed(16, 1'b0);
+    knob("first_seq", 1000);
+    knob("heartbeat_ppm", 0);
+    knob("idle_ppm", 0);
+    knob("min_msgs", 30);
+    knob("max_msgs", 30);
+    plan(1, PLAN_DROP, 0);
+    extra_addr = '{SFH_REG_REQ_TIMEOUT, SFH_REG_RETRY_LIMIT};
+    extra_data = '{4000000, 0};
+    expect_tail = 1'b1;
+    expect_window = 1;
+    u_agent.mode = AG_SCRIPT;
+    u_agent.delay_min = 300;
+    u_agent.script_sizes.push_back(1);
+    u_agent.script_order.push_back(0);
+    u_agent.script_styles.push_back(AS_NEVER);
+    bring_up();
+    sfh_dpi_venue_set_limit(1);
+    start_traffic();
+    while (sfh_dpi_venue_frames() < 1) @(posedge clk);
+    knob("min_msgs", 5);
+    knob("max_msgs", 5);
+    sfh_dpi_venue_set_limit(2);
+    while (sfh_dpi_venue_frames() < 2) @(posedge clk);
+    if (sfh_dpi_venue_next_seq() != lost_first + 5)
+      fail($sformatf("the lost frame ends at %0d", sfh_dpi_venue_next_seq()));
+    knob("min_msgs", 1);
+    knob("max_msgs", 700);
+    knob("empty_ppm", 900000);
+    while (sfh_dpi_venue_next_seq() <= 10000) begin
+      sfh_dpi_venue_set_limit(sfh_dpi_venue_frames() + 1);
+      knob("resume", 1);
+      repeat (800) @(posedge clk);
+    end
+    finish_run(sfh_dpi_venue_frames());
+
+    foreach (u_sb.frames[i])
+      if (trigger_end == 0 && u_sb.frames[i].line == 0 && u_sb.frames[i].verdict == 0 &&
+          u_sb.frames[i].first + u_sb.frames[i].count > lost_first + WINDOW_ROWS) begin
+        trigger_first = u_sb.frames[i].first;
+        trigger_end = u_sb.frames[i].first + u_sb.frames[i].count;
+      end
+    $display("window_trigger_frame: frame %0d to %0d passes %0d, %0d LOST records, %0d requests",
+             trigger_first, trigger_end - 1, lost_first + WINDOW_ROWS, u_sb.kind_count[SFH_RK_LOST],
+             u_sb.n_requests);
+    if (trigger_end == 0 || trigger_first > lost_first + WINDOW_ROWS)
+      fail("no good line A frame would move expected past the window limit");
+    if (u_sb.lost_log.size() != 1 || u_sb.lost_log[0].first != lost_first || u_sb.lost_log[0].length != 5)
+      fail($sformatf("%0d LOST records, one for %0d+5 expected", u_sb.lost_log.size(), lost_first));
+    foreach (u_sb.request_log[i])
+      if (u_sb.request_log[i].first != lost_first)
+        fail($sformatf("gap request %0d+%0d after the window limit", u_sb.request_log[i].first,
+                       u_sb.request_log[i].count));
+    expect_counter("line A DROPPED", 1'b0, 0, SFH_LC_DROPPED, 0);
+  endtask
+
+  // a session that ends one below 2^64, with a loss near its start filled by the answer
+  task automatic test_window_near_top();
+    longint unsigned lost_first = NEAR_TOP_START + 8;
+    venue_directed(16, 1'b0);
+    knob("first_seq", NEAR_TOP_START);
+    knob("min_msgs", 4);
+    knob("max_msgs", 4);
+    knob("heartbeat_ppm", 0);
+    plan(2, PLAN_DROP, 0);
+    expect_tail = 1'b1;
+    u_agent.mode = AG_FULL;
+    u_agent.delay_min = 300;
+    u_agent.delay_max = 300;
+    bring_up();
+    start_traffic();
+    finish_run(250);
+
+    if (sfh_dpi_venue_next_seq() != 64'hFFFF_FFFF_FFFF_FFFF)
+      fail($sformatf("the venue ends at %h", sfh_dpi_venue_next_seq()));
+    if (u_sb.n_requests == 0 || u_sb.request_log[0].first != lost_first || u_sb.request_log[0].count != 4)
+      fail($sformatf("no gap request for the loss %h+4", lost_first));
+    if (u_sb.kind_count[SFH_RK_LOST] != 0)
+      fail($sformatf("LOST record %h+%0d for a gap answered in full", u_sb.lost_log[0].first,
+                     u_sb.lost_log[0].length));
+  endtask
+
+  // The life bound is counted from the first cycle the request is offered, taken as the end of
+  // B-wait because no other request is due then.
+  task automatic test_gap_sink_never_ready();
+    longint unsigned due, life, deadline, bwait;
+    gap_setup(8, 10);
+    gap_ready_ppm = 0;
+    extra_addr = '{SFH_REG_BWAIT, SFH_REG_REQ_TIMEOUT, SFH_REG_RETRY_LIMIT};
+    extra_data = '{20, 500, 1};
+    u_agent.mode = AG_FULL;
+    bring_up();
+    bwait = sfh_dpi_cfg_read(SFH_REG_BWAIT);
+    life = longint'(sfh_dpi_cfg_read(SFH_REG_REQ_TIMEOUT)) * (sfh_dpi_cfg_read(SFH_REG_RETRY_LIMIT) + 1) +
+        LIFE_BOUND_SLACK;
+    start_traffic();
+    deadline = cycle + 50000;
+    while (u_sb.request_log.size() == 0 && cycle < deadline) @(posedge clk);
+    if (u_sb.request_log.size() == 0) begin
+      fail("no gap request was offered");
+      return;
+    end
+    due = u_sb.request_log[0].cycle;
+    wait_for("LOST record", COUNT_LOST, 1, 10 * life);
+    if (u_sb.lost_log.size() == 0) return;
+    $display("gap_sink_never_ready: request offered at %0d, LOST record at %0d, %0d cycles, limit %0d",
+             due, u_sb.lost_log[0].cycle, u_sb.lost_log[0].cycle - due, life);
+    if (u_sb.lost_log[0].cycle > due + life)
+      fail($sformatf("LOST record %0d cycles after the first request fell due, limit %0d",
+                     u_sb.lost_log[0].cycle - due, life));
+    finish_run(80);
+
+    find_line_a_holes();
+    if (hole_first.size() != 1) fail($sformatf("%0d losses on line A, one planned", hole_first.size()));
+    else begin
+      if (due > hole_beat[0] + bwait + BWAIT_SLACK)
+        fail($sformatf("first request offered %0d cycles after the frame revealing the loss",
+                       due - hole_beat[0]));
+      if (u_sb.lost_log[0].first != hole_first[0] || u_sb.lost_log[0].length != hole_end[0] - hole_first[0])
+        fail($sformatf("LOST %0d+%0d for the loss %0d to %0d", u_sb.lost_log[0].first,
+                       u_sb.lost_log[0].length, hole_first[0], hole_end[0] - 1));
+    end
+    if (u_sb.n_requests != 0 || u_sb.request_log.size() != 1)
+      fail($sformatf("%0d requests offered and %0d accepted on a sink that never accepts",
+                     u_sb.request_log.size(), u_sb.n_requests));
+  endtask
+
+  // Line A's copy of a frame with one unknown-type and one unknown-locator message has a bad FCS
+  // and goes cut-through. Line B delivers the frame 150 cycles later.
+  task automatic test_unknown_in_bad_cut();
+    longint unsigned marked_first = 0, marked_count = 0;
+    bit rolled_back = 1'b0;
+    venue_directed(16, 1'b1);
+    knob("lag_b", 150);
+    knob("unknown_type_ppm", 0);
+    knob("unknown_loc_ppm", 0);
+    knob("heartbeat_ppm", 0);
+    knob("min_msgs", 4);
+    knob("mark_frame", MARKED_FRAME + 1);
+    plan(MARKED_FRAME, PLAN_CORRUPT_A, CORRUPT_FCS);
+    expect_tail = 1'b1;
+    bring_up();
+    start_traffic();
+    finish_run(40);
+
+    foreach (u_sb.bad_frames[i])
+      if (u_sb.bad_frames[i].line == 0) begin
+        marked_first = u_sb.bad_frames[i].first;
+        marked_count = u_sb.bad_frames[i].count;
+      end
+    foreach (bad_verdict_seqs[i])
+      if (bad_verdict_seqs[i] >= marked_first && bad_verdict_seqs[i] < marked_first + marked_count)
+        rolled_back = 1'b1;
+    $display("unknown_in_bad_cut: line A bad copy %0d+%0d, %0d bad VERDICT records, model counts A %0d %0d, B %0d %0d",
+             marked_first, marked_count, bad_verdict_seqs.size(), u_sb.line_unknown_type[0],
+             u_sb.line_unknown_loc[0], u_sb.line_unknown_type[1], u_sb.line_unknown_loc[1]);
+    if (u_sb.line_verdicts[0][SFH_LC_BAD_FCS] != 1 || !rolled_back)
+      fail("line A's bad copy of the marked frame was not rolled back by a bad VERDICT");
+    if (u_sb.line_unknown_type[1] != 1 || u_sb.line_unknown_loc[1] != 1)
+      fail("line B's good copy does not hold one unknown-type and one unknown-locator message");
+    expect_counter("line A UNKNOWN_TYPE", 1'b0, 0, SFH_LC_UNKNOWN_TYPE, u_sb.line_unknown_type[0]);
+    expect_counter("line A UNKNOWN_LOC", 1'b0, 0, SFH_LC_UNKNOWN_LOC, u_sb.line_unknown_loc[0]);
+    expect_counter("line B UNKNOWN_TYPE", 1'b0, 1, SFH_LC_UNKNOWN_TYPE, u_sb.line_unknown_type[1]);
+    expect_counter("line B UNKNOWN_LOC", 1'b0, 1, SFH_LC_UNKNOWN_LOC, u_sb.line_unknown_loc[1]);
+  endtask
+
+  `SFH_TOP_TEST(fill_out_of_order)
+  `SFH_TOP_TEST(session_start_high)
+  `SFH_TOP_TEST(window_trigger_frame)
+  `SFH_TOP_TEST(window_near_top)
+  `SFH_TOP_TEST(gap_sink_never_ready)
+  `SFH_TOP_TEST(unknown_in_bad_cut)
