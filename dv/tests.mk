@@ -122,7 +122,13 @@ TOP_TESTS_COVER := \
 TOP_TESTS_GATE :=
 
 # gap table and arbiter: out-of-order fills, session start, window limit, request sink, counters
-TOP_TESTS_GAPS :=
+TOP_TESTS_GAPS := \
+  fill_out_of_order:1 \
+  session_start_high:81 \
+  window_trigger_frame:82 \
+  window_near_top:83 \
+  gap_sink_never_ready:84 \
+  unknown_in_bad_cut:85
 
 TOP_TESTS_default := $(TOP_TESTS) $(TOP_TESTS_RECOVERY) $(TOP_TESTS_LOAD) $(TOP_TESTS_OPERATION) \
   $(TOP_TESTS_SPC) $(TOP_TESTS_REVIEW) $(TOP_TESTS_MUTANTS) $(TOP_TESTS_COVER) $(TOP_TESTS_GATE) \
@@ -131,12 +137,12 @@ TOP_TESTS_default := $(TOP_TESTS) $(TOP_TESTS_RECOVERY) $(TOP_TESTS_LOAD) $(TOP_
 # tests of the gate and gap lists that also run without speculation
 TOP_TESTS_GATE_no_spec :=
 
-TOP_TESTS_GAPS_no_spec :=
+TOP_TESTS_GAPS_no_spec := $(TOP_TESTS_GAPS)
 
 # tests of the gate and gap lists that also run on the single-line build
 TOP_TESTS_GATE_no_lineb :=
 
-TOP_TESTS_GAPS_no_lineb :=
+TOP_TESTS_GAPS_no_lineb := $(filter-out unknown_in_bad_cut:%,$(TOP_TESTS_GAPS))
 
 # without speculation: every test that needs no SPECULATIVE, REPLAY or SYM_COMMIT record, same seeds
 TOP_TESTS_no_spec := \

@@ -150,8 +150,8 @@
       fail($sformatf("%0d LOST records, one for %0d+5 expected", u_sb.lost_log.size(), lost_first));
     foreach (u_sb.request_log[i])
       if (u_sb.request_log[i].first != lost_first)
-        fail($sformatf("gap request %0d+%0d after the window limit", u_sb.request_log[i].first,
-                       u_sb.request_log[i].count));
+        fail($sformatf("gap request %0d+%0d at cycle %0d after the window limit",
+                       u_sb.request_log[i].first, u_sb.request_log[i].count, u_sb.request_log[i].cycle));
     expect_counter("line A DROPPED", 1'b0, 0, SFH_LC_DROPPED, 0);
   endtask
 
@@ -169,9 +169,20 @@
     u_agent.delay_min = 300;
     u_agent.delay_max = 300;
     bring_up();
+    sfh_dpi_venue_set_limit(1);
     start_traffic();
+
+    // a pause after the first frame keeps the session start apart from the case
+    while (sfh_dpi_venue_frames() < 1) @(posedge clk);
+    repeat (300) @(posedge clk);
+    sfh_dpi_venue_set_limit(2);
+    knob("resume", 1);
     finish_run(250);
 
+    if (u_sb.request_log.size() > 0 && u_sb.lost_log.size() > 0)
+      $display("window_near_top: first request %h+%0d at %0d, first LOST %h+%0d at %0d",
+               u_sb.request_log[0].first, u_sb.request_log[0].count, u_sb.request_log[0].cycle,
+               u_sb.lost_log[0].first, u_sb.lost_log[0].length, u_sb.lost_log[0].cycle);
     if (sfh_dpi_venue_next_seq() != 64'hFFFF_FFFF_FFFF_FFFF)
       fail($sformatf("the venue ends at %h", sfh_dpi_venue_next_seq()));
     if (u_sb.n_requests == 0 || u_sb.request_log[0].first != lost_first || u_sb.request_log[0].count != 4)
@@ -202,6 +213,8 @@
       return;
     end
     due = u_sb.request_log[0].cycle;
+    $display("gap_sink_never_ready: request %0d+%0d offered at %0d", u_sb.request_log[0].first,
+             u_sb.request_log[0].count, due);
     wait_for("LOST record", COUNT_LOST, 1, 10 * life);
     if (u_sb.lost_log.size() == 0) return;
     $display("gap_sink_never_ready: request offered at %0d, LOST record at %0d, %0d cycles, limit %0d",
