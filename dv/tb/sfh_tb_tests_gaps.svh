@@ -1,18 +1,18 @@
   // gap table and arbiter: out-of-order fills, session start, window limit, request sink, counters
-  localparam longint unsigned WINDOW_ROWS = 8192;
+  localparam longint unsigned WINDOW_LIMIT_ROWS = 8192;
   localparam longint unsigned HIGH_SESSION_START = 435245;
   localparam longint unsigned NEAR_TOP_START = 64'hFFFF_FFFF_FFFF_FC17;
   localparam int unsigned LIFE_BOUND_SLACK = 64;
-  localparam int unsigned MARKED_FRAME = 20;
+  localparam int unsigned UNKNOWN_PAIR_FRAME = 20;
 
-  longint unsigned bad_verdict_seqs[$];
+  longint unsigned bad_verdict_firsts[$];
 
   always @(posedge clk)
     if (monitors_on && m_rec_tvalid && m_rec_tready &&
         m_rec_tdata[SFH_REC_KIND_LSB+:SFH_RK_W] == SFH_RK_VERDICT && !m_rec_tdata[SFH_REC_FV_LSB+47])
-      bad_verdict_seqs.push_back(m_rec_tdata[SFH_REC_SEQ_LSB+:SFH_SEQ_W]);
+      bad_verdict_firsts.push_back(m_rec_tdata[SFH_REC_SEQ_LSB+:SFH_SEQ_W]);
 
-  task automatic expect_counter(input string name, input bit block, input int line, input int c,
+  task automatic check_counter_value(input string name, input bit block, input int line, input int c,
                                 input logic [31:0] expect_value);
     logic [31:0] value;
     if (block) read_block_counter(c, value);
@@ -65,8 +65,8 @@
                      inversions, hole_end[0] - hole_first[0]));
     if (u_sb.kind_count[SFH_RK_LOST] != 0)
       fail($sformatf("%0d LOST records for a gap answered in full", u_sb.kind_count[SFH_RK_LOST]));
-    expect_counter("NO_ENTRY", 1'b1, 0, SFH_BC_NO_ENTRY, 0);
-    expect_counter("recovery DROPPED", 1'b0, 2, SFH_LC_DROPPED, 0);
+    check_counter_value("NO_ENTRY", 1'b1, 0, SFH_BC_NO_ENTRY, 0);
+    check_counter_value("recovery DROPPED", 1'b0, 2, SFH_LC_DROPPED, 0);
   endtask
 
   // the second frame of a session that starts above 8,192 follows the first with no idle cycle
@@ -90,9 +90,9 @@
     if (u_sb.request_log.size() != 0)
       fail($sformatf("gap request %0d+%0d in a run without loss", u_sb.request_log[0].first,
                      u_sb.request_log[0].count));
-    expect_counter("line A DROPPED", 1'b0, 0, SFH_LC_DROPPED, 0);
-    expect_counter("GAPS", 1'b1, 0, SFH_BC_GAPS, 0);
-    expect_counter("SUPPRESSED", 1'b1, 0, SFH_BC_SUPPRESSED, 0);
+    check_counter_value("line A DROPPED", 1'b0, 0, SFH_LC_DROPPED, 0);
+    check_counter_value("GAPS", 1'b1, 0, SFH_BC_GAPS, 0);
+    check_counter_value("SUPPRESSED", 1'b1, 0, SFH_BC_SUPPRESSED, 0);
   endtask
 
   // An unanswered gap holds the commit point, and sparse frames of mostly empty messages reach the
@@ -137,14 +137,14 @@
 
     foreach (u_sb.frames[i])
       if (trigger_end == 0 && u_sb.frames[i].line == 0 && u_sb.frames[i].verdict == 0 &&
-          u_sb.frames[i].first + u_sb.frames[i].count > lost_first + WINDOW_ROWS) begin
+          u_sb.frames[i].first + u_sb.frames[i].count > lost_first + WINDOW_LIMIT_ROWS) begin
         trigger_first = u_sb.frames[i].first;
         trigger_end = u_sb.frames[i].first + u_sb.frames[i].count;
       end
     $display("window_trigger_frame: frame %0d to %0d passes %0d, %0d LOST records, %0d requests",
-             trigger_first, trigger_end - 1, lost_first + WINDOW_ROWS, u_sb.kind_count[SFH_RK_LOST],
+             trigger_first, trigger_end - 1, lost_first + WINDOW_LIMIT_ROWS, u_sb.kind_count[SFH_RK_LOST],
              u_sb.n_requests);
-    if (trigger_end == 0 || trigger_first > lost_first + WINDOW_ROWS)
+    if (trigger_end == 0 || trigger_first > lost_first + WINDOW_LIMIT_ROWS)
       fail("no good line A frame would move expected past the window limit");
     if (u_sb.lost_log.size() != 1 || u_sb.lost_log[0].first != lost_first || u_sb.lost_log[0].length != 5)
       fail($sformatf("%0d LOST records, one for %0d+5 expected", u_sb.lost_log.size(), lost_first));
@@ -152,7 +152,7 @@
       if (u_sb.request_log[i].first != lost_first)
         fail($sformatf("gap request %0d+%0d at cycle %0d after the window limit",
                        u_sb.request_log[i].first, u_sb.request_log[i].count, u_sb.request_log[i].cycle));
-    expect_counter("line A DROPPED", 1'b0, 0, SFH_LC_DROPPED, 0);
+    check_counter_value("line A DROPPED", 1'b0, 0, SFH_LC_DROPPED, 0);
   endtask
 
   // a session that ends one below 2^64, with a loss near its start filled by the answer
@@ -250,8 +250,8 @@
     knob("unknown_loc_ppm", 0);
     knob("heartbeat_ppm", 0);
     knob("min_msgs", 4);
-    knob("mark_frame", MARKED_FRAME + 1);
-    plan(MARKED_FRAME, PLAN_CORRUPT_A, CORRUPT_FCS);
+    knob("mark_frame", UNKNOWN_PAIR_FRAME + 1);
+    plan(UNKNOWN_PAIR_FRAME, PLAN_CORRUPT_A, CORRUPT_FCS);
     expect_tail = 1'b1;
     bring_up();
     start_traffic();
@@ -262,20 +262,20 @@
         marked_first = u_sb.bad_frames[i].first;
         marked_count = u_sb.bad_frames[i].count;
       end
-    foreach (bad_verdict_seqs[i])
-      if (bad_verdict_seqs[i] >= marked_first && bad_verdict_seqs[i] < marked_first + marked_count)
+    foreach (bad_verdict_firsts[i])
+      if (bad_verdict_firsts[i] >= marked_first && bad_verdict_firsts[i] < marked_first + marked_count)
         rolled_back = 1'b1;
     $display("unknown_in_bad_cut: line A bad copy %0d+%0d, %0d bad VERDICT records, model counts A %0d %0d, B %0d %0d",
-             marked_first, marked_count, bad_verdict_seqs.size(), u_sb.line_unknown_type[0],
+             marked_first, marked_count, bad_verdict_firsts.size(), u_sb.line_unknown_type[0],
              u_sb.line_unknown_loc[0], u_sb.line_unknown_type[1], u_sb.line_unknown_loc[1]);
     if (u_sb.line_verdicts[0][SFH_LC_BAD_FCS] != 1 || !rolled_back)
       fail("line A's bad copy of the marked frame was not rolled back by a bad VERDICT");
     if (u_sb.line_unknown_type[1] != 1 || u_sb.line_unknown_loc[1] != 1)
       fail("line B's good copy does not hold one unknown-type and one unknown-locator message");
-    expect_counter("line A UNKNOWN_TYPE", 1'b0, 0, SFH_LC_UNKNOWN_TYPE, u_sb.line_unknown_type[0]);
-    expect_counter("line A UNKNOWN_LOC", 1'b0, 0, SFH_LC_UNKNOWN_LOC, u_sb.line_unknown_loc[0]);
-    expect_counter("line B UNKNOWN_TYPE", 1'b0, 1, SFH_LC_UNKNOWN_TYPE, u_sb.line_unknown_type[1]);
-    expect_counter("line B UNKNOWN_LOC", 1'b0, 1, SFH_LC_UNKNOWN_LOC, u_sb.line_unknown_loc[1]);
+    check_counter_value("line A UNKNOWN_TYPE", 1'b0, 0, SFH_LC_UNKNOWN_TYPE, u_sb.line_unknown_type[0]);
+    check_counter_value("line A UNKNOWN_LOC", 1'b0, 0, SFH_LC_UNKNOWN_LOC, u_sb.line_unknown_loc[0]);
+    check_counter_value("line B UNKNOWN_TYPE", 1'b0, 1, SFH_LC_UNKNOWN_TYPE, u_sb.line_unknown_type[1]);
+    check_counter_value("line B UNKNOWN_LOC", 1'b0, 1, SFH_LC_UNKNOWN_LOC, u_sb.line_unknown_loc[1]);
   endtask
 
   `SFH_TOP_TEST(fill_out_of_order)
