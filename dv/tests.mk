@@ -119,7 +119,11 @@ TOP_TESTS_COVER := \
   cover_fifo_overflow:74
 
 # hedge gate: pending decisions, values after restores, flips and scans, start-up state
-TOP_TESTS_GATE :=
+TOP_TESTS_GATE := \
+  hedge_restore_voided:80 \
+  hedge_fill_at_commit:81 \
+  hedge_flip_after_scan:82 \
+  init_stale_after_sweep:83
 
 # gap table and arbiter: out-of-order fills, session start, window limit, request sink, counters
 TOP_TESTS_GAPS :=
@@ -129,12 +133,14 @@ TOP_TESTS_default := $(TOP_TESTS) $(TOP_TESTS_RECOVERY) $(TOP_TESTS_LOAD) $(TOP_
   $(TOP_TESTS_GAPS)
 
 # tests of the gate and gap lists that also run without speculation
-TOP_TESTS_GATE_no_spec :=
+TOP_TESTS_GATE_no_spec := \
+  init_stale_after_sweep:83
 
 TOP_TESTS_GAPS_no_spec :=
 
 # tests of the gate and gap lists that also run on the single-line build
-TOP_TESTS_GATE_no_lineb :=
+TOP_TESTS_GATE_no_lineb := \
+  init_stale_after_sweep:83
 
 TOP_TESTS_GAPS_no_lineb :=
 

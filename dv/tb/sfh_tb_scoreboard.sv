@@ -89,6 +89,20 @@ module sfh_tb_scoreboard (
     longint unsigned length;
   } lost_t;
 
+  // a committed value of a symbol, ordered by the LOST or SESSION records before it and then by sequence
+  typedef struct {
+    int unsigned     epoch;
+    longint unsigned seq;
+    longint unsigned value;
+  } point_t;
+
+  typedef struct {
+    longint unsigned cycle;
+    int unsigned     epoch;
+    int unsigned     symbol;
+    longint unsigned seq;
+  } flip_t;
+
   typedef struct {
     int              line;
     longint unsigned session;
@@ -183,6 +197,11 @@ module sfh_tb_scoreboard (
   longint unsigned         shut_until         [int unsigned];
   longint unsigned         shut_from          [int unsigned];
 
+  // committed values and flips for the hedge value check, kept across session changes
+  point_t                  value_points       [int unsigned]     [ $];
+  flip_t                   flips              [$];
+  longint unsigned         epoch_end          [$];
+
   // committed output, kept across session changes for the comparison of builds
   string                   session_events     [$];
   string                   committed_dump     [$];
@@ -259,6 +278,9 @@ module sfh_tb_scoreboard (
     session_events.delete();
     committed_dump.delete();
     session_index = 0;
+    value_points.delete();
+    flips.delete();
+    epoch_end.delete();
   endfunction
 
   initial begin
@@ -393,6 +415,17 @@ module sfh_tb_scoreboard (
              o.up
              ));
     end
+  endfunction
+
+  // final message record of a sequence number, a speculative one made final by a COMMIT included
+  function automatic bit final_record(input longint unsigned seq, output int unsigned symbol,
+                                      output longint unsigned value);
+    symbol = 0;
+    value  = 0;
+    if (!entries.exists(seq) || !(entries[seq].status inside {ST_FINAL, ST_SOFT})) return 1'b0;
+    symbol = entries[seq].symbol;
+    value  = entries[seq].value;
+    return 1'b1;
   endfunction
 
   // message records, kinds 0 to 3
@@ -556,11 +589,22 @@ module sfh_tb_scoreboard (
 
   function automatic void commit_record(input longint unsigned seq);
     longint unsigned bound = skew_bound();
+    longint unsigned flipped[int unsigned];
     foreach (spec_list[i]) begin
       longint unsigned s = spec_list[i];
       if (!entries.exists(s) || entries[s].status != ST_SPEC) continue;
       if (s >= seq) fail($sformatf("COMMIT at %0d leaves SPECULATIVE seq %0d beyond it", seq, s));
       entries[s].status = ST_SOFT;
+      if (!flipped.exists(entries[s].symbol) || flipped[entries[s].symbol] < s)
+        flipped[entries[s].symbol] = s;
+    end
+    foreach (flipped[y]) begin
+      flip_t f;
+      f.cycle = cycle;
+      f.epoch = epoch_end.size();
+      f.symbol = y;
+      f.seq = flipped[y];
+      flips.push_back(f);
     end
     spec_list.delete();
     commit_cycles.push_back(cycle);
@@ -696,6 +740,7 @@ module sfh_tb_scoreboard (
   function automatic void lost_record(input longint unsigned first, input longint unsigned length);
     int rc = sfh_dpi_lost(first, length);
     lost_t l;
+    epoch_end.push_back(cycle);
     l.cycle = cycle;
     l.first = first;
     l.length = length;
@@ -768,6 +813,7 @@ module sfh_tb_scoreboard (
     restore_seq[symbol] = n;
     restore_value[symbol] = value;
     restore_fv_valid[symbol] = fv_valid != 0;
+    if (rc == SFH_M_OK) add_point(symbol, epoch_end.size(), n, value);
     restore_cycles.push_back(cycle);
     session_events.push_back($sformatf("%0d restore %0d %0d %h", session_index, symbol, n, value));
     if (shut_until.exists(symbol) && !shut_from.exists(symbol)) begin
@@ -791,6 +837,7 @@ module sfh_tb_scoreboard (
     foreach (replay_pending[y])
     fail($sformatf("REPLAY records of sym %0d wait for a SYM_COMMIT at the session change", y));
     dump_committed();
+    collect_points();
     check_queue.delete();
     prov_list.delete();
     replay_pending.delete();
@@ -832,6 +879,7 @@ module sfh_tb_scoreboard (
       SFH_RK_RESTORE: restore_record(symbol, seq, value);
       SFH_RK_SESSION: begin
         retire_session();
+        epoch_end.push_back(cycle);
         end_all_shut();
         restore_seq.delete();
         session_index++;
@@ -999,6 +1047,104 @@ module sfh_tb_scoreboard (
     end
   end
 
+  function automatic void add_point(input int unsigned symbol, input int unsigned epoch,
+                                    input longint unsigned seq, input longint unsigned value);
+    point_t p;
+    int at;
+    p.epoch = epoch;
+    p.seq = seq;
+    p.value = value;
+    at = value_points[symbol].size();
+    while (at > 0 && (value_points[symbol][at-1].epoch > epoch ||
+                      (value_points[symbol][at-1].epoch == epoch && value_points[symbol][at-1].seq > seq)))
+      at--;
+    value_points[symbol].insert(at, p);
+  endfunction
+
+  function automatic int unsigned epoch_of(input longint unsigned at_cycle);
+    int unsigned n = 0;
+    foreach (epoch_end[i]) if (epoch_end[i] <= at_cycle) n++;
+    return n;
+  endfunction
+
+  // final message records of the session as committed values, a replaced speculative value excluded
+  function automatic void collect_points();
+    foreach (entries[s])
+    if (entries[s].status == ST_FINAL || entries[s].status == ST_SOFT)
+      add_point(entries[s].symbol, epoch_of(entries[s].cycle), s, entries[s].value);
+  endfunction
+
+  function automatic bit point_before(input point_t a, input int unsigned epoch,
+                                      input longint unsigned seq);
+    return a.epoch < epoch || (a.epoch == epoch && a.seq < seq);
+  endfunction
+
+  // Every hedge carries a committed value of its symbol, in the order of those values. A value
+  // from before a LOST or SESSION record cannot leave after that record, and once a COMMIT record
+  // has made a symbol's speculative records final no older value of the symbol can leave.
+  function automatic void check_hedge_values();
+    int next[int unsigned];
+    foreach (hedges[i]) begin
+      hedge_t h = hedges[i];
+      int unsigned floor_epoch = 0;
+      longint unsigned floor_seq = 0;
+      int found = -1, older = -1, ended = -1, below = -1;
+      if (!next.exists(h.symbol)) next[h.symbol] = 0;
+      foreach (flips[f])
+      if (flips[f].symbol == h.symbol && flips[f].cycle <= h.cycle + OUT_SKEW &&
+          (flips[f].epoch > floor_epoch || (flips[f].epoch == floor_epoch && flips[f].seq > floor_seq))) begin
+        floor_epoch = flips[f].epoch;
+        floor_seq = flips[f].seq;
+      end
+      if (value_points.exists(h.symbol))
+        foreach (value_points[h.symbol][j]) begin
+          point_t p = value_points[h.symbol][j];
+          if (p.value != h.value) continue;
+          if (p.epoch < epoch_end.size() && h.cycle >= epoch_end[p.epoch]) begin
+            if (ended < 0) ended = j;
+          end else if (point_before(p, floor_epoch, floor_seq)) begin
+            if (below < 0 || j > below) below = j;
+          end else if (j < next[h.symbol]) older = j;
+          else if (found < 0) found = j;
+        end
+      if (found >= 0) next[h.symbol] = found;
+      else if (older >= 0)
+        fail($sformatf(
+             "hedge sym %0d value %h at cycle %0d goes back to its value of seq %0d after a hedge of seq %0d",
+             h.symbol,
+             h.value,
+             h.cycle,
+             value_points[h.symbol][older].seq,
+             value_points[h.symbol][next[h.symbol]].seq
+             ));
+      else if (below >= 0)
+        fail($sformatf(
+             "hedge sym %0d value %h at cycle %0d carries its value of seq %0d, older than seq %0d made final by a COMMIT record",
+             h.symbol,
+             h.value,
+             h.cycle,
+             value_points[h.symbol][below].seq,
+             floor_seq
+             ));
+      else if (ended >= 0)
+        fail($sformatf(
+             "hedge sym %0d value %h at cycle %0d carries its value of seq %0d from before the LOST or SESSION record at cycle %0d",
+             h.symbol,
+             h.value,
+             h.cycle,
+             value_points[h.symbol][ended].seq,
+             epoch_end[value_points[h.symbol][ended].epoch]
+             ));
+      else
+        fail($sformatf(
+             "hedge sym %0d value %h at cycle %0d carries no committed value of the symbol",
+             h.symbol,
+             h.value,
+             h.cycle
+             ));
+    end
+  endfunction
+
   // a hedge inside a window where the gate must be shut
   function automatic void check_hedge_windows();
     foreach (hedges[i]) begin
@@ -1157,6 +1303,8 @@ module sfh_tb_scoreboard (
       end
     end
     dump_committed();
+    collect_points();
+    check_hedge_values();
     foreach (shut_from[y])
     fail($sformatf("sym %0d restored but its record at %0d never came", y, shut_until[y]));
     if (exact_hedges) begin
