@@ -73,7 +73,7 @@
   endtask
 
   // Case A: a gap is lost while post-gap frames have produced SPECULATIVE records, then a snapshot
-  // restores every symbol. A hedge after the LOST record can carry only a value that its symbol
+  // after the end of the feed restores every symbol. A hedge after the LOST record can carry only a value that its symbol
   // holds after its RESTORE record.
   task automatic test_hedge_restore_voided();
     logic [31:0] lo, hi;
@@ -97,15 +97,16 @@
     gate_log_on = 1'b1;
     bring_up();
     start_traffic();
-    sfh_dpi_venue_set_limit(120);
+    sfh_dpi_venue_set_limit(80);
     wait_for("LOST record", COUNT_LOST, 1, 30000);
-    repeat (200) @(posedge clk);
+    wait_quiet(500);
 
+    // the snapshot is as of the last message of the feed, so no restored symbol has a message to scan
     apb_read(SFH_REG_EXPECTED_LO, lo);
     apb_read(SFH_REG_EXPECTED_HI, hi);
     as_of = {hi, lo} - 1;
     if (sfh_dpi_venue_build_snapshot(0, 8, as_of, 8) < 0) fail("venue cannot build the snapshot");
-    finish_run(160);
+    finish_run(80);
     gate_dump();
 
     lost_cycle = first_record_cycle(SFH_RK_LOST, 0);
@@ -232,9 +233,9 @@
       fail("no symbol had a message in the second gap and a SPECULATIVE value replaced after the fill");
   endtask
 
-  // Issue-style timing: the first gap is answered before the second, so the scan's COMMITTED
-  // records of a speculative symbol leave after its newer SPECULATIVE records, and the fill of the
-  // second gap flips it.
+  // The feed ends 25 frames after the second gap and the first gap is answered after that, so the
+  // scan's COMMITTED records of a speculative symbol leave after its newer SPECULATIVE records, and
+  // the fill of the second gap flips it.
   localparam int unsigned GAP1_ANSWER = 4500;
   localparam int unsigned GAP2_ANSWER = 6000;
 
@@ -257,7 +258,7 @@
     gate_log_on = 1'b1;
     bring_up();
     start_traffic();
-    sfh_dpi_venue_set_limit(160);
+    sfh_dpi_venue_set_limit(65);
 
     wait_for("first gap request", COUNT_REQUESTS, 1, 20000);
     gap1_first = u_sb.request_log[0].first;
@@ -285,7 +286,7 @@
       return;
     end
 
-    // symbols in neither gap whose scan records of the first fill follow newer SPECULATIVE records
+    // symbols in neither gap whose scan records of the first fill follow their last SPECULATIVE record
     for (int unsigned x = 0; x < u_sb.symbols; x++) begin
       longint unsigned newest_spec = 0, spec_cycle = 0, scan_after = 0, flip_value = 0, flip_at = 0, v;
       bit in_gap = 1'b0;
@@ -294,16 +295,16 @@
       for (longint unsigned s = gap2_first; s < gap2_first + gap2_count; s++)
         if (u_sb.entries.exists(s) && u_sb.entries[s].symbol == x) in_gap = 1'b1;
       if (in_gap) continue;
-      foreach (gate_log[i]) begin
-        gate_record_t r = gate_log[i];
-        if (r.symbol != x || r.cycle > flip_cycle) continue;
-        if (r.kind == SFH_RK_MSG_SPECULATIVE && r.seq > gap2_first && r.seq > newest_spec) begin
-          newest_spec = r.seq;
-          spec_cycle = r.cycle;
+      foreach (gate_log[i])
+        if (gate_log[i].symbol == x && gate_log[i].cycle < flip_cycle &&
+            gate_log[i].kind == SFH_RK_MSG_SPECULATIVE && gate_log[i].seq > gap2_first) begin
+          if (gate_log[i].seq > newest_spec) newest_spec = gate_log[i].seq;
+          spec_cycle = gate_log[i].cycle;
         end
-        if (r.kind == SFH_RK_MSG_COMMITTED && r.seq < gap2_first && newest_spec != 0 && r.cycle > spec_cycle)
-          scan_after = r.seq;
-      end
+      foreach (gate_log[i])
+        if (gate_log[i].symbol == x && gate_log[i].cycle < flip_cycle && gate_log[i].cycle > spec_cycle &&
+            gate_log[i].kind == SFH_RK_MSG_COMMITTED && gate_log[i].seq < gap2_first)
+          scan_after = gate_log[i].seq;
       if (newest_spec == 0 || scan_after == 0) continue;
       reached++;
       foreach (u_sb.entries[s])
@@ -326,7 +327,7 @@
     $display("hedge_flip_after_scan: gaps %0d+%0d and %0d+%0d, COMMIT record at %0d, %0d symbols reached the case",
              gap1_first, gap1_count, gap2_first, gap2_count, flip_cycle, reached);
     if (reached == 0)
-      fail("no symbol outside both gaps had scan records after its newer SPECULATIVE records");
+      fail("no symbol outside both gaps had scan records after its last SPECULATIVE record");
     check_band_zero_end("hedge_flip_after_scan");
   endtask
 
