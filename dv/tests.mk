@@ -121,7 +121,7 @@ TOP_TESTS_COVER := \
 # hedge gate: pending decisions, values after restores, flips and scans, start-up state
 TOP_TESTS_GATE := \
   hedge_restore_voided:80 \
-  hedge_fill_at_commit:81 \
+  hedge_fill_at_commit:2 \
   hedge_flip_after_scan:82 \
   init_stale_after_sweep:83
 
