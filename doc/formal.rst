@@ -35,6 +35,8 @@ The environment reads internal events of ``sfh_arb`` by hierarchical reference: 
      - 0 to 3, constant
    * - ``spc_commit``, ``spc_walk_low``
      - zero
+   * - ``spc_taken``
+     - every ``FRAME_END`` and lost report, one cycle after its issue
    * - ``sweep_done``
      - free, stays high once high
 

@@ -264,7 +264,7 @@ Sequencing
 Session and expected
 --------------------
 
-The block tracks the current session, ``expected`` (one past the highest delivered sequence number), and up to four gaps. Only a good frame can create a gap, change the session or trigger the window limit. The first good frame on line A or B after reset starts the session, and ``expected`` is set to its first sequence number. That frame is delivered whole.
+The block tracks the current session, ``expected`` (one past the highest delivered sequence number), and up to four gaps. Only a good frame can create a gap, change the session or trigger the window limit. The first good frame on line A or B after reset starts the session, and ``expected`` is set to its first sequence number. That frame is delivered whole. From then on the window base (see `Window limit and gap entries`_) is at or above the session's first sequence number, however high the session starts, so the frames that follow are not held back by the window limit.
 
 Keep rule and trimming
 ----------------------
@@ -304,6 +304,8 @@ Window limit and gap entries
 The replay buffer holds 8,192 rows, one per sequence number modulo 8,192. When a good frame would move ``expected`` past ``C + 8192``, where ``C`` is the commit point, the oldest open gap is declared lost until the frame fits.
 
 Rows that the scan or a walk has still to read are protected as well. The window base is the lowest of ``C``, the scan pointer and the lowest row that a lagging symbol has still to replay. A good frame that would still move ``expected`` past the window base plus 8,192 once the gaps above have been declared lost is dropped, counted in ``DROPPED``, and its range is recovered later as a gap. A walking symbol therefore never loses a row to the window limit and is never made stale by it.
+
+The window base for a frame is the one that results once every frame, lost interval and snapshot record ahead of it has been applied. A frame whose fit depends on them waits in its FIFO until then, so the frame that triggers the window limit is delivered once the gaps have been declared lost if it then fits. Note that after the last gap has been declared lost, ``C`` moves to ``expected`` only when the scan has ended, so a frame can still be dropped while a scan runs. A window base plus 8,192 above 2^64 - 1 counts as 2^64 - 1, so the limit never wraps.
 
 A frame that would open a fifth gap is dropped and counted in the block counter ``NO_ENTRY``. The highest sequence number of such a frame is remembered, hedging stays suppressed until ``expected`` passes it, and its range is opened as a gap as soon as an entry is free.
 
@@ -566,7 +568,7 @@ A restoring symbol is never speculative, and no flip changes it. Its post-gap, l
 
 While the scan pointer is below ``C``, the messages from the scan pointer up are protected by the window limit (see `Window limit and gap entries`_).
 
-The rows above ``N`` are protected from the moment the snapshot frame is passed on, before its records are decided. Until then the window base is at most ``N + 1``, so a good frame that would move ``expected`` past ``N + 8193`` is dropped and recovered later as a gap. Records that do not restore can leave the hold in place after their decision, until ``C`` passes the value ``expected`` had when the snapshot frame was passed on, or until a ``LOST`` or ``SESSION`` record goes out. No hold is taken for a snapshot frame with ``N + 8193`` below ``expected``, whose records rule 3 makes late, nor for ``N`` equal to 2^64 - 1.
+The rows above ``N`` are protected from the moment the snapshot frame is passed on, before its records are decided. Until they have been decided the window base is at most ``N + 1``, so a good frame that would move ``expected`` past ``N + 8193`` waits, and is then handled against the window base that the records leave. Records that are ignored or late therefore drop no frame. No hold is taken for a snapshot frame with ``N + 8193`` below ``expected``, whose records rule 3 makes late, nor for ``N`` equal to 2^64 - 1.
 
 A ``LOST`` or ``SESSION`` record makes every symbol stale, restoring symbols included and whatever their ``N``, and the scan pointer returns to ``C``. Such a symbol needs a new snapshot.
 

@@ -266,6 +266,9 @@ Direct signals
    * - ``spc_walk_low``
      - spc to arb
      - Lowest sequence number of a row still needed by a walk (``spc_commit`` when none).
+   * - ``spc_taken``
+     - spc to arb
+     - Pulses: a ``FRAME_END`` (bit 0) or a lost report (bit 1) has been taken and shows on ``spc_commit`` and ``spc_walk_low``.
    * - ``clean_query_sym``, ``clean_query_clean``
      - out to spc, spc to out
      - The state of one symbol, one cycle after the query, for the evaluation of pending hedges.

@@ -169,14 +169,9 @@ On a split the upper part takes the next-cycle request state of its parent, incl
 Window limit
 ============
 
-For a good frame that would move ``expected`` to its frame end ``E``, the limit is checked in two steps. If any real entry has first + 8,192 below ``E``, the oldest real entry is declared lost and the frame is decided again. Otherwise, if ``E`` is above the window base + 8,192, the frame is popped and counted in ``DROPPED``. The first step uses the gap table itself, so several gaps are not declared lost while the commit point is still catching up.
+For a good frame that would move ``expected`` to its frame end ``E``, the limit is checked in two steps. If any real entry has first + 8,192 below ``E``, the oldest real entry is declared lost and the frame is decided again. Otherwise, if ``E`` is above the window limit, the frame is popped and counted in ``DROPPED``, unless the limit can still rise for what went ahead of it, in which case the frame waits at its head. The first step uses the gap table itself, so several gaps are not declared lost while the commit point is still catching up. Every limit saturates at 2^64 - 1, so a limit past 2^64 can never be passed.
 
-The window base is min(``spc_commit``, ``spc_walk_low``), lowered to the snapshot hold while one is held. It is registered three times and so lags the speculation controller by three cycles. The fall of the base at a restore comes later still, when the snapshot record reaches ``sfh_spc``, and the snapshot hold covers it.
-
-Snapshot hold
--------------
-
-A restore moves the scan pointer back to ``N + 1`` when its record is decided in ``sfh_spc``, several cycles after the snapshot frame has left the arbiter. The frames behind it are decided in that time, so the hold lowers the base to ``N + 1`` from the dispatch of the snapshot frame.
+The window base from ``sfh_spc`` is min(``spc_commit``, ``spc_walk_low``). It is registered once, and the limit (base + 8,192) once more, so the limit shows the speculation controller as it was two cycles earlier. The base in ``sfh_spc`` moves only when it takes an item, which is several cycles after the arbiter has sent it, so the arbiter keeps its own account of what is on the way.
 
 .. list-table::
    :header-rows: 1
@@ -184,25 +179,45 @@ A restore moves the scan pointer back to ``N + 1`` when its record is decided in
    * - Register
      - Width
      - Meaning
-   * - ``snap_hold_q``
-     - 1
-     - a hold is in place
-   * - ``snap_base_q``
-     - 64
-     - lowest ``N + 1`` of the snapshot frames held
-   * - ``snap_mark_q``
-     - 64
-     - ``expected`` at the last snapshot frame held
-   * - ``snap_pend_q``
+   * - ``fly_q``
+     - 8
+     - frames dispatched whose ``FRAME_END`` ``sfh_spc`` has not yet taken
+   * - ``lost_fly_q``
      - 4
-     - snapshot frames held whose restore has not been seen, saturating
-   * - ``snap_above_q``
-     - 1
-     - the base from ``sfh_spc`` has been above ``snap_base_q`` since the last restore seen
+     - lost reports issued that ``sfh_spc`` has not yet shown on its base
+   * - ``sess_wait_q``
+     - 8
+     - frames still to be taken up to the first frame of the current session, zero when no session hold is on
+   * - ``sess_lim_q``
+     - 64
+     - first sequence number of that frame + 8,192
+   * - ``snap_wait_q``
+     - 8
+     - frames still to be taken up to the last snapshot frame held, zero when no snapshot hold is on
+   * - ``snap_lim_q``
+     - 64
+     - lowest ``N`` + 8,193 of the snapshot frames held
 
-Every snapshot frame of the current session is held when it is dispatched. A frame taken into a new hold is released again a cycle later if ``N + 1`` wrapped to zero or ``N + 8193`` lies below ``expected``, because rule 3 of the snapshot decision makes its records late, and a hold there would drop every frame. A restore is seen when the registered base from ``sfh_spc`` falls from above ``snap_base_q`` to at or below it, and the hold is released when a restore has been seen for every frame held. It is also released when ``spc_commit`` passes ``snap_mark_q``, which proves that a later frame has passed the speculation controller and every held record has been decided, and by a lost report or a session change, which make every symbol stale.
+``spc_taken`` carries two pulses from ``sfh_spc``. The end pulse comes two cycles after ``sfh_spc`` takes a ``FRAME_END``, when its commit point and scan pointer show that frame. The lost pulse comes once a lost report has been taken and its effect on the base has settled (see the speculation controller chapter, section "Sequence mirror"). Both are registered once more here, so that a count falls in the cycle in which the registered limit shows the item. Frames end in the order they are dispatched, so a hold that counts the frames in flight at its dispatch ends exactly when its own frame has been taken.
 
-Only records that do not restore keep the hold after their decision. The hold then ends with the next frame that fits below ``N + 8193`` and commits. If no such frame comes, frames are dropped until a gap is declared lost.
+The limit in force is the lowest of these:
+
+* ``sess_lim_q`` while a session hold is on, and the limit from ``sfh_spc`` otherwise,
+* ``snap_lim_q`` while a snapshot hold is on.
+
+A frame over the limit waits while a session or snapshot hold is on, while ``lost_fly_q`` is not zero, or while a gap entry is lost and its report has not been issued. The waits are bounded by the message path, because every item they wait for has already been issued.
+
+Session hold
+------------
+
+The first frame of a session is dispatched whatever the window, and ``sfh_spc`` takes on the new session only when that frame, or the ``SESSION`` marker ahead of it, reaches it. Until then its base is 0, or the last session's. From the dispatch of the session's first frame the limit is therefore its first sequence number + 8,192 until ``sfh_spc`` has taken the frame, which lets the frames behind it be forwarded at once. A session hold ends any snapshot hold of the old session, because the session change makes every symbol stale.
+
+Snapshot hold
+-------------
+
+A restore moves the scan pointer back to ``N + 1`` when its record is decided in ``sfh_spc``, several cycles after the snapshot frame has left the arbiter. The frames behind it are decided in that time, so from the dispatch of a snapshot frame of the current session the limit is at most ``N + 8193`` until ``sfh_spc`` has taken that frame. A later snapshot frame extends the hold to its own frame and keeps the lowest limit. Once the frame has been taken, ``sfh_spc`` shows its own base, which is at most ``N + 1`` after a restore and is not lowered by a record that was ignored or late. A frame that does not fit below the held limit waits for the end of the hold rather than being dropped, so an ignored snapshot drops nothing.
+
+No hold is taken for a snapshot frame whose ``N`` is 2^64 - 1 or whose ``N + 8193`` lies below ``expected``, because rule 3 of the snapshot decision makes its records late. The selection stage decides this with the pick (``sel_snap_late``).
 
 Dropped range and sessions
 ==========================

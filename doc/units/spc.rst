@@ -183,6 +183,8 @@ Markers
 
 ``GAP_SET`` updates the gap mirror. When the last open gap closes, every speculative symbol flips ``ver``, becomes clean and drops its chain in one cycle, and a ``COMMIT`` record goes out. A lost gap sends a ``LOST`` record (sequence the first lost number, value the count) and makes every symbol stale in one cycle. When the lost interval starts at or below ``C``, ``C`` moves to its end. Every walk context is freed and the replay candidates are dropped. ``SESSION`` sends a ``SESSION`` record and makes every symbol stale.
 
+``spc_taken`` tells the arbiter which of its markers have shown on the window base. Bit 0 is raised two cycles after a ``FRAME_END`` is taken, when ``C`` and the scan pointer show that frame. Bit 1 is raised once for every lost report taken, when ``C`` no longer jumps because of it: at once while a gap is still open or the scan has rows left to read, and otherwise when the scan that the report started has ended and no walk is pending. Up to seven lost reports can wait for this (``lost_pend_q``).
+
 Scan
 ----
 

@@ -632,4 +632,24 @@ module sfh_arb_chk (
   assert property (@(posedge clk) disable iff (!rst_n) !hole_hit_q)
   else $error("sequence number %0d below expected neither forwarded, open nor lost", hole_seq_q);
 
+  // frames and lost reports on their way to the speculation controller
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sfh_arb.u_seq.end_taken |-> sfh_arb.u_seq.fly_q != '0)
+  else $error("sfh_arb: the controller took a frame end that was never dispatched");
+
+  assert property (@(posedge clk) disable iff (!rst_n) sfh_arb.u_seq.fly_q != '1)
+  else $error("sfh_arb: frames in flight to the controller overflow their count");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sfh_arb.u_seq.lost_taken |-> sfh_arb.u_seq.lost_fly_q != '0)
+  else $error("sfh_arb: the controller took a lost report that was never sent");
+
+  assert property (@(posedge clk) disable iff (!rst_n) sfh_arb.u_seq.lost_fly_q != '1)
+  else $error("sfh_arb: lost reports in flight to the controller overflow their count");
+
+  // a snapshot or session hold ends once the controller has taken the frame that set it
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sfh_arb.u_seq.snap_wait_q <= sfh_arb.u_seq.fly_q && sfh_arb.u_seq.sess_wait_q <= sfh_arb.u_seq.fly_q)
+  else $error("sfh_arb: a hold waits for more frames than are in flight");
+
 endmodule

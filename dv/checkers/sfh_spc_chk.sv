@@ -502,4 +502,26 @@ module sfh_spc_chk (
   else $error("sfh_spc: row %0d written over row %0d, which the rescan from %0d has not read",
               sfh_spc.s1_seq, sfh_spc.s1_seq - RESCAN_ROWS[SFH_SEQ_W-1:0], scan_pointer);
 
+  // rows a gap, a scan or a walk still needs
+  // While any of them is open, a row written lies below the controller's window base plus the
+  // replay depth, whatever the arbiter's view of that base was when it passed the frame on.
+  logic [SFH_SEQ_W-1:0] window_base;
+  logic window_held;
+
+  always_comb begin
+    window_base = sfh_spc.spc_walk_low < spc_commit ? sfh_spc.spc_walk_low : spc_commit;
+    window_held = any_gap || sfh_spc.scanning_q || sfh_spc.spc_walks_pending ||
+        scan_pointer < spc_commit;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sfh_spc.row_we && window_held |-> {1'b0, sfh_spc.s1_seq} < {1'b0, window_base} + RESCAN_ROWS)
+  else $error("sfh_spc: row %0d written over row %0d, below the window base %0d",
+              sfh_spc.s1_seq, sfh_spc.s1_seq - RESCAN_ROWS[SFH_SEQ_W-1:0], window_base);
+
+  // frame ends and lost reports are told to the arbiter once each
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sfh_spc.u_mirror.lost_pend_q != '1 || !sfh_spc.u_mirror.lost_mark)
+  else $error("sfh_spc: more lost reports waiting to be told than the count holds");
+
 endmodule

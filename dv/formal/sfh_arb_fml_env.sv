@@ -187,6 +187,14 @@ module sfh_arb_fml_env #(
     end
   end
 
+  // the controller takes every frame end and lost report in the cycle after its issue
+  logic [1:0] taken_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) taken_q <= 2'd0;
+    else taken_q <= {u_arb.evt_lost, u_arb.issue_end};
+  end
+
   // design under proof
   logic [4:0] frm_bytes;
   logic [1:0] frm_line;
@@ -258,6 +266,7 @@ module sfh_arb_fml_env #(
       .spc_commit       (64'd0),
       .spc_walks_pending(1'b0),
       .spc_walk_low     (64'd0),
+      .spc_taken        (taken_q),
       .gap_active       (),
       .arb_expected     (expected),
       .arb_session      (session),

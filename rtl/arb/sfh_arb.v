@@ -65,6 +65,7 @@ module sfh_arb (
     spc_commit,
     spc_walks_pending,
     spc_walk_low,
+    spc_taken,
     gap_active,
     arb_expected,
     arb_session,
@@ -151,6 +152,7 @@ module sfh_arb (
   input wire [SFH_SEQ_W-1:0] spc_commit;
   input wire spc_walks_pending;
   input wire [SFH_SEQ_W-1:0] spc_walk_low;
+  input wire [SFH_TAKEN_W-1:0] spc_taken;
 
   output wire gap_active;
   output wire [SFH_SEQ_W-1:0] arb_expected;
@@ -182,6 +184,7 @@ module sfh_arb (
   wire [SFH_FV_W-1:0] session_first;
   wire session_mark;
   wire [SFH_SEQ_W-1:0] spc_lim;
+  wire spc_wait;
   wire held_close_now;
   wire expire_now;
   wire dropped_passed;
@@ -198,6 +201,7 @@ module sfh_arb (
   wire [SFH_SEQ_W-1:0] sel_first;
   wire [SFH_COUNT_W-1:0] sel_count;
   wire [SFH_SEQ_W-1:0] sel_fend;
+  wire sel_snap_late;
   wire [SFH_FRAME_WORDS_W-1:0] sel_words;
   wire [SFH_WORD_BYTES_W-1:0] sel_last_bytes;
   wire [SFH_FIFO_ADDR_W-1:0] sel_start;
@@ -309,6 +313,7 @@ module sfh_arb (
       .lost_last     (lost_last),
       .lost_valid    (lost_valid),
       .spc_lim       (spc_lim),
+      .spc_wait      (spc_wait),
       .dropped_end   (dropped_end),
       .decide        (decide),
       .out_clear     (out_clear),
@@ -322,6 +327,7 @@ module sfh_arb (
       .sel_last_bytes(sel_last_bytes),
       .sel_start     (sel_start),
       .sel_dropped_gt(sel_dropped_gt),
+      .sel_snap_late (sel_snap_late),
       .fill_keep     (fill_keep),
       .fill_front    (fill_front),
       .fill_back     (fill_back),
@@ -483,6 +489,7 @@ module sfh_arb (
       .has_beyond      (has_beyond),
       .split_blocked   (split_blocked),
       .sel_dropped_gt  (sel_dropped_gt),
+      .sel_snap_late   (sel_snap_late),
       .sel_line        (sel_line),
       .sel_session     (sel_session),
       .sel_first       (sel_first),
@@ -493,6 +500,7 @@ module sfh_arb (
       .evt_lost        (evt_lost),
       .spc_commit      (spc_commit),
       .spc_walk_low    (spc_walk_low),
+      .spc_taken       (spc_taken),
       .decide          (decide),
       .held_close_now  (held_close_now),
       .expire_now      (expire_now),
@@ -511,6 +519,7 @@ module sfh_arb (
       .session_first   (session_first),
       .session_mark    (session_mark),
       .spc_lim         (spc_lim),
+      .spc_wait        (spc_wait),
       .line_evt        (line_evt),
       .block_evt       (block_evt),
       .gap_active      (gap_active)

@@ -309,12 +309,18 @@ module sfh_arb_gaps (
     end
   end
 
-  // window limit base of every entry, one cycle behind its first
-  always @(posedge clk) begin
-    for (g = 0; g < N; g = g + 1) begin
-      lim_q[g] <= first_q[g] + WINDOW;
+  // window limit of every entry, one cycle behind its first
+  // The sum saturates, because a limit past 2^64 cannot be passed and must not wrap to a low value.
+  genvar gw;
+  generate
+    for (gw = 0; gw < N; gw = gw + 1) begin : g_lim
+      wire [SFH_SEQ_W:0] lim_sum = {1'b0, first_q[gw]} + {1'b0, WINDOW};
+
+      always @(posedge clk) begin
+        lim_q[gw] <= lim_sum[SFH_SEQ_W] ? {SFH_SEQ_W{1'b1}} : lim_sum[SFH_SEQ_W-1:0];
+      end
     end
-  end
+  endgenerate
 
   // request scheduler
   wire [N-1:0] held_start = expire ? is_held : {N{1'b0}};

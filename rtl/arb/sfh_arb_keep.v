@@ -25,6 +25,7 @@ module sfh_arb_keep (
     sel_ge_lo,
     sel_over_lim,
     sel_over_spc,
+    sel_spc_wait,
     sel_lost_hit,
     fill_keep,
     fill_front,
@@ -75,6 +76,7 @@ module sfh_arb_keep (
   input wire [SFH_NUM_GAPS*SFH_MSG_INDEX_W-1:0] sel_ge_lo;
   input wire [SFH_NUM_GAPS-1:0] sel_over_lim;
   input wire sel_over_spc;
+  input wire sel_spc_wait;
   input wire sel_lost_hit;
 
   output reg [SFH_NUM_GAPS-1:0] fill_keep;
@@ -220,8 +222,9 @@ module sfh_arb_keep (
           end else if (has_beyond && over_arch) begin
             d_kill = 1'b1;
           end else if (has_beyond && sel_over_spc) begin
-            d_pop = 1'b1;
-            d_dropped = 1'b1;
+            // the frame waits while the base can still rise for what was sent ahead of it
+            d_pop = !sel_spc_wait;
+            d_dropped = !sel_spc_wait;
           end else begin
             d_dispatch = out_clear;
           end

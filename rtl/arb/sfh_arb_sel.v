@@ -30,6 +30,7 @@ module sfh_arb_sel (
     lost_last,
     lost_valid,
     spc_lim,
+    spc_wait,
     dropped_end,
     decide,
     out_clear,
@@ -43,6 +44,7 @@ module sfh_arb_sel (
     sel_last_bytes,
     sel_start,
     sel_dropped_gt,
+    sel_snap_late,
     fill_keep,
     fill_front,
     fill_back,
@@ -98,6 +100,7 @@ module sfh_arb_sel (
   input wire [SFH_NUM_LOST_KEPT*SFH_SEQ_W-1:0] lost_last;
   input wire [SFH_NUM_LOST_KEPT-1:0] lost_valid;
   input wire [SFH_SEQ_W-1:0] spc_lim;
+  input wire spc_wait;
   input wire [SFH_SEQ_W-1:0] dropped_end;
   input wire decide;
   input wire out_clear;
@@ -112,6 +115,7 @@ module sfh_arb_sel (
   output reg [SFH_WORD_BYTES_W-1:0] sel_last_bytes;
   output reg [SFH_FIFO_ADDR_W-1:0] sel_start;
   output reg sel_dropped_gt;
+  output reg sel_snap_late;
 
   output wire [SFH_NUM_GAPS-1:0] fill_keep;
   output wire [SFH_NUM_GAPS-1:0] fill_front;
@@ -150,6 +154,7 @@ module sfh_arb_sel (
   reg [SFH_NUM_GAPS*SFH_MSG_INDEX_W-1:0] sel_ge_lo;
   reg [SFH_NUM_GAPS-1:0] sel_over_lim;
   reg sel_over_spc;
+  reg sel_spc_wait;
   reg sel_lost_hit;
 
   localparam integer SEQ_HI_W = SFH_SEQ_W - SFH_MSG_INDEX_W;
@@ -258,6 +263,23 @@ module sfh_arb_sel (
     pick_bytes = hd_bytes[pick*SFH_PAYLOAD_LEN_W+:SFH_PAYLOAD_LEN_W];
   end
 
+  // A snapshot frame with N + 8193 below expected is late by rule 3 and takes no hold.
+  localparam [SFH_SEQ_W:0] SNAP_REACH = {{(SFH_SEQ_W - 31) {1'b0}}, SFH_REPLAY_DEPTH} + 1;
+  wire [SFH_SEQ_W:0] snap_end = {1'b0, pick_first} + SNAP_REACH;
+
+  // a gap declared lost and not yet reported will still raise the window base
+  reg lost_unreported;
+  integer k;
+
+  always @(*) begin
+    lost_unreported = 1'b0;
+    for (k = 0; k < SFH_NUM_GAPS; k = k + 1) begin
+      if (gap_state[k*SFH_GAP_STATE_W+:SFH_GAP_STATE_W] == SFH_GAP_LOST) begin
+        lost_unreported = 1'b1;
+      end
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sel_valid <= 1'b0;
@@ -285,6 +307,9 @@ module sfh_arb_sel (
     sel_e_big <= s1_e_big[pick];
     sel_e_lo <= s1_e_lo[pick];
     sel_over_spc <= pick_fend > spc_lim;
+    sel_spc_wait <= spc_wait || lost_unreported;
+    sel_snap_late <= (pick_first == {SFH_SEQ_W{1'b1}}) ||
+        (!snap_end[SFH_SEQ_W] && snap_end[SFH_SEQ_W-1:0] < expected);
     sel_dropped_gt <= pick_fend > dropped_end;
     sel_lost_hit <= |lost_hit;
   end
@@ -341,6 +366,7 @@ module sfh_arb_sel (
       .sel_ge_lo    (sel_ge_lo),
       .sel_over_lim (sel_over_lim),
       .sel_over_spc (sel_over_spc),
+      .sel_spc_wait (sel_spc_wait),
       .sel_lost_hit (sel_lost_hit),
       .fill_keep    (fill_keep),
       .fill_front   (fill_front),

@@ -26,6 +26,7 @@ module sfh_arb_seq (
     has_beyond,
     split_blocked,
     sel_dropped_gt,
+    sel_snap_late,
     sel_line,
     sel_session,
     sel_first,
@@ -36,6 +37,7 @@ module sfh_arb_seq (
     evt_lost,
     spc_commit,
     spc_walk_low,
+    spc_taken,
     decide,
     held_close_now,
     expire_now,
@@ -54,6 +56,7 @@ module sfh_arb_seq (
     session_first,
     session_mark,
     spc_lim,
+    spc_wait,
     line_evt,
     block_evt,
     gap_active
@@ -92,6 +95,7 @@ module sfh_arb_seq (
   input wire split_blocked;
 
   input wire sel_dropped_gt;
+  input wire sel_snap_late;
   input wire [SFH_LINE_W-1:0] sel_line;
   input wire [SFH_SESSION_W-1:0] sel_session;
   input wire [SFH_SEQ_W-1:0] sel_first;
@@ -104,6 +108,7 @@ module sfh_arb_seq (
 
   input wire [SFH_SEQ_W-1:0] spc_commit;
   input wire [SFH_SEQ_W-1:0] spc_walk_low;
+  input wire [SFH_TAKEN_W-1:0] spc_taken;
 
   output wire decide;
   output wire held_close_now;
@@ -124,6 +129,7 @@ module sfh_arb_seq (
   output wire [SFH_FV_W-1:0] session_first;
   output wire session_mark;
   output wire [SFH_SEQ_W-1:0] spc_lim;
+  output wire spc_wait;
 
   output wire [SFH_NUM_LINES*SFH_LINE_CNT-1:0] line_evt;
   output wire [SFH_BLOCK_CNT-1:0] block_evt;
@@ -142,8 +148,6 @@ module sfh_arb_seq (
   reg [SFH_NUM_LINES-1:0] force_q;
   reg session_mark_q;
   reg [SFH_SEQ_W-1:0] session_first_q;
-  reg [SFH_SEQ_W-1:0] spc_base_q;
-  reg [SFH_SEQ_W-1:0] spc_lim_q;
 
   // idle actions ahead of any frame decision
   assign held_close_now = idle && held_open && (expected_q >= held_end);
@@ -217,93 +221,99 @@ module sfh_arb_seq (
     end
   end
 
-  // snapshot hold on the window base
+  // window limit
   //
-  // A restore moves the scan pointer back to N + 1 only when its record reaches the speculation
-  // controller, after the frames behind the snapshot frame have been decided here. From the
-  // dispatch of a snapshot frame the base is therefore held at N + 1 until the controller shows a
-  // base at or below it once for every snapshot frame held, or has committed past the expected
-  // value of the last one, or a lost interval or session change has made every symbol stale.
-  localparam integer SNAP_PEND_W = 4;
-  localparam [SNAP_PEND_W-1:0] SNAP_PEND_MAX = {SNAP_PEND_W{1'b1}};
-  localparam [SNAP_PEND_W-1:0] SNAP_PEND_ONE = 1;
-  localparam [SNAP_PEND_W-1:0] SNAP_PEND_ZERO = 0;
+  // The controller's base reaches the limit through two registers. A base the controller cannot
+  // show yet is held here instead: the first number of a new session from the dispatch of its first
+  // frame, and N + 1 from the dispatch of a snapshot frame, each until the controller has taken that
+  // frame. A frame over the limit waits while a hold is on or a lost report has not yet shown on the
+  // base, so that it is dropped only against a base that has caught up with what went ahead of it.
+  localparam integer FLY_W = 8;
+  localparam [FLY_W-1:0] FLY_ONE = 1;
+  localparam [FLY_W-1:0] FLY_ZERO = 0;
+  localparam integer LOST_FLY_W = 4;
+  localparam [LOST_FLY_W-1:0] LOST_FLY_ONE = 1;
+  localparam [LOST_FLY_W-1:0] LOST_FLY_ZERO = 0;
+  localparam [SFH_SEQ_W:0] SNAP_REACH = {1'b0, WINDOW} + 1;
 
-  reg snap_hold_q;
-  reg snap_fresh_q;
-  reg [SFH_SEQ_W-1:0] snap_base_q;
-  reg [SFH_SEQ_W-1:0] snap_mark_q;
-  reg [SNAP_PEND_W-1:0] snap_pend_q;
-  reg snap_above_q;
-  reg snap_passed_q;
-  reg [SFH_SEQ_W-1:0] base_q;
+  reg [SFH_TAKEN_W-1:0] taken_q;
+  reg [FLY_W-1:0] fly_q;
+  reg [FLY_W-1:0] snap_wait_q;
+  reg [FLY_W-1:0] sess_wait_q;
+  reg [LOST_FLY_W-1:0] lost_fly_q;
+  reg [SFH_SEQ_W-1:0] snap_lim_q;
+  reg [SFH_SEQ_W-1:0] sess_lim_q;
+  reg [SFH_SEQ_W-1:0] spc_base_q;
+  reg [SFH_SEQ_W-1:0] spc_lim_q;
 
-  wire snap_take = d_dispatch && d_snap && session_valid_q && !session_change;
-  wire snap_dip = snap_hold_q && snap_above_q && (spc_base_q <= snap_base_q);
-  wire snap_last_dip = snap_dip && (snap_pend_q == SNAP_PEND_ONE);
-  wire snap_release = session_change || evt_lost || snap_passed_q || snap_last_dip;
+  wire end_taken = taken_q[SFH_TAKEN_END];
+  wire lost_taken = taken_q[SFH_TAKEN_LOST];
+  wire [FLY_W-1:0] fly_next = fly_q + (d_dispatch ? FLY_ONE : FLY_ZERO) -
+      (end_taken ? FLY_ONE : FLY_ZERO);
 
-  // A fresh hold is dropped a cycle later when N + 1 wrapped or lies below expected minus the
-  // window, because such a record is late and a hold there would starve the lines.
-  wire snap_cancel = snap_fresh_q && ((snap_base_q == {SFH_SEQ_W{1'b0}}) ||
-      (snap_base_q + WINDOW < expected_q));
+  wire snap_on = snap_wait_q != FLY_ZERO;
+  wire sess_on = sess_wait_q != FLY_ZERO;
+  wire snap_keep = snap_on && !(end_taken && snap_wait_q == FLY_ONE);
+  wire snap_take = d_dispatch && d_snap && session_valid_q && !sel_snap_late;
+  wire sess_take = d_dispatch && d_session;
 
-  wire snap_keep = snap_hold_q && !snap_release && !snap_cancel;
+  // limits past 2^64 saturate
+  wire [SFH_SEQ_W:0] snap_sum = {1'b0, sel_first} + SNAP_REACH;
+  wire [SFH_SEQ_W:0] sess_sum = {1'b0, sel_first} + {1'b0, WINDOW};
+  wire [SFH_SEQ_W:0] spc_sum = {1'b0, spc_base_q} + {1'b0, WINDOW};
+  wire [SFH_SEQ_W-1:0] snap_lim_new = snap_sum[SFH_SEQ_W] ? {SFH_SEQ_W{1'b1}} :
+      snap_sum[SFH_SEQ_W-1:0];
+  wire [SFH_SEQ_W-1:0] sess_lim_new = sess_sum[SFH_SEQ_W] ? {SFH_SEQ_W{1'b1}} :
+      sess_sum[SFH_SEQ_W-1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      snap_hold_q   <= 1'b0;
-      snap_fresh_q  <= 1'b0;
-      snap_base_q   <= {SFH_SEQ_W{1'b0}};
-      snap_mark_q   <= {SFH_SEQ_W{1'b0}};
-      snap_pend_q   <= SNAP_PEND_ZERO;
-      snap_above_q  <= 1'b0;
-      snap_passed_q <= 1'b0;
+      taken_q <= {SFH_TAKEN_W{1'b0}};
+      fly_q <= FLY_ZERO;
+      snap_wait_q <= FLY_ZERO;
+      sess_wait_q <= FLY_ZERO;
+      lost_fly_q <= LOST_FLY_ZERO;
+      snap_lim_q <= {SFH_SEQ_W{1'b0}};
+      sess_lim_q <= {SFH_SEQ_W{1'b0}};
     end else begin
-      snap_fresh_q  <= snap_take && !snap_keep;
-      snap_passed_q <= snap_hold_q && (spc_commit > snap_mark_q);
+      taken_q <= spc_taken;
+      fly_q <= fly_next;
+      lost_fly_q <= lost_fly_q + (evt_lost ? LOST_FLY_ONE : LOST_FLY_ZERO) -
+          (lost_taken ? LOST_FLY_ONE : LOST_FLY_ZERO);
 
-      if (snap_hold_q && spc_base_q > snap_base_q) begin
-        snap_above_q <= 1'b1;
+      if (snap_on && end_taken) begin
+        snap_wait_q <= snap_wait_q - FLY_ONE;
       end
-      if (snap_dip) begin
-        snap_above_q <= 1'b0;
-        snap_pend_q  <= snap_pend_q - SNAP_PEND_ONE;
-      end
-
-      if (snap_release || snap_cancel) begin
-        snap_hold_q   <= 1'b0;
-        snap_pend_q   <= SNAP_PEND_ZERO;
-        snap_above_q  <= 1'b0;
-        snap_passed_q <= 1'b0;
+      if (sess_on && end_taken) begin
+        sess_wait_q <= sess_wait_q - FLY_ONE;
       end
 
-      // every snapshot frame held restarts the passed check, and a full count waits for it
+      // a later snapshot frame is taken later, and the lowest N + 1 held stays
       if (snap_take) begin
-        snap_hold_q   <= 1'b1;
-        snap_mark_q   <= expected_q;
-        snap_above_q  <= 1'b0;
-        snap_passed_q <= 1'b0;
-        if (!snap_keep || sel_first < snap_base_q) begin
-          snap_base_q <= sel_first + ONE;
+        snap_wait_q <= fly_next;
+        if (!snap_keep || snap_lim_new < snap_lim_q) begin
+          snap_lim_q <= snap_lim_new;
         end
-        if (!snap_keep) begin
-          snap_pend_q <= SNAP_PEND_ONE;
-        end else if (snap_pend_q != SNAP_PEND_MAX && !snap_dip) begin
-          snap_pend_q <= snap_pend_q + SNAP_PEND_ONE;
-        end else begin
-          snap_pend_q <= snap_pend_q;
-        end
+      end
+
+      // a session change makes every symbol stale, so a snapshot hold of the old session ends
+      if (sess_take) begin
+        sess_wait_q <= fly_next;
+        sess_lim_q  <= sess_lim_new;
+        snap_wait_q <= FLY_ZERO;
       end
     end
   end
 
-  // window base, three cycles behind the speculation controller
   always @(posedge clk) begin
     spc_base_q <= (spc_walk_low < spc_commit) ? spc_walk_low : spc_commit;
-    base_q <= (snap_hold_q && snap_base_q < spc_base_q) ? snap_base_q : spc_base_q;
-    spc_lim_q <= base_q + WINDOW;
+    spc_lim_q  <= spc_sum[SFH_SEQ_W] ? {SFH_SEQ_W{1'b1}} : spc_sum[SFH_SEQ_W-1:0];
   end
+
+  wire [SFH_SEQ_W-1:0] base_lim = sess_on ? sess_lim_q : spc_lim_q;
+
+  assign spc_lim  = (snap_on && snap_lim_q < base_lim) ? snap_lim_q : base_lim;
+  assign spc_wait = snap_on || sess_on || (lost_fly_q != LOST_FLY_ZERO);
 
   // counter events
   reg [SFH_NUM_LINES*SFH_LINE_CNT-1:0] line_evt_q;
@@ -356,6 +366,5 @@ module sfh_arb_seq (
   assign force_verified = force_q;
   assign session_first = session_first_q[SFH_FV_W-1:0];
   assign session_mark = session_mark_q;
-  assign spc_lim = spc_lim_q;
 
 endmodule

@@ -124,6 +124,11 @@ localparam [1:0] SFH_GAP_HELD = 2'd1;
 localparam [1:0] SFH_GAP_REAL = 2'd2;
 localparam [1:0] SFH_GAP_LOST = 2'd3;
 
+// items the speculation controller has taken, as told to the arbiter
+localparam integer SFH_TAKEN_W = 2;
+localparam integer SFH_TAKEN_END = 0;
+localparam integer SFH_TAKEN_LOST = 1;
+
 // per-symbol states
 localparam integer SFH_SST_W = 3;
 localparam [2:0] SFH_SST_CLEAN = 3'd0;

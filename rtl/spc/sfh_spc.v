@@ -29,6 +29,7 @@ module sfh_spc (
     spc_commit,
     spc_walks_pending,
     spc_walk_low,
+    spc_taken,
     clean_query_sym,
     clean_query_clean,
     block_evt
@@ -57,6 +58,7 @@ module sfh_spc (
   output wire [SFH_SEQ_W-1:0] spc_commit;
   output wire spc_walks_pending;
   output wire [SFH_SEQ_W-1:0] spc_walk_low;
+  output wire [SFH_TAKEN_W-1:0] spc_taken;
   input wire [SFH_SYM_W-1:0] clean_query_sym;
   output wire clean_query_clean;
   output reg [SFH_BLOCK_CNT-1:0] block_evt;
@@ -562,7 +564,8 @@ module sfh_spc (
       .raise_q          (raise_q),
       .first_q          (first_q),
       .spc_walks_pending(spc_walks_pending),
-      .spc_walk_low     (spc_walk_low)
+      .spc_walk_low     (spc_walk_low),
+      .spc_taken        (spc_taken)
   );
 
   assign spc_commit = commit_q;

@@ -56,7 +56,8 @@ module sfh_spc_mirror (
     raise_q,
     first_q,
     spc_walks_pending,
-    spc_walk_low
+    spc_walk_low,
+    spc_taken
 );
 
   `include "sfh_params.vh"
@@ -88,6 +89,7 @@ module sfh_spc_mirror (
   output reg c_step_q, s_step_q, moved_q, t_moved_q, raise_q, first_q;
   output wire spc_walks_pending;
   output wire [SFH_SEQ_W-1:0] spc_walk_low;
+  output wire [SFH_TAKEN_W-1:0] spc_taken;
 
   localparam [SFH_SEQ_W-1:0] ONE = 1;
 
@@ -271,6 +273,36 @@ module sfh_spc_mirror (
   end
 
   assign spc_walks_pending = walks_pending;
+
+  // frame ends and lost reports taken, told once the window base shows them
+  // A lost report is told only when C no longer jumps because of it, which is once the scan it
+  // started has ended and no walk is starting, unless a gap is still open or the scan has rows
+  // left to read. The arbiter then drops a frame only against a base that is not about to rise.
+  localparam integer LOST_PEND_W = 3;
+  localparam [LOST_PEND_W-1:0] LOST_PEND_ONE = 1;
+
+  reg [1:0] end_taken_q;
+  reg [LOST_PEND_W-1:0] lost_pend_q;
+  reg lost_taken_q;
+  wire scan_rows_left = (scan_q < commit_q) || (scan_to_q > scan_q);
+  wire base_settled = any_gap || (!scanning_q && !walks_pending) || scan_rows_left;
+  wire lost_tell = base_settled && (lost_pend_q != {LOST_PEND_W{1'b0}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_taken_q  <= 2'd0;
+      lost_pend_q  <= {LOST_PEND_W{1'b0}};
+      lost_taken_q <= 1'b0;
+    end else begin
+      end_taken_q <= {end_taken_q[0], frame_end};
+      lost_pend_q  <= lost_pend_q + (lost_mark ? LOST_PEND_ONE : {LOST_PEND_W{1'b0}}) -
+          (lost_tell ? LOST_PEND_ONE : {LOST_PEND_W{1'b0}});
+      lost_taken_q <= lost_tell;
+    end
+  end
+
+  assign spc_taken[SFH_TAKEN_END]  = end_taken_q[1];
+  assign spc_taken[SFH_TAKEN_LOST] = lost_taken_q;
 
 `ifndef SFH_NO_SPEC
   // scan end, span of the cut-through frame and the walk bound

@@ -235,6 +235,7 @@ module sfh_top (
   wire [                                    SFH_SEQ_W-1:0] spc_commit;
   wire                                                     spc_walks_pending;
   wire [                                    SFH_SEQ_W-1:0] spc_walk_low;
+  wire [                                  SFH_TAKEN_W-1:0] spc_taken;
   wire [                                    SFH_SYM_W-1:0] clean_query_sym;
   wire                                                     clean_query_clean;
 
@@ -447,6 +448,7 @@ module sfh_top (
       .spc_commit       (spc_commit),
       .spc_walks_pending(spc_walks_pending),
       .spc_walk_low     (spc_walk_low),
+      .spc_taken        (spc_taken),
       .gap_active       (gap_active),
       .arb_expected     (arb_expected),
       .arb_session      (arb_session),
@@ -536,6 +538,7 @@ module sfh_top (
       .spc_commit       (spc_commit),
       .spc_walks_pending(spc_walks_pending),
       .spc_walk_low     (spc_walk_low),
+      .spc_taken        (spc_taken),
       .clean_query_sym  (clean_query_sym),
       .clean_query_clean(clean_query_clean),
       .block_evt        (spc_block_evt)

@@ -49,6 +49,7 @@ module tb_sfh_spc;
   wire [SFH_SEQ_W-1:0] spc_commit;
   wire spc_walks_pending;
   wire [SFH_SEQ_W-1:0] spc_walk_low;
+  wire [SFH_TAKEN_W-1:0] spc_taken;
   logic [SFH_SYM_W-1:0] clean_query_sym;
   wire clean_query_clean;
   wire [SFH_BLOCK_CNT-1:0] spc_block_evt;
@@ -97,6 +98,7 @@ module tb_sfh_spc;
       .spc_commit       (spc_commit),
       .spc_walks_pending(spc_walks_pending),
       .spc_walk_low     (spc_walk_low),
+      .spc_taken        (spc_taken),
       .clean_query_sym  (clean_query_sym),
       .clean_query_clean(clean_query_clean),
       .block_evt        (spc_block_evt)
