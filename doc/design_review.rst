@@ -161,8 +161,8 @@ The plan was reviewed before design work by reviewers who had only the requireme
    * - DR-30
      - The arbiter checks the window against the commit point before a snapshot record reaches the speculation controller. A frame dispatched just after a restore as of ``N`` near ``C - 8,191`` overwrites replay rows that the rescan from ``N + 1`` still needs.
      - data corruption
-     - From the dispatch of a snapshot frame the arbiter holds its window base at ``N + 1`` until ``sfh_spc`` shows a restore for every snapshot frame held, commits past the ``expected`` of the last one, or a lost report or session change goes out. A snapshot frame with ``N + 8193`` below ``expected`` is late by rule 3 and takes no hold (arbiter chapter, section "Snapshot hold"). A record that is ignored keeps the hold until a frame that fits below ``N + 8193`` commits, so line frames are dropped when none does. No fix is made for this, because the arbiter is not told when a snapshot record has been decided.
-     - ``dr30_restore_near_window`` passes on the RTL before the hold as well. Line A restarts only after the snapshot frame has entered, so the restore has lowered ``spc_walk_low`` before the first new frame is decided. A variant that stopped the record stream with three line A frames waiting, then sent the snapshot and line A at full rate against 30% record acceptance, also passed on both versions, with identical runs of 113,613 cycles. The only frames decided with the record in flight were the waiting frames, which fit below ``N + 8193``, because the record path absorbed them without stalling ``sfh_spc``. It was not kept. The ``sfh_spc`` bound checker asserts that no row is written at or above the scan pointer + 8,192 while the scan pointer is below ``C``, and it fired in neither version. The fault has no failing test. ``dr30_ignored_snapshot_hold`` (seed 49) fails on the present RTL and passes on the RTL before the hold. Before the fix of DR-61 it stopped at the checker's commit-point assertion; with it, the arbiter drops 2 line A frames after the ignored snapshot, which are recovered as gaps. Open.
+     - From the dispatch of a snapshot frame the arbiter holds its window limit at ``N + 8193`` until ``sfh_spc`` reports on ``spc_taken`` that it has taken the frame's ``FRAME_END``. The controller's own base then shows the restore, or its absence when the records were ignored or late. A frame over the held limit waits for the end of the hold instead of being dropped, so a record that does not restore drops nothing. No hold is taken when ``N + 8193`` lies below ``expected`` or ``N`` is 2^64 - 1 (arbiter chapter, section "Snapshot hold").
+     - ``dr30_ignored_snapshot_hold`` (default top level, seed 49) passes: no line A frame is dropped and no ``LOST`` record goes out after the ignored snapshot. ``dr30_restore_near_window`` (seed 46), ``dr42_snapshot_last_number`` (seed 60), ``snapshot_restore`` (seed 27) and ``spc_snapshot_far_ahead`` (seed 52) pass. ``dr30_restore_behind_stall`` (seed 80) holds the record stream at 2% while eight line A frames back the message path up, sends the snapshot frame, and resumes line A at full rate, for restores 8,191, 8,190 and 8,000 below ``expected``. Only at the second restore is a line A frame decided while the restore record is on its way, so the test fails its reach check for the other two and is a listed known failure. Committed state equals the model and no checker fires. It was not run on the RTL before the hold. The ``sfh_spc`` bound checker asserts that while a gap, a scan or a walk is open no row is written at or above the controller's window base + 8,192.
    * - DR-31
      - The decision stage of ``sfh_spc`` reads the 4,096-way state multiplexer and the pointer RAM, makes several 64-bit sequence compares and writes back in one cycle, which will not meet 2,560 ps once buffered.
      - missed clock
@@ -268,3 +268,18 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - missed clock
      - The read stage chooses its context from flops alone, and the scan request only gates the other contexts after the choice. The read enables and addresses of the link store and of both banks come from that choice and from a scan readiness taken from flops, so ``out_accept`` reaches a bank's chip enable only through the live row write at the last gate. A read that is then stopped is made anyway and dropped by the read stage's valid bit. The range compares and the bank-conflict bit of a returned link form one term, and each context loads its last row read from its own next-slot register or the link store output through one 2:1 multiplexer.
      - ``make unit-spc`` (18 tests pass). At the top level (default build) ``replay_rate``, ``replay_rate_one_chain``, ``busy_symbol_walk``, ``walk_close_latency``, ``walk_finish_after_stall``, ``spc_hold_during_close``, ``dr08_walk_live``, ``walk_then_new_gap``, ``undo_after_scan_pop``, ``dr29_restore_in_close``, ``random_skew``, ``smoke``, ``random_a`` and ``snapshot_restore`` pass at their seeds in ``dv/tests.mk``, with the same replay rate (0.761 ``REPLAY`` records per cycle, limit 0.6) and the same walk finish (24 cycles, limit 116) as before. Out of context (``make syn-units-tagged``, the flow of ``make syn-units-default`` on this RTL) ``sfh_spc`` meets the clock by 76.1 ps after buffering and sizing with no failing endpoint (425,525 cells, 99 macros). No path from ``out_accept`` to a bank chip enable is among the ten worst, and the worst ``out_accept`` path ends at ``u_ahead/r_off_q`` (40 cells, 83.7 ps). The aim of 250 ps and 40 cells is not met. The worst path still runs from ``rrow_q`` of ``u_chase`` to ``crow_seq_q`` (56 cells), now through the 51-bit increment of the upper sequence bits, into which synthesis folded the higher-slot bit as the carry input. The ``SFH_NO_SPEC`` build was not timed.
+   * - DR-80
+     - A session that starts above 8,192 had the frame after its first frame dropped on line A, requested and filled, with hedging suppressed meanwhile, and the same happened at a session change to a higher number. The arbiter took its window limit from ``spc_commit``, which holds 0 or the last session's value until ``sfh_spc`` has taken the session's first frame.
+     - lost frames, hedging held off
+     - From the dispatch of a session's first frame the arbiter holds its window limit at that frame's first sequence number + 8,192 until ``sfh_spc`` has taken the frame (arbiter chapter, section "Session hold").
+     - ``session_start_high`` (default top level, seed 81) passes: the session starts at 435,245 with two line A frames back to back, with no gap request and ``DROPPED`` 0. ``session_change_no_gap`` (seed 36) and ``session_reset_in_gap`` (seed 35) pass. The test was not run here on the RTL before the fix.
+   * - DR-81
+     - The frame that triggers the window limit was dropped and its range requested again. The arbiter declared the oldest gap lost for it and decided it again a few cycles later, while ``spc_commit`` did not yet show the lost report, so the frame was over the limit and dropped.
+     - lost frames
+     - A frame over the limit waits while a lost report is declared but not issued, or issued and not yet shown on the base. ``sfh_spc`` tells the arbiter of every lost report once ``C`` no longer jumps because of it, that is once the scan the report started has ended, at once when a gap is still open or the scan has rows left (speculation controller chapter, section "Markers"). The frame is then decided against the base that results.
+     - ``window_trigger_frame`` (default top level, seed 82) passes: the frame from 8,961 to 9,281 passes 9,222, the gap 1,030 to 1,034 is the only ``LOST`` record and the only request, and line A ``DROPPED`` is 0. ``overflow_two_gaps`` (seed 34) and ``fifth_gap_dropped`` (seed 37) pass. The test was not run here on the RTL before the fix.
+   * - DR-82
+     - Within 8,192 of 2^64 every gap was declared lost about 32 cycles after its request, and every symbol became stale, because the gap limit (first + 8,192), the window limit (base + 8,192) and the snapshot limit wrapped to small values.
+     - lost frames, stale symbols
+     - Every limit sum in the arbiter is taken one bit wider and saturates at 2^64 - 1, so a limit past 2^64 can never be passed. The test for a snapshot frame late by rule 3 is made the same way.
+     - ``window_near_top`` (default top level, seed 83) passes: a session ending at 2^64 - 1 has its loss requested and filled with no ``LOST`` record. The test was not run here on the RTL before the fix.

@@ -67,6 +67,7 @@ TOP_TESTS_RECOVERY := \
   give_up_cleanly:45 \
   dr30_restore_near_window:46 \
   dr30_ignored_snapshot_hold:49 \
+  dr30_restore_behind_stall:80 \
   dr28_walk_window:47
 
 # load tests: busy symbols, long chains, FIFO holds and request scheduling

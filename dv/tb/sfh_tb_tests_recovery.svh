@@ -395,6 +395,83 @@
     require_restores(12);
   endtask
 
+  // DR-30: each restore is decided while the record stream trickles, so that line A frames are
+  // decided behind the snapshot frame before its record reaches the speculation controller
+  task automatic test_dr30_restore_behind_stall();
+    int unsigned offsets[3] = '{8191, 8190, 8000};
+    logic [31:0] lo, hi;
+    longint unsigned expected_now, limit, deadline;
+    int unsigned behind;
+    venue_directed(16, 1'b0);
+    plan(10, PLAN_DROP, 0);
+    expect_tail = 1'b1;
+    check_late_counts = 1'b1;
+    knob("idle_ppm", 0);
+    knob("heartbeat_ppm", 0);
+    knob("min_msgs", 8);
+    knob("max_msgs", 16);
+    u_agent.mode = AG_NEVER;
+    extra_addr = '{SFH_REG_REQ_TIMEOUT, SFH_REG_RETRY_LIMIT};
+    extra_data = '{2000, 1};
+    bring_up();
+    start_traffic();
+    sfh_dpi_venue_set_limit(40);
+    wait_for("LOST record", COUNT_LOST, 1, 30000);
+
+    u_agent.mode = AG_FULL;
+    apb_write(SFH_REG_REQ_TIMEOUT, 40000);
+    u_sb.req_timeout = 40000;
+    knob("resume", 1);
+    limit = 1100;
+    sfh_dpi_venue_set_limit(limit);
+
+    foreach (offsets[k]) begin
+      wait_quiet(500);
+
+      // eight frames back the message path up behind a record stream at 2%
+      rec_ready_ppm = 20000;
+      knob("resume", 1);
+      limit = sfh_dpi_venue_frames() + 8;
+      sfh_dpi_venue_set_limit(limit);
+      deadline = cycle + 100000;
+      while ((!sfh_dpi_venue_idle() || u_dut.a_hd_valid || !u_dut.u_arb.idle) && cycle < deadline)
+        @(posedge clk);
+      if (cycle >= deadline) fail("line A did not drain into the message path");
+      apb_read(SFH_REG_EXPECTED_LO, lo);
+      apb_read(SFH_REG_EXPECTED_HI, hi);
+      expected_now = {hi, lo};
+      if (expected_now != sfh_dpi_venue_next_seq())
+        fail($sformatf("EXPECTED %0d with the records held back, the venue ends at %0d",
+                       expected_now, sfh_dpi_venue_next_seq()));
+
+      $display("dr30: restore of sym %0d+4 as of %0d, %0d below EXPECTED, records at 2%%", 4 * k,
+               expected_now - offsets[k], offsets[k]);
+      sfh_dpi_settled();
+      shut_restoring(4 * k, 4);
+      snapshot(4 * k, 4, expected_now - offsets[k], 4);
+      deadline = cycle + 100000;
+      while (!(u_dut.u_arb.d_dispatch && u_dut.u_arb.d_snap) && cycle < deadline) @(posedge clk);
+      if (cycle >= deadline) fail("the snapshot frame was not dispatched");
+
+      // line A resumes at full rate, and the records flow again once the restore is decided
+      knob("resume", 1);
+      limit = sfh_dpi_venue_frames() + 300;
+      sfh_dpi_venue_set_limit(limit);
+      behind = 0;
+      deadline = cycle + 100000;
+      while (!u_dut.u_spc.restore && cycle < deadline) begin
+        if (u_dut.u_arb.decide && u_dut.u_arb.sel_line == SFH_LINE_A) behind++;
+        @(posedge clk);
+      end
+      if (cycle >= deadline) fail("the restore was not decided");
+      rec_ready_ppm = 1000000;
+      $display("dr30: %0d line A decisions between the snapshot frame and its restore", behind);
+      if (behind == 0) fail("no line A frame was decided while the restore was on its way");
+    end
+    finish_run(limit);
+    require_restores(12);
+  endtask
+
   // DR-30: a snapshot of symbols that are not stale, as of N with N + 8193 just above expected,
   // is ignored and must leave the window at the commit point
   task automatic test_dr30_ignored_snapshot_hold();
@@ -497,4 +574,5 @@
   `SFH_TOP_TEST(give_up_cleanly)
   `SFH_TOP_TEST(dr30_restore_near_window)
   `SFH_TOP_TEST(dr30_ignored_snapshot_hold)
+  `SFH_TOP_TEST(dr30_restore_behind_stall)
   `SFH_TOP_TEST(dr28_walk_window)
