@@ -162,7 +162,7 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - The arbiter checks the window against the commit point before a snapshot record reaches the speculation controller. A frame dispatched just after a restore as of ``N`` near ``C - 8,191`` overwrites replay rows that the rescan from ``N + 1`` still needs.
      - data corruption
      - From the dispatch of a snapshot frame the arbiter holds its window limit at ``N + 8193`` until ``sfh_spc`` reports on ``spc_taken`` that it has taken the frame's ``FRAME_END``. The controller's own base then shows the restore, or its absence when the records were ignored or late. A frame over the held limit waits for the end of the hold instead of being dropped, so a record that does not restore drops nothing. No hold is taken when ``N + 8193`` lies below ``expected`` or ``N`` is 2^64 - 1 (arbiter chapter, section "Snapshot hold").
-     - ``dr30_ignored_snapshot_hold`` (default top level, seed 49) passes: no line A frame is dropped and no ``LOST`` record goes out after the ignored snapshot. ``dr30_restore_near_window`` (seed 46), ``dr42_snapshot_last_number`` (seed 60), ``snapshot_restore`` (seed 27) and ``spc_snapshot_far_ahead`` (seed 52) pass. ``dr30_restore_behind_stall`` (seed 80) holds the record stream at 2% while eight line A frames back the message path up, sends the snapshot frame, and resumes line A at full rate, for restores 8,191, 8,190 and 8,000 below ``expected``. Only at the second restore is a line A frame decided while the restore record is on its way, so the test fails its reach check for the other two and is a listed known failure. Committed state equals the model and no checker fires. It was not run on the RTL before the hold. The ``sfh_spc`` bound checker asserts that while a gap, a scan or a walk is open no row is written at or above the controller's window base + 8,192.
+     - ``dr30_ignored_snapshot_hold`` (default top level, seed 49) passes: no line A frame is dropped and no ``LOST`` record goes out after the ignored snapshot. ``dr30_restore_near_window`` (seed 46), ``dr42_snapshot_last_number`` (seed 60), ``snapshot_restore`` (seed 27) and ``spc_snapshot_far_ahead`` (seed 52) pass. ``dr30_restore_behind_stall`` (seed 80) holds the record stream at 2% while eight line A frames back the message path up, sends the snapshot frame, and resumes line A at full rate, for restores 8,191, 8,190 and 8,000 below ``expected``. Only at the second restore is a line A frame decided while the restore record is on its way, so the test fails its reach check for the other two and is a listed known failure. Committed state equals the model and no checker fires. On a copy of this RTL without the snapshot hold the same test reaches a line A decision at the second and third restores, and there too no checker fires and committed state equals the model, so the fault still has no failing test. The rescan reads up to four rows ahead of its decisions, and the reach check counts decisions, while a decided frame can wait for the output queue and be dispatched only after the restore. Showing the fault needs more rows dispatched behind the snapshot frame, before its restore, than the rescan has read when they are written, which this stimulus does not produce. The ``sfh_spc`` bound checker asserts that while a gap, a scan or a walk is open no row is written at or above the controller's window base + 8,192. Open.
    * - DR-31
      - The decision stage of ``sfh_spc`` reads the 4,096-way state multiplexer and the pointer RAM, makes several 64-bit sequence compares and writes back in one cycle, which will not meet 2,560 ps once buffered.
      - missed clock
@@ -277,9 +277,9 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - The frame that triggers the window limit was dropped and its range requested again. The arbiter declared the oldest gap lost for it and decided it again a few cycles later, while ``spc_commit`` did not yet show the lost report, so the frame was over the limit and dropped.
      - lost frames
      - A frame over the limit waits while a lost report is declared but not issued, or issued and not yet shown on the base. ``sfh_spc`` tells the arbiter of every lost report once ``C`` no longer jumps because of it, that is once the scan the report started has ended, at once when a gap is still open or the scan has rows left (speculation controller chapter, section "Markers"). The frame is then decided against the base that results.
-     - ``window_trigger_frame`` (default top level, seed 82) passes: the frame from 8,961 to 9,281 passes 9,222, the gap 1,030 to 1,034 is the only ``LOST`` record and the only request, and line A ``DROPPED`` is 0. ``overflow_two_gaps`` (seed 34) and ``fifth_gap_dropped`` (seed 37) pass. The test was not run here on the RTL before the fix.
+     - ``window_trigger_frame`` (default top level, seed 82) passes: the frame from 8,961 to 9,281 passes 9,222, the gap 1,030 to 1,034 is the only ``LOST`` record and the only request, and line A ``DROPPED`` is 0. ``overflow_two_gaps`` (seed 34) and ``fifth_gap_dropped`` (seed 37) pass. The test was not run here on the RTL before the fix. In the ``SFH_NO_SPEC`` build it fails with line A ``DROPPED`` 1 and a request for the frame's range, because after the last gap is declared lost that build's scan runs to ``expected``, and the rows from its pointer up are protected (interface specification, section "Build without speculation"). Open for that build.
    * - DR-82
      - Within 8,192 of 2^64 every gap was declared lost about 32 cycles after its request, and every symbol became stale, because the gap limit (first + 8,192), the window limit (base + 8,192) and the snapshot limit wrapped to small values.
      - lost frames, stale symbols
      - Every limit sum in the arbiter is taken one bit wider and saturates at 2^64 - 1, so a limit past 2^64 can never be passed. The test for a snapshot frame late by rule 3 is made the same way.
-     - ``window_near_top`` (default top level, seed 83) passes: a session ending at 2^64 - 1 has its loss requested and filled with no ``LOST`` record. The test was not run here on the RTL before the fix.
+     - ``window_near_top`` (default top level, seed 83) passes: a session ending at 2^64 - 1 has its loss requested and filled with no ``LOST`` record. It passes in the ``SFH_NO_SPEC`` build as well, and so does ``session_start_high``. The test was not run here on the RTL before the fix.
