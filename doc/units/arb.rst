@@ -198,7 +198,7 @@ The window base from ``sfh_spc`` is min(``spc_commit``, ``spc_walk_low``). It is
      - 64
      - lowest ``N`` + 8,193 of the snapshot frames held
 
-``spc_taken`` carries two pulses from ``sfh_spc``. The end pulse comes two cycles after ``sfh_spc`` takes a ``FRAME_END``, when its commit point and scan pointer show that frame. The lost pulse comes once a lost report has been taken and its effect on the base has settled (see the speculation controller chapter, section "Sequence mirror"). Both are registered once more here, so that a count falls in the cycle in which the registered limit shows the item. Frames end in the order they are dispatched, so a hold that counts the frames in flight at its dispatch ends exactly when its own frame has been taken.
+``spc_taken`` carries two pulses from ``sfh_spc``. The end pulse comes two cycles after ``sfh_spc`` takes a ``FRAME_END``, when its commit point and scan pointer show that frame. The lost pulse comes once a lost report has been taken and its effect on the base has settled (see the speculation controller chapter, section "Markers"). Both are registered once more here, so that a count falls in the cycle in which the registered limit shows the item. Frames end in the order they are dispatched, so a hold that counts the frames in flight at its dispatch ends exactly when its own frame has been taken.
 
 The limit in force is the lowest of these:
 
