@@ -52,6 +52,7 @@ append_env_var repair_args CAP_MARGIN -cap_margin 1
 append_env_var repair_args SLEW_MARGIN -slew_margin 1
 append_env_var repair_args MATCH_CELL_FOOTPRINT -match_cell_footprint 0
 log_cmd repair_design -pre_placement -verbose {*}$repair_args
+sta::set_recovery_removal_checks_enabled 1
 report_stage $out repair_design
 
 # the setup repair of the flow's floorplan step

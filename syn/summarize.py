@@ -9,6 +9,7 @@ import sys
 
 UNIT_STAGES = ("synthesized", "repair_design", "repair_timing")
 TOP_STAGES = ("stitched", "repaired")
+TOP_CHECKS = {"setup": "WC", "hold": "BC", "recovery": "WC", "removal": "BC"}
 PATH = (float, int, str, str)
 
 # first word of a report line, then the type of each further field; a first word of
@@ -21,6 +22,8 @@ LINES = {
     "design": [(str, float, float, int, int)],
     "runtime": [(str, int)],
     "crossing": [(str, str, int, str), (str, str, int) + PATH],
+    "crossing_hold": [(str, str, int, str), (str, str, int) + PATH],
+    "check": [(str, str, float, float, int, float)],
 }
 
 
@@ -143,8 +146,15 @@ def summarize_top(build, folder, units):
     for stage, unit, *entry in select(parsed, "slack", report):
         slack[stage][unit] = entry
     design = {fields[0]: fields[1:] for fields in select(parsed, "design", report, 2)}
-    paths = [fields[2:] for fields in select(parsed, "path", report, 10)]
+    paths = {label: [f[2:] for f in select(parsed, "path", report) if f[0] == label]
+             for label in ("repaired",) + tuple(TOP_CHECKS)}
+    if any(len(label_paths) != 10 for label_paths in paths.values()):
+        raise SummaryError(f"{report}: not ten paths of every check")
+    checks = {fields[0]: fields[1:] for fields in select(parsed, "check", report, len(TOP_CHECKS))}
+    if {check: entry[0] for check, entry in checks.items()} != TOP_CHECKS:
+        raise SummaryError(f"{report}: check lines of the wrong checks or corners")
     crossings = select(parsed, "crossing", report)
+    hold_crossings = select(parsed, "crossing_hold", report, len(crossings))
     runtime = select(parsed, "runtime", report, 1)[0][1]
     if set(design) != set(TOP_STAGES) or not all(cells.values()) or not all(slack.values()):
         raise SummaryError(f"{report}: a stage lacks its cells, slack or design lines")
@@ -183,11 +193,18 @@ def summarize_top(build, folder, units):
                  f"{design['repaired'][0]:.1f}", sum(e[1] for e in slack["repaired"].values())])
     lines += [""] + table(rows, ["instance", "cells stitched", "cells repaired", "macros", "area stitched um2",
                                  "area repaired um2", "wns stitched ps", "failing", "wns repaired ps", "failing"])
-    rows = [[c[0], c[1], c[2]] + (["-"] * 4 if len(c) == 4 else [f"{c[3]:.1f}", c[4], c[5], c[6]])
-            for c in sorted(crossings, key=lambda c: 1e30 if len(c) == 4 else c[3])]
-    lines += ["", "worst path from one instance into another, after block repair"]
-    lines += table(rows, ["from", "to", "nets", "slack ps", "depth", "startpoint", "endpoint"])
-    lines += ["", "ten worst paths after block repair"] + path_rows(paths)
+    lines += ["", "after block repair, ideal clock"]
+    lines += table([[check, corner, f"{wns:.1f}", f"{tns:.1f}", failing, f"{arrival:.1f}"]
+                    for check, (corner, wns, tns, failing, arrival) in checks.items()],
+                   ["check", "corner", "worst slack ps", "total ps", "failing", "arrival on worst path ps"])
+    for title, found in (("setup at WC", crossings), ("hold at BC", hold_crossings)):
+        rows = [[c[0], c[1], c[2]] + (["-"] * 4 if len(c) == 4 else [f"{c[3]:.1f}", c[4], c[5], c[6]])
+                for c in sorted(found, key=lambda c: 1e30 if len(c) == 4 else c[3])]
+        lines += ["", f"worst path from one instance into another, {title}, after block repair"]
+        lines += table(rows, ["from", "to", "nets", "slack ps", "depth", "startpoint", "endpoint"])
+    lines += ["", "ten worst paths after block repair"] + path_rows(paths["repaired"])
+    for check in TOP_CHECKS:
+        lines += ["", f"ten worst {check} paths after block repair"] + path_rows(paths[check])
     return lines + [""]
 
 

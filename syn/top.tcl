@@ -110,10 +110,31 @@ append_env_var repair_args CAP_MARGIN -cap_margin 1
 append_env_var repair_args SLEW_MARGIN -slew_margin 1
 append_env_var repair_args MATCH_CELL_FOOTPRINT -match_cell_footprint 0
 log_cmd repair_design -pre_placement -verbose {*}$repair_args
+sta::set_recovery_removal_checks_enabled 1
 repair_timing_helper -setup -skip_last_gasp -sequence "unbuffer,sizeup,swap,vt_swap"
 puts $out "runtime repair [expr {[clock seconds] - $repair_start}]"
 set ends [report_stage $out repaired $block]
 worst_paths $out repaired 10 -path_delay max
+
+# setup and recovery at the slow corner, hold and removal at the fast one, with the ideal clock
+foreach {check group corner delay} {setup clk WC max hold clk BC min recovery asynchronous WC max \
+  removal asynchronous BC min} {
+  set path_ends [find_timing_paths -path_group $group -corner $corner -path_delay $delay \
+    -group_path_count 1000000 -endpoint_path_count 1 -slack_max 0]
+  set total 0.0
+  foreach path_end $path_ends {
+    set total [expr {$total + [get_property $path_end slack]}]
+  }
+  set worst [lindex [find_timing_paths -path_group $group -corner $corner -path_delay $delay \
+    -group_path_count 1 -endpoint_path_count 1] 0]
+  if {$worst eq ""} {
+    error "no $check path in the block"
+  }
+  set arrival [expr {[$worst data_arrival_time] * 1e12}]
+  puts $out "check $check $corner [format %.1f [get_property $worst slack]] [format %.1f $total]\
+    [llength $path_ends] [format %.1f $arrival]"
+  worst_paths $out $check 10 -path_group $group -corner $corner -path_delay $delay
+}
 report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 \
   -fields {slew cap fanout} -digits 1 > $::env(SFH_PATHS)
 
@@ -130,10 +151,12 @@ dict for {pair names} $crossing {
   if {![dict exists $ends $to]} {
     continue
   }
-  set path_ends [find_timing_paths -path_delay max -through $through -to [dict get $ends $to] \
-    -group_path_count 1 -endpoint_path_count 1]
-  set found [expr {[llength $path_ends] ? [join [describe [lindex $path_ends 0]] { }] : "none"}]
-  puts $out "crossing $from $to [llength $names] $found"
+  foreach {label corner delay} {crossing WC max crossing_hold BC min} {
+    set path_ends [find_timing_paths -corner $corner -path_delay $delay -through $through \
+      -to [dict get $ends $to] -group_path_count 1 -endpoint_path_count 1]
+    set found [expr {[llength $path_ends] ? [join [describe [lindex $path_ends 0]] { }] : "none"}]
+    puts $out "$label $from $to [llength $names] $found"
+  }
   flush $out
 }
 close $out
