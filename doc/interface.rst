@@ -117,7 +117,7 @@ Every stream follows AXI4-Stream rules. Byte ``i`` of a beat is ``tdata[8*i+7:8*
    * - ``irq``
      - out
      - 1
-     - Interrupt, the OR of ``IRQ_STATUS`` and ``IRQ_ENABLE``.
+     - Interrupt, high while a bit is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``.
    * - ``psel``, ``penable``, ``pwrite``
      - in
      - 1
@@ -174,7 +174,7 @@ Sequenced header
 
 The UDP payload starts with a sequenced header of ``HDR_LEN`` bytes (at most 32). The session is the 8 bytes at ``SESSION_OFF``, the sequence number of the first message is the 8 bytes at ``SEQ_OFF``, and the message count is the 2 bytes at ``COUNT_OFF``. All three are big-endian and must lie inside the header. The reset values describe MoldUDP64, whose 10-byte session is represented by its last 8 bytes.
 
-A header with a message count of zero is a heartbeat. It carries no message and does not move ``expected``.
+A header with a message count of zero is a heartbeat. It carries no message, does not move ``expected`` and is counted only in ``FRAMES`` (not in ``DUPLICATE``).
 
 Messages
 --------
@@ -281,12 +281,14 @@ A frame from line A or B whose first kept message is ``expected``, with no real 
 Provisional frames
 ------------------
 
-A cut-through frame ends with a ``VERDICT`` record. A good verdict commits every provisional record of the frame. A bad verdict discards them: ``expected`` returns to the frame's first sequence number, the committed state of every symbol is unchanged, and one ``CORRECTION`` record carrying the committed fair value goes out for every symbol the frame touched, in the order of their first message in the frame. The frame's sequence numbers are then delivered again from the other line or the recovery stream, and produce records again.
+A cut-through frame ends with a ``VERDICT`` record. A good verdict commits every provisional record of the frame. A bad verdict discards them: ``expected`` returns to the frame's first sequence number, the committed state of every symbol is unchanged, and one ``CORRECTION`` record carrying the committed fair value goes out for every symbol with a ``PROVISIONAL`` record in the frame, in the order of their first message in the frame. The frame's sequence numbers are then delivered again from the other line or the recovery stream, and produce records again. A message cut short by the end of a truncated frame can still produce a ``PROVISIONAL`` record. Its value is undefined, and the bad ``VERDICT`` discards it.
 
 Gaps
 ----
 
 A new gap first waits in B-wait for ``BWAIT`` cycles, so that the other line can deliver the missing range in order. Frames beyond the gap are held in their FIFOs during B-wait. Hedging is suppressed from the cycle the gap is detected. If the missing range arrives in order within B-wait, the gap closes without a request.
+
+B-wait is counted from the cycle the gap is detected, which no port shows. At the earliest, the first request of the gap falls due ``BWAIT`` + 6 cycles after the last beat of the frame that reveals the gap. This is the case when that frame is at the head of its line FIFO and no other frame is being passed on. The gap is detected only after a frame that is being passed on when the end status of the revealing frame is known, and B-wait ends only after a frame that is being passed on when its count runs out, so the request can fall due up to one frame later at each of these points.
 
 When B-wait expires the gap becomes real, whether or not walks are pending. A walk that reaches a row beyond the start of the oldest real gap flips its symbol there, so every row below the gap is committed and a ``SYM_COMMIT`` record goes out, and the rest of its chain waits for that gap. A fill for a symbol that is still walking waits until the walk has flipped. A gap request (session, first missing sequence number, count) is offered on the gap-request stream, the held frames are forwarded as post-gap frames, and their messages are applied speculatively. If no fill has closed the gap ``REQ_TIMEOUT`` cycles after a request was accepted, the request is sent again with the attempt number increased, up to ``RETRY_LIMIT`` retries. Every request carries the gap's current first missing sequence number and count, so a retry after a partial answer asks only for what is still missing. The timeout counts from acceptance and takes the ``REQ_TIMEOUT`` value at that cycle, so a write changes only requests accepted after it. How requests of several gaps share the stream, and how long they can wait, is given in `Gap requests`_.
 
@@ -310,7 +312,7 @@ A frame that would open a fifth gap is dropped and counted in the block counter 
 Session change
 --------------
 
-Frames of retired sessions are dropped and counted in ``RETIRED`` (on the recovery stream they are also counted as late fills). A good frame on line A or B with a session never seen since reset starts a session change: every open gap is declared lost, the old session is retired, ``expected`` restarts at the frame's first sequence number and the frame is delivered. A session change is always a lost interval, even with no gap open. The interval covers every undelivered sequence number of the old session and the new session's numbers below its first frame. It produces a ``SESSION`` record and every symbol becomes stale. The first session after reset is no session change. A heartbeat never starts or changes a session. The block remembers the last four retired sessions. A frame of a session that is neither current nor remembered counts as never seen.
+Frames of retired sessions are dropped and counted in ``RETIRED``, and on the recovery stream also in ``LATE_FILLS``. A recovery-stream frame of a session never seen is dropped and counted in ``DROPPED`` and ``LATE_FILLS``. A good frame on line A or B with a session never seen since reset starts a session change: every open gap is declared lost, the old session is retired, ``expected`` restarts at the frame's first sequence number and the frame is delivered. A session change is always a lost interval, even with no gap open. The interval covers every undelivered sequence number of the old session and the new session's numbers below its first frame. The ``LOST_*`` registers keep it with first 0 and last the new session's first sequence number minus one, and keep no interval when that number is 0. It produces a ``SESSION`` record and every symbol becomes stale. The first session after reset is no session change. A heartbeat never starts or changes a session. The block remembers the last four retired sessions. A frame of a session that is neither current nor remembered counts as never seen.
 
 Message normalization
 =====================
@@ -352,7 +354,7 @@ A field descriptor gives an enable bit, a byte offset in the body (0 to 63) and 
      - Ask size of a snapshot record.
    * - 7
      - condition
-     - If enabled and its low byte differs from the entry's condition code, the message is a no-op that consumes its sequence number. It is counted nowhere, and its locator is not looked up.
+     - If enabled and its low byte differs from the entry's condition code, the message is a no-op that consumes its sequence number. It is counted nowhere, and its locator is not looked up. A ``NOOP`` message, and a ``SNAPSHOT`` message in a sequenced frame, are counted nowhere either, even when the locator is not in the table.
 
 A disabled field reads as zero. The actions are ``NOOP`` (0), ``BID`` (1), ``ASK`` (2), ``TRADE`` (3), ``SNAPSHOT`` (4) and ``SIDE`` (5). A ``SNAPSHOT`` type is only meaningful in snapshot frames, and a ``SNAPSHOT`` message in a sequenced frame, or any other type in a snapshot frame, is a no-op.
 
@@ -438,7 +440,7 @@ The locator table holds up to 4,096 locators in two banks of 512 sets of 4 ways,
 * ``h0(k) = fold(k)``,
 * ``h1(k) = fold({k[15:0], k[31:16]} ^ 32'h5BD1E995)``.
 
-The host places each locator and may move entries between their candidate places. During a move a locator may be valid in two places with the same symbol. Two valid places with different symbols are a software error. A lookup finds a locator in whichever of its three places holds it.
+The host places each locator and may move entries between their candidate places. A locator is valid in at most one way of a set and in at most one stash entry. During a move it may be valid in two of its three places, with the same symbol. Two valid places with different symbols are a software error. A lookup finds a locator in whichever of its three places holds it.
 
 Fair value
 ==========
@@ -541,9 +543,9 @@ The handling of each message depends on how it was delivered and on its symbol's
 * A post-gap message (beyond an open real gap) of a clean or speculative symbol is applied speculatively, and the symbol becomes speculative. For a poisoned, lagging or restoring symbol it is logged and linked. For a stale symbol it is logged.
 * A fill at ``C`` for a clean, speculative or poisoned symbol is applied to committed state, and a speculative symbol becomes poisoned. Any other fill is logged unlinked, and its symbol becomes poisoned unless it is restoring or stale.
 
-When the oldest gap closes and other gaps remain, the scan applies the logged messages of speculative, poisoned and restoring symbols up to the next gap, and ``C`` moves there. When the last gap closes, every speculative symbol becomes clean at once (a flip) and a ``COMMIT`` record goes out. The scan then continues until the scan pointer has reached both ``C`` and ``T``, and then ends at a point where no cut-through frame is in flight. At its end ``C`` moves to ``expected``. Every poisoned or restoring symbol with a logged message at or above ``T`` then becomes lagging and replays those messages in sequence order (a walk), and every other poisoned or restoring symbol becomes clean. A walk's messages produce ``REPLAY`` records, and a ``SYM_COMMIT`` record when the symbol becomes clean.
+When the oldest gap closes and other gaps remain, the scan applies the logged messages of speculative, poisoned and restoring symbols up to the next gap, and ``C`` moves there. When the last real gap closes, every speculative symbol becomes clean at once (a flip) and a ``COMMIT`` record goes out. A gap that closes in B-wait sends no ``COMMIT`` record and is not counted in ``FLIPS``. The scan then continues until the scan pointer has reached both ``C`` and ``T``, and then ends at a point where no cut-through frame is in flight. At its end ``C`` moves to ``expected``. Every poisoned or restoring symbol with a logged message at or above ``T`` then becomes lagging and replays those messages in sequence order (a walk), and every other poisoned or restoring symbol becomes clean. A walk's messages produce ``REPLAY`` records, and a ``SYM_COMMIT`` record when the symbol becomes clean.
 
-Untouched symbols resume hedging within 16 cycles of the last missing message passing the block.
+Untouched symbols resume hedging within 16 cycles of the record of the message that closes the last gap leaving the record port.
 
 Walk finish
 -----------
@@ -626,10 +628,10 @@ Every applied message, correction, verdict, commit, walk completion, lost interv
      - A post-gap message applied speculatively. Final at the next ``COMMIT`` unless a later record for the same sequence number replaces it.
    * - 3
      - ``REPLAY``
-     - A message replayed by a walk. Final at its symbol's ``SYM_COMMIT``.
+     - A message replayed by a walk. Final at its symbol's ``SYM_COMMIT``. A walk that a ``LOST`` or ``SESSION`` record interrupts ends there without a ``SYM_COMMIT`` record, and its ``REPLAY`` records before that record are final too.
    * - 4
      - ``VERDICT``
-     - End of a cut-through frame. Sequence is the frame's first kept sequence number, value bits 15:0 its kept message count, and value bit 47 is set for a good frame. A bad frame can end before any of its messages was sent, and its sequence is then ``expected`` before the frame.
+     - End of a cut-through frame. Sequence is the frame's first kept sequence number, value bits 15:0 its kept message count, and value bit 47 is set for a good frame. For a bad frame the count is the number of messages kept by the header count, whether or not they were received. A bad frame can end before any of its messages was sent, and its sequence is then ``expected`` before the frame.
    * - 5
      - ``CORRECTION``
      - Committed fair value of a symbol touched by a bad frame. Sequence is the symbol's applied point.
@@ -657,7 +659,7 @@ The committed value of a sequence number is carried by the last message record (
 Latency
 -------
 
-The latency of a frame runs from the cycle its first beat is sampled on the line that delivers its first message to the cycle the record of that message is taken at the record port. It is at most 48 cycles for a frame that finds no gap open or in B-wait and no earlier frame waiting in the line FIFOs, while ``m_rec_tready`` is high.
+The latency of a frame runs from the cycle its first beat is sampled on the line that delivers its first message to the cycle the record of that message is taken at the record port. It is at most 48 cycles for a frame that finds no gap open or in B-wait and no earlier frame waiting in the line FIFOs, while ``m_rec_tready`` is high. The first frame of a session is not bound to 48 cycles, because it is forwarded only after its end checks.
 
 A B-wait hold delays the frames that arrive during it, and the frames that arrive while the held ones drain queue behind them. Neither group is bound to 48 cycles. Because held frames are forwarded faster than the line delivers new ones, from the frame that reveals the gap on, the latency of each frame of the line is no greater than that of the frame before it until one frame meets 48 cycles. Every later frame of the line then meets 48 cycles until the next gap or stall of the record stream. This holds while the line carries at most one message per cycle and the other line delivers nothing but the missing range and duplicates.
 
@@ -766,7 +768,7 @@ Registers are 32 bits wide. Reads of undefined bits return zero, writes to read-
      - ``IRQ_ENABLE``
      - RW
      - 0
-     - Enables for ``IRQ_STATUS``.
+     - Enables for ``IRQ_STATUS``. Bit 6 can be written and read back and has no effect.
    * - 0x0014, 0x0018
      - ``SESSION_LO``, ``_HI``
      - RO
@@ -960,13 +962,13 @@ Counters are 32 bits and wrap. They are cleared by reset only.
      - messages with an unknown locator
    * - 12
      - ``DUPLICATE``
-     - frames dropped whole as already delivered (an end-time failure of such a frame is still counted by its ingress)
+     - frames dropped whole as already delivered. A frame that fails an end-time check is counted only by its ingress, never in ``DUPLICATE``.
    * - 13
      - ``RETIRED``
      - frames of retired sessions
    * - 14
      - ``DROPPED``
-     - good frames dropped for the window limit, a missing gap entry, or as late fills
+     - good frames dropped for the window limit, for a missing gap entry, as late fills inside a lost interval, or on the recovery stream for a session never seen. A frame of a retired session is counted in ``RETIRED`` instead.
    * - 15
      - ``MESSAGES``
      - messages kept and passed on
