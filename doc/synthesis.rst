@@ -95,17 +95,19 @@ Constraints
    * - ``clk``
      - 2,560 ps (390.625 MHz)
    * - Input delay on every input but ``clk``, ``rst_n`` included
-     - maximum 768 ps (30 % of the period), minimum 128 ps
+     - maximum 768 ps (30 % of the period), minimum 0 ps
    * - Output delay on every output
      - maximum 768 ps, minimum 0 ps
    * - ``rst_n`` of ``sfh_top``
      - False path
    * - ``rst_n`` of a unit
-     - Timed like a data input
+     - Timed to the recovery and removal checks of its flops, with the input delay of a data input
 
-``rst_n`` of the block is asynchronous to ``clk`` and only reaches the reset synchronizer ``u_rst_sync``, so it is not timed. Every unit receives the synchronized reset, so a unit's ``rst_n`` is timed from its input delay to the recovery and removal checks of its flops. The reset nets are left unbuffered until placement, so ``syn/data_pins.tcl`` turns those checks off in every step before placement (the floorplan and macro placement steps of the flow, ``syn/repair.tcl`` and ``syn/top.tcl``), and only data pins are timed there.
+``rst_n`` of the block is asynchronous to ``clk`` and only reaches the reset synchronizer ``u_rst_sync``, so it is not timed. Every unit receives the synchronized reset, so a unit's ``rst_n`` is timed from its input delay to the recovery and removal checks of its flops. The reset nets are unbuffered until ``repair_design`` has run, so ``syn/data_pins.tcl`` turns those checks off before it. This applies to the floorplan and macro placement steps of the flow, and to ``syn/repair.tcl`` and ``syn/top.tcl`` up to their ``repair_design``. Both scripts turn the checks on again right after it, so every figure they report after ``repair_design``, and the ``repair_timing`` that follows, includes recovery and removal.
 
-The port budgets apply at every unit boundary. A path from a unit input to a flop has 1,792 ps less the setup time, a path from a flop to a unit output 1,792 ps, and a path from an input straight to an output 1,024 ps. These budgets are not derived from the driving or receiving unit, so a path that crosses two units is checked in full only in the stitched block. Configuration inputs, which come from registers of ``u_out``, get the same budget.
+The port budgets apply at every unit boundary. A path from a unit input to a flop has 1,792 ps less the setup time, a path from a flop to a unit output 1,792 ps, and a path from an input straight to an output 1,024 ps. These setup budgets are not derived from the driving or receiving unit, so a path that crosses two units is checked in full only in the stitched block. Configuration inputs, which come from registers of ``u_out``, get the same budget.
+
+The hold budgets compose. A unit output must not change before the clock edge (minimum 0 ps), and a unit input is timed as if it changed at the edge (minimum 0 ps), so with one ideal clock a net between two units meets hold in the stitched block when the driving unit meets its output minimum and the receiving unit its input minimum. With a clock tree, the difference between the insertion delays of two units is not budgeted, so hold between units is met by construction only with the ideal clock.
 
 Units
 =====
@@ -141,7 +143,7 @@ After the flow's synthesis step, ``syn/repair.tcl`` reads ``1_synth.odb`` throug
    * - ``repair_timing -setup``
      - The setup repair of the flow's floorplan step, with the moves ``unbuffer``, ``sizeup``, ``swap`` and ``vt_swap`` and no last-gasp pass
 
-After synthesis and after each step it reports the worst and total negative setup slack, the failing endpoints and the ten worst paths (one per endpoint), and for ``sfh_fv`` the worst path of the fair-value update loop (through ``fv_prev_s17``). Logic depth is the number of cells on a path after the launching flop or port, buffers included. It writes the unit's netlist after ``repair_timing`` to ``buffered.v``. ``syn/summarize.py`` writes ``summary.txt`` beside each unit and a table per build. It stops with an error on a missing report or line or an unparsed line, and when the cells or area that OpenROAD reads differ from the Yosys statistics of the netlist.
+After synthesis and after each step it reports the worst and total negative setup slack, the failing endpoints and the ten worst paths (one per endpoint), with recovery included from ``repair_design`` on, and for ``sfh_fv`` the worst path of the fair-value update loop (through ``fv_prev_s17``). Logic depth is the number of cells on a path after the launching flop or port, buffers included. It writes the unit's netlist after ``repair_timing`` to ``buffered.v``. ``syn/summarize.py`` writes ``summary.txt`` beside each unit and a table per build. It stops with an error on a missing report or line or an unparsed line, and when the cells or area that OpenROAD reads differ from the Yosys statistics of the netlist.
 
 Nothing is placed at this point, so nets carry pin capacitance only (ASAP7 has no wire-load model) and the clock is ideal. The slacks are optimistic by the wire delay of each net.
 
@@ -161,11 +163,13 @@ Stitched block
    * - ``syn/stitch.py``
      - Points each unit instance at its buffered netlist and drops the instance parameters, which OpenSTA does not read. The netlist of ``u_ing_r`` is renamed ``sfh_ing_ing_r`` because ``u_ing_a`` and ``u_ing_b`` already use ``sfh_ing``.
    * - ``syn/top.tcl``
-     - Links ``sfh_top`` flat, times it, runs ``repair_design -pre_placement`` and ``repair_timing -setup`` on the whole block with the options of ``syn/repair.tcl`` and times it again
+     - Links ``sfh_top`` flat, times it, runs ``repair_design -pre_placement`` and ``repair_timing -setup`` on the whole block with the options of ``syn/repair.tcl`` and times it again at both corners
    * - ``syn/summarize.py --top``
      - ``build/syn/top/BUILD/summary.txt``
 
-Each unit was buffered with open ports, so a net between units that reaches many loads, among them the synchronized reset, is buffered only by the block repair. ``eliminate_dead_logic`` is not run on the block. ``syn/top.tcl`` reports the cells, area, macros, worst setup slack and failing endpoints of each top-level instance, as stitched and after the block repair. An endpoint belongs to the instance of its pin, and an output port to ``port``. After the repair it also reports the ten worst paths and, for every pair of instances joined by a net of ``sfh_top``, the worst path through one of those nets that ends in the receiving instance. ``syn/summarize.py --top`` also stops with an error when an instance as stitched does not hold exactly the cells of its unit run.
+Each unit was buffered with open ports, so a net between units that reaches many loads, among them the synchronized reset, is buffered only by the block repair. ``eliminate_dead_logic`` is not run on the block. ``syn/top.tcl`` reports the cells, area, macros, worst setup slack and failing endpoints of each top-level instance, as stitched and after the block repair. An endpoint belongs to the instance of its pin, and an output port to ``port``. After the repair it also reports the ten worst paths, and the worst slack, total negative slack and failing endpoints of four checks with their ten worst paths: setup and recovery at the slow corner (``WC``), hold and removal at the fast corner (``BC``). Setup and hold of the data pins are also reported as stitched, before the block repair, so that the hold figure is known early in a long run. The block repair does not repair hold. For every pair of instances joined by a net of ``sfh_top`` it reports the worst setup path at ``WC`` and the worst hold path at ``BC`` through one of those nets that ends in the receiving instance.
+
+The block has no clock tree, so every figure of the stitched block, hold and removal included, is taken with the ideal clock, which reaches every flop and macro at the same time. Hold with a propagated clock tree is reported only where a unit is laid out (``make pnr-UNIT``), and then only inside that unit. ``syn/summarize.py --top`` also stops with an error when an instance as stitched does not hold exactly the cells of its unit run.
 
 Layout
 ======
@@ -240,7 +244,7 @@ The ``default`` block holds 609 macros after the block repair (see `Results`_).
 Results
 =======
 
-The target for a release is every net routed, no violation from the detailed router, and no negative setup slack at the slow corner (``WC``) or hold slack at the fast corner (``BC``), with the 2,560 ps clock and the port budgets above. Figures without placement carry no wire delay and have no hold figure, because the clock is ideal there. The unit runs and the stitched blocks were made on the RTL of commit f7d8517. The rows marked DR-73 are ``sfh_spc`` with the read-stage change of that row, timed by ``make syn-units-tagged`` on that RTL. No run has the ``sfh_spc_mirror`` change of DR-61, which adds one 64-bit compare at a gap marker. ``sfh_ing`` was laid out on the RTL of commit f7d8517, ``sfh_arb`` on that of commit 71957f7, before its snapshot hold. Setup and hold figures before detailed routing are the worst over both corners, from the flow's own metrics.
+The target for a release is every net routed, no violation from the detailed router, and no negative setup slack at the slow corner (``WC``) or hold slack at the fast corner (``BC``), with the 2,560 ps clock and the port budgets above. Figures without placement carry no wire delay and have no hold figure, because the clock is ideal there. The unit runs and the stitched blocks were made on the RTL of commit f7d8517. The rows marked DR-73 are ``sfh_spc`` with the read-stage change of that row, timed by ``make syn-units-tagged`` on that RTL. No run has the ``sfh_spc_mirror`` change of DR-61, which adds one 64-bit compare at a gap marker. ``sfh_ing`` was laid out on the RTL of commit f7d8517, ``sfh_arb`` on that of commit 71957f7, before its snapshot hold, both with an input minimum delay of 128 ps, which the present constraints lower to 0 ps. Setup and hold figures before detailed routing are the worst over both corners, from the flow's own metrics.
 
 .. list-table::
    :header-rows: 1
@@ -458,7 +462,7 @@ Layout runs
 
 ``make pnr-ing`` was run a second time on a host that was also building testbenches and synthesizing the stitched blocks, at a load average of 20 to 40. Synthesis, floorplan, placement, clock tree and global routing took about 70 minutes and gave the same figures as the first run. The first pass of detailed routing took about 85 minutes and left 7,459 violations, and the run was stopped in the first optimization iteration. In the first attempt, on a less loaded host, it had reached 787 violations in its second optimization iteration. So detailed routing of ``sfh_ing`` has not finished in two attempts, and no unit has a routed result.
 
-After global routing ``sfh_ing`` has 106.8 ps of setup and 16.9 ps of hold slack, 41.8 % utilization and 1,196 hold buffers. Its worst setup path runs from ``u_hdr/rx_m1_q[8]`` to ``u_desc/free_words[10]`` (31 cells). With wires, the worst slack drops from 580.5 ps without placement to 46.1 ps after detailed placement, on paths from the configuration input ``cfg_hdr_len`` to the frame FIFO macros, and those paths recover once the clock tree and its repair are in. ``sfh_arb`` of the earlier RTL kept 15.9 ps after clock tree synthesis on a flop-to-output path with 1,792 ps of budget. The hold repair buffers ``rst_n`` for the removal checks, because its minimum input delay of 128 ps arrives ahead of the propagated clock.
+After global routing ``sfh_ing`` has 106.8 ps of setup and 16.9 ps of hold slack, 41.8 % utilization and 1,196 hold buffers. Its worst setup path runs from ``u_hdr/rx_m1_q[8]`` to ``u_desc/free_words[10]`` (31 cells). With wires, the worst slack drops from 580.5 ps without placement to 46.1 ps after detailed placement, on paths from the configuration input ``cfg_hdr_len`` to the frame FIFO macros, and those paths recover once the clock tree and its repair are in. ``sfh_arb`` of the earlier RTL kept 15.9 ps after clock tree synthesis on a flop-to-output path with 1,792 ps of budget. The hold repair buffers ``rst_n`` for the removal checks, because its minimum input delay, then 128 ps, arrives ahead of the propagated clock.
 
 Synthesis
 ---------

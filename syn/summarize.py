@@ -9,7 +9,8 @@ import sys
 
 UNIT_STAGES = ("synthesized", "repair_design", "repair_timing")
 TOP_STAGES = ("stitched", "repaired")
-TOP_CHECKS = {"setup": "WC", "hold": "BC", "recovery": "WC", "removal": "BC"}
+TOP_CHECKS = {"stitched": {"setup": "WC", "hold": "BC"},
+              "repaired": {"setup": "WC", "hold": "BC", "recovery": "WC", "removal": "BC"}}
 PATH = (float, int, str, str)
 
 # first word of a report line, then the type of each further field; a first word of
@@ -23,7 +24,7 @@ LINES = {
     "runtime": [(str, int)],
     "crossing": [(str, str, int, str), (str, str, int) + PATH],
     "crossing_hold": [(str, str, int, str), (str, str, int) + PATH],
-    "check": [(str, str, float, float, int, float)],
+    "check": [(str, str, str, float, float, int, float)],
 }
 
 
@@ -146,13 +147,15 @@ def summarize_top(build, folder, units):
     for stage, unit, *entry in select(parsed, "slack", report):
         slack[stage][unit] = entry
     design = {fields[0]: fields[1:] for fields in select(parsed, "design", report, 2)}
-    paths = {label: [f[2:] for f in select(parsed, "path", report) if f[0] == label]
-             for label in ("repaired",) + tuple(TOP_CHECKS)}
+    labels = ["repaired"] + [f"{stage}-{check}" for stage, checks in TOP_CHECKS.items() for check in checks]
+    paths = {label: [f[2:] for f in select(parsed, "path", report) if f[0] == label] for label in labels}
     if any(len(label_paths) != 10 for label_paths in paths.values()):
         raise SummaryError(f"{report}: not ten paths of every check")
-    checks = {fields[0]: fields[1:] for fields in select(parsed, "check", report, len(TOP_CHECKS))}
-    if {check: entry[0] for check, entry in checks.items()} != TOP_CHECKS:
-        raise SummaryError(f"{report}: check lines of the wrong checks or corners")
+    checks = {stage: {} for stage in TOP_CHECKS}
+    for stage, check, *entry in select(parsed, "check", report):
+        checks.setdefault(stage, {})[check] = entry
+    if {stage: {check: entry[0] for check, entry in found.items()} for stage, found in checks.items()} != TOP_CHECKS:
+        raise SummaryError(f"{report}: check lines of the wrong stages, checks or corners")
     crossings = select(parsed, "crossing", report)
     hold_crossings = select(parsed, "crossing_hold", report, len(crossings))
     runtime = select(parsed, "runtime", report, 1)[0][1]
@@ -193,18 +196,19 @@ def summarize_top(build, folder, units):
                  f"{design['repaired'][0]:.1f}", sum(e[1] for e in slack["repaired"].values())])
     lines += [""] + table(rows, ["instance", "cells stitched", "cells repaired", "macros", "area stitched um2",
                                  "area repaired um2", "wns stitched ps", "failing", "wns repaired ps", "failing"])
-    lines += ["", "after block repair, ideal clock"]
-    lines += table([[check, corner, f"{wns:.1f}", f"{tns:.1f}", failing, f"{arrival:.1f}"]
-                    for check, (corner, wns, tns, failing, arrival) in checks.items()],
-                   ["check", "corner", "worst slack ps", "total ps", "failing", "arrival on worst path ps"])
+    lines += ["", "checks with the ideal clock, as stitched (data pins only) and after block repair"]
+    lines += table([[stage, check, corner, f"{wns:.1f}", f"{tns:.1f}", failing, f"{arrival:.1f}"]
+                    for stage, found in checks.items() for check, (corner, wns, tns, failing, arrival) in found.items()],
+                   ["stage", "check", "corner", "worst slack ps", "total ps", "failing", "arrival on worst path ps"])
     for title, found in (("setup at WC", crossings), ("hold at BC", hold_crossings)):
         rows = [[c[0], c[1], c[2]] + (["-"] * 4 if len(c) == 4 else [f"{c[3]:.1f}", c[4], c[5], c[6]])
                 for c in sorted(found, key=lambda c: 1e30 if len(c) == 4 else c[3])]
         lines += ["", f"worst path from one instance into another, {title}, after block repair"]
         lines += table(rows, ["from", "to", "nets", "slack ps", "depth", "startpoint", "endpoint"])
     lines += ["", "ten worst paths after block repair"] + path_rows(paths["repaired"])
-    for check in TOP_CHECKS:
-        lines += ["", f"ten worst {check} paths after block repair"] + path_rows(paths[check])
+    for label in labels[1:]:
+        stage, check = label.split("-")
+        lines += ["", f"ten worst {check} paths, {stage}"] + path_rows(paths[label])
     return lines + [""]
 
 

@@ -70,7 +70,31 @@ proc report_stage {out stage block} {
   return $ends
 }
 
+# worst and total negative slack of each check at its corner, with the ideal clock
+proc report_checks_of {out stage checks} {
+  foreach {check group corner delay} $checks {
+    set path_ends [find_timing_paths -path_group $group -corner $corner -path_delay $delay \
+      -group_path_count 1000000 -endpoint_path_count 1 -slack_max 0]
+    set total 0.0
+    foreach path_end $path_ends {
+      set total [expr {$total + [get_property $path_end slack]}]
+    }
+    set worst [lindex [find_timing_paths -path_group $group -corner $corner -path_delay $delay \
+      -group_path_count 1 -endpoint_path_count 1] 0]
+    if {$worst eq ""} {
+      error "no $check path in the block"
+    }
+    set arrival [expr {[$worst data_arrival_time] * 1e12}]
+    puts $out "check $stage $check $corner [format %.1f [get_property $worst slack]] [format %.1f $total]\
+      [llength $path_ends] [format %.1f $arrival]"
+    worst_paths $out "$stage-$check" 10 -path_group $group -corner $corner -path_delay $delay
+  }
+}
+
 report_stage $out stitched $block
+
+# data pins only, as the reset nets are not buffered yet
+report_checks_of $out stitched {setup clk WC max hold clk BC min}
 
 # nets of sfh_top between two instances, or between an instance and a port
 set crossing [dict create]
@@ -116,25 +140,10 @@ puts $out "runtime repair [expr {[clock seconds] - $repair_start}]"
 set ends [report_stage $out repaired $block]
 worst_paths $out repaired 10 -path_delay max
 
-# setup and recovery at the slow corner, hold and removal at the fast one, with the ideal clock
-foreach {check group corner delay} {setup clk WC max hold clk BC min recovery asynchronous WC max \
-  removal asynchronous BC min} {
-  set path_ends [find_timing_paths -path_group $group -corner $corner -path_delay $delay \
-    -group_path_count 1000000 -endpoint_path_count 1 -slack_max 0]
-  set total 0.0
-  foreach path_end $path_ends {
-    set total [expr {$total + [get_property $path_end slack]}]
-  }
-  set worst [lindex [find_timing_paths -path_group $group -corner $corner -path_delay $delay \
-    -group_path_count 1 -endpoint_path_count 1] 0]
-  if {$worst eq ""} {
-    error "no $check path in the block"
-  }
-  set arrival [expr {[$worst data_arrival_time] * 1e12}]
-  puts $out "check $check $corner [format %.1f [get_property $worst slack]] [format %.1f $total]\
-    [llength $path_ends] [format %.1f $arrival]"
-  worst_paths $out $check 10 -path_group $group -corner $corner -path_delay $delay
-}
+# setup and recovery at the slow corner, hold and removal at the fast one
+report_checks_of $out repaired {setup clk WC max hold clk BC min recovery asynchronous WC max \
+  removal asynchronous BC min}
+
 report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 \
   -fields {slew cap fanout} -digits 1 > $::env(SFH_PATHS)
 
