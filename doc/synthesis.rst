@@ -103,7 +103,7 @@ Constraints
    * - ``rst_n`` of a unit
      - Timed to the recovery and removal checks of its flops, with the input delay of a data input
 
-``rst_n`` of the block is asynchronous to ``clk`` and only reaches the reset synchronizer ``u_rst_sync``, so it is not timed. Every unit receives the synchronized reset, so a unit's ``rst_n`` is timed from its input delay to the recovery and removal checks of its flops. The reset nets are unbuffered until ``repair_design`` has run, so ``syn/data_pins.tcl`` turns those checks off before it. This applies to the floorplan and macro placement steps of the flow, and to ``syn/repair.tcl`` and ``syn/top.tcl`` up to their ``repair_design``. Both scripts turn the checks on again right after it, so every figure they report after ``repair_design``, and the ``repair_timing`` that follows, includes recovery and removal.
+``rst_n`` of the block is asynchronous to ``clk`` and only reaches the reset synchronizer ``u_rst_sync``, so it is not timed. Every unit receives the synchronized reset, so a unit's ``rst_n`` is timed from its input delay to the recovery and removal checks of its flops. The reset nets are unbuffered until ``repair_design`` has run, so ``syn/data_pins.tcl`` turns those checks off before it. This applies to the floorplan and macro placement steps of the flow, and to ``syn/repair.tcl`` and ``syn/top.tcl`` up to their ``repair_design``. Both scripts turn the checks on again right after it, so the ``repair_timing`` that follows and every setup figure reported after ``repair_design`` include recovery, and ``syn/top.tcl`` reports removal as well.
 
 The port budgets apply at every unit boundary. A path from a unit input to a flop has 1,792 ps less the setup time, a path from a flop to a unit output 1,792 ps, and a path from an input straight to an output 1,024 ps. These setup budgets are not derived from the driving or receiving unit, so a path that crosses two units is checked in full only in the stitched block. Configuration inputs, which come from registers of ``u_out``, get the same budget.
 
