@@ -95,17 +95,19 @@ Constraints
    * - ``clk``
      - 2,560 ps (390.625 MHz)
    * - Input delay on every input but ``clk``, ``rst_n`` included
-     - maximum 768 ps (30 % of the period), minimum 128 ps
+     - maximum 768 ps (30 % of the period), minimum 0 ps
    * - Output delay on every output
      - maximum 768 ps, minimum 0 ps
    * - ``rst_n`` of ``sfh_top``
      - False path
    * - ``rst_n`` of a unit
-     - Timed like a data input
+     - Timed to the recovery and removal checks of its flops, with the input delay of a data input
 
-``rst_n`` of the block is asynchronous to ``clk`` and only reaches the reset synchronizer ``u_rst_sync``, so it is not timed. Every unit receives the synchronized reset, so a unit's ``rst_n`` is timed from its input delay to the recovery and removal checks of its flops. The reset nets are left unbuffered until placement, so ``syn/data_pins.tcl`` turns those checks off in every step before placement (the floorplan and macro placement steps of the flow, ``syn/repair.tcl`` and ``syn/top.tcl``), and only data pins are timed there.
+``rst_n`` of the block is asynchronous to ``clk`` and only reaches the reset synchronizer ``u_rst_sync``, so it is not timed. Every unit receives the synchronized reset, so a unit's ``rst_n`` is timed from its input delay to the recovery and removal checks of its flops. The reset nets are unbuffered until ``repair_design`` has run, so ``syn/data_pins.tcl`` turns those checks off before it. This applies to the floorplan and macro placement steps of the flow, and to ``syn/repair.tcl`` and ``syn/top.tcl`` up to their ``repair_design``. Both scripts turn the checks on again right after it, so the ``repair_timing`` that follows and every setup figure reported after ``repair_design`` include recovery, and ``syn/top.tcl`` reports removal as well.
 
-The port budgets apply at every unit boundary. A path from a unit input to a flop has 1,792 ps less the setup time, a path from a flop to a unit output 1,792 ps, and a path from an input straight to an output 1,024 ps. These budgets are not derived from the driving or receiving unit, so a path that crosses two units is checked in full only in the stitched block. Configuration inputs, which come from registers of ``u_out``, get the same budget.
+The port budgets apply at every unit boundary. A path from a unit input to a flop has 1,792 ps less the setup time, a path from a flop to a unit output 1,792 ps, and a path from an input straight to an output 1,024 ps. These setup budgets are not derived from the driving or receiving unit, so a path that crosses two units is checked in full only in the stitched block. Configuration inputs, which come from registers of ``u_out``, get the same budget.
+
+The hold budgets compose. A unit output must not change before the clock edge (minimum 0 ps), and a unit input is timed as if it changed at the edge (minimum 0 ps), so with one ideal clock a net between two units meets hold in the stitched block when the driving unit meets its output minimum and the receiving unit its input minimum. With a clock tree, the difference between the insertion delays of two units is not budgeted, so hold between units is met by construction only with the ideal clock.
 
 Units
 =====
@@ -141,7 +143,7 @@ After the flow's synthesis step, ``syn/repair.tcl`` reads ``1_synth.odb`` throug
    * - ``repair_timing -setup``
      - The setup repair of the flow's floorplan step, with the moves ``unbuffer``, ``sizeup``, ``swap`` and ``vt_swap`` and no last-gasp pass
 
-After synthesis and after each step it reports the worst and total negative setup slack, the failing endpoints and the ten worst paths (one per endpoint), and for ``sfh_fv`` the worst path of the fair-value update loop (through ``fv_prev_s17``). Logic depth is the number of cells on a path after the launching flop or port, buffers included. It writes the unit's netlist after ``repair_timing`` to ``buffered.v``. ``syn/summarize.py`` writes ``summary.txt`` beside each unit and a table per build. It stops with an error on a missing report or line or an unparsed line, and when the cells or area that OpenROAD reads differ from the Yosys statistics of the netlist.
+After synthesis and after each step it reports the worst and total negative setup slack, the failing endpoints and the ten worst paths (one per endpoint), with recovery included from ``repair_design`` on, and for ``sfh_fv`` the worst path of the fair-value update loop (through ``fv_prev_s17``). Logic depth is the number of cells on a path after the launching flop or port, buffers included. It writes the unit's netlist after ``repair_timing`` to ``buffered.v``. ``syn/summarize.py`` writes ``summary.txt`` beside each unit and a table per build. It stops with an error on a missing report or line or an unparsed line, and when the cells or area that OpenROAD reads differ from the Yosys statistics of the netlist.
 
 Nothing is placed at this point, so nets carry pin capacitance only (ASAP7 has no wire-load model) and the clock is ideal. The slacks are optimistic by the wire delay of each net.
 
@@ -161,11 +163,13 @@ Stitched block
    * - ``syn/stitch.py``
      - Points each unit instance at its buffered netlist and drops the instance parameters, which OpenSTA does not read. The netlist of ``u_ing_r`` is renamed ``sfh_ing_ing_r`` because ``u_ing_a`` and ``u_ing_b`` already use ``sfh_ing``.
    * - ``syn/top.tcl``
-     - Links ``sfh_top`` flat, times it, runs ``repair_design -pre_placement`` and ``repair_timing -setup`` on the whole block with the options of ``syn/repair.tcl`` and times it again
+     - Links ``sfh_top`` flat, times it, runs ``repair_design -pre_placement`` and ``repair_timing -setup`` on the whole block with the options of ``syn/repair.tcl`` and times it again at both corners
    * - ``syn/summarize.py --top``
      - ``build/syn/top/BUILD/summary.txt``
 
-Each unit was buffered with open ports, so a net between units that reaches many loads, among them the synchronized reset, is buffered only by the block repair. ``eliminate_dead_logic`` is not run on the block. ``syn/top.tcl`` reports the cells, area, macros, worst setup slack and failing endpoints of each top-level instance, as stitched and after the block repair. An endpoint belongs to the instance of its pin, and an output port to ``port``. After the repair it also reports the ten worst paths and, for every pair of instances joined by a net of ``sfh_top``, the worst path through one of those nets that ends in the receiving instance. ``syn/summarize.py --top`` also stops with an error when an instance as stitched does not hold exactly the cells of its unit run.
+Each unit was buffered with open ports, so a net between units that reaches many loads, among them the synchronized reset, is buffered only by the block repair. ``eliminate_dead_logic`` is not run on the block. ``syn/top.tcl`` reports the cells, area, macros, worst setup slack and failing endpoints of each top-level instance, as stitched and after the block repair. An endpoint belongs to the instance of its pin, and an output port to ``port``. After the repair it also reports the ten worst paths, and the worst slack, total negative slack and failing endpoints of four checks with their ten worst paths: setup and recovery at the slow corner (``WC``), hold and removal at the fast corner (``BC``). Setup and hold of the data pins are also reported as stitched, before the block repair, so that the hold figure is known early in a long run. The block repair does not repair hold. For every pair of instances joined by a net of ``sfh_top`` it reports the worst setup path at ``WC`` and the worst hold path at ``BC`` through one of those nets that ends in the receiving instance.
+
+The block has no clock tree, so every figure of the stitched block, hold and removal included, is taken with the ideal clock, which reaches every flop and macro at the same time. Hold with a propagated clock tree is reported only where a unit is laid out (``make pnr-UNIT``), and then only inside that unit. ``syn/summarize.py --top`` also stops with an error when an instance as stitched does not hold exactly the cells of its unit run.
 
 Layout
 ======
@@ -240,7 +244,7 @@ The ``default`` block holds 609 macros after the block repair (see `Results`_).
 Results
 =======
 
-The target for a release is every net routed, no violation from the detailed router, and no negative setup slack at the slow corner (``WC``) or hold slack at the fast corner (``BC``), with the 2,560 ps clock and the port budgets above. Figures without placement carry no wire delay and have no hold figure, because the clock is ideal there. The unit runs and the stitched blocks were made on the RTL of commit f7d8517. The rows marked DR-73 are ``sfh_spc`` with the read-stage change of that row, timed by ``make syn-units-tagged`` on that RTL. No run has the ``sfh_spc_mirror`` change of DR-61, which adds one 64-bit compare at a gap marker. ``sfh_ing`` was laid out on the RTL of commit f7d8517, ``sfh_arb`` on that of commit 71957f7, before its snapshot hold. Setup and hold figures before detailed routing are the worst over both corners, from the flow's own metrics.
+The target for a release is every net routed, no violation from the detailed router, and no negative setup slack at the slow corner (``WC``) or hold slack at the fast corner (``BC``), with the 2,560 ps clock and the port budgets above. Figures without placement carry no wire delay, and a hold figure without placement is taken with the ideal clock. The rows of ``syn-units-default`` were made on the RTL of commit 6761d2f with the present constraints, so their slack includes recovery from ``repair_design`` on. That RTL has the read-stage change of DR-73 and the ``sfh_spc_mirror`` change of DR-61. The ``no_spec`` rows and the stitched blocks were made on the RTL of commit f7d8517 with the earlier constraints (input minimum 128 ps, recovery and removal not checked), and the row marked DR-73 is the ``no_spec`` ``sfh_spc`` with the read-stage change, timed by ``make syn-units-tagged`` on that RTL. ``sfh_ing`` was laid out on the RTL of commit f7d8517, ``sfh_arb`` on that of commit 71957f7, before its snapshot hold, both with an input minimum delay of 128 ps, which the present constraints lower to 0 ps. Setup and hold figures before detailed routing are the worst over both corners, from the flow's own metrics.
 
 .. list-table::
    :header-rows: 1
@@ -367,28 +371,19 @@ The target for a release is every net routed, no violation from the detailed rou
      - Buffered
      - 627.5
      -
-     - 10,427.4
-     - 92,679
+     - 10,393.9
+     - 92,476
      - 0
      - ``syn-units-default``
    * - ``sfh_spc``
      - ``default``
      - Buffered
-     - 33.7
+     - 52.2
      -
-     - 112,681.3
-     - 425,002
+     - 112,795.2
+     - 426,247
      - 99
      - ``syn-units-default``
-   * - ``sfh_spc`` with DR-73
-     - ``default``
-     - Buffered
-     - 76.1
-     -
-     - 112,710
-     - 425,525
-     - 99
-     - ``syn-units-tagged``
    * - ``sfh_spc``
      - ``no_spec``
      - Buffered
@@ -421,10 +416,19 @@ The target for a release is every net routed, no violation from the detailed rou
      - Buffered
      - 491.6
      -
-     - 46,940.9
-     - 118,752
+     - 46,953.5
+     - 118,785
      - 114
      - ``syn-units-default``
+   * - ``sfh_top`` stitched, RTL of commit 6761d2f
+     - ``default``
+     - Stitched, before the block repair
+     - -1,574.5
+     - -10.0
+     - 323,971.3
+     - 935,144
+     - 609
+     - ``syn-top-default``
    * - ``sfh_top`` stitched
      - ``default``
      - Buffered as a whole
@@ -458,16 +462,18 @@ Layout runs
 
 ``make pnr-ing`` was run a second time on a host that was also building testbenches and synthesizing the stitched blocks, at a load average of 20 to 40. Synthesis, floorplan, placement, clock tree and global routing took about 70 minutes and gave the same figures as the first run. The first pass of detailed routing took about 85 minutes and left 7,459 violations, and the run was stopped in the first optimization iteration. In the first attempt, on a less loaded host, it had reached 787 violations in its second optimization iteration. So detailed routing of ``sfh_ing`` has not finished in two attempts, and no unit has a routed result.
 
-After global routing ``sfh_ing`` has 106.8 ps of setup and 16.9 ps of hold slack, 41.8 % utilization and 1,196 hold buffers. Its worst setup path runs from ``u_hdr/rx_m1_q[8]`` to ``u_desc/free_words[10]`` (31 cells). With wires, the worst slack drops from 580.5 ps without placement to 46.1 ps after detailed placement, on paths from the configuration input ``cfg_hdr_len`` to the frame FIFO macros, and those paths recover once the clock tree and its repair are in. ``sfh_arb`` of the earlier RTL kept 15.9 ps after clock tree synthesis on a flop-to-output path with 1,792 ps of budget. The hold repair buffers ``rst_n`` for the removal checks, because its minimum input delay of 128 ps arrives ahead of the propagated clock.
+After global routing ``sfh_ing`` has 106.8 ps of setup and 16.9 ps of hold slack, 41.8 % utilization and 1,196 hold buffers. Its worst setup path runs from ``u_hdr/rx_m1_q[8]`` to ``u_desc/free_words[10]`` (31 cells). With wires, the worst slack drops from 580.5 ps without placement to 46.1 ps after detailed placement, on paths from the configuration input ``cfg_hdr_len`` to the frame FIFO macros, and those paths recover once the clock tree and its repair are in. ``sfh_arb`` of the earlier RTL kept 15.9 ps after clock tree synthesis on a flop-to-output path with 1,792 ps of budget. The hold repair buffers ``rst_n`` for the removal checks, because its minimum input delay, then 128 ps, arrives ahead of the propagated clock.
 
 Synthesis
 ---------
 
 Every unit meets the target after buffering and sizing without wires. The worst path of most units starts at an input port, where the 768 ps input budget applies, and several of those inputs are configuration registers of ``u_out``.
 
-``sfh_spc`` has the least margin. On the RTL of commit f7d8517 its worst path runs from the read register of the chase link store (``u_replay/u_walk/u_chase/rrow_q``) to ``crow_seq_q`` of ``u_walk``, 57 cells with 33.7 ps, and the next run from ``out_accept`` to the chip enables of the replay banks (48 cells). With the change of DR-73 the bank enables leave the ten worst and the slack is 76.1 ps, but the chase path stays at 56 cells, because synthesis folds the link store's higher-slot bit into a 51-bit increment of the upper sequence bits as its carry input. The aim of 250 ps and 40 cells is not met after two attempts. In ``no_spec`` the unit meets by 190.8 ps at 37 cells.
+``sfh_spc`` has the least margin. Its worst path runs from the read register of the chase link store (``u_replay/u_walk/u_chase/rrow_q``) to ``crow_seq_q`` of ``u_walk``, 57 cells with 52.2 ps, because synthesis folds the link store's higher-slot bit into a 51-bit increment of the upper sequence bits as its carry input. The aim of 250 ps and 40 cells is not met. In ``no_spec`` the unit met by 190.8 ps at 37 cells on the RTL of commit f7d8517.
 
-Both stitched blocks meet the target by 16.3 ps after the block repair, with no slew or capacitance violation. Their worst path is the chase path of ``u_spc`` (59 cells), and the worst path between units, from ``paddr`` through ``u_out`` to ``pready``, has 495.2 ps. As stitched, before the block repair, both failed by 1,574.5 ps at 2,278 endpoints through nets between units that no unit run buffers, the worst being ``fvi_sym``, which leaves one flop of ``u_spc`` and reaches its loads in ``u_fv``. The block repair closes all of them without an RTL change. It took 58.2 minutes at a peak of 5.2 GB for ``default`` and 49.8 minutes at 5.7 GB for ``no_lineb``.
+With the present constraints, on the RTL of commit 6761d2f, the ``default`` block as stitched fails setup by 1,574.5 ps at 2,278 endpoints, again through nets between units that no unit run buffers (worst ``fvi_sym``). It fails hold at the fast corner by 10.0 ps at 8 endpoints (total -74.2 ps). Every one of them is reached from a block input port with at most one cell between: ``s_a_tuser``, ``s_a_tlast`` and the same inputs of line B and the recovery stream into the first stage of their ingress, and ``m_gap_tready`` into ``m_gap_tvalid`` of ``u_arb`` (-4.3 ps). The input minimum of 0 ps leaves nothing to cover the 10 ps hold time of those flops. Every other endpoint has at least 2.1 ps. The block repair does not repair hold, and in a unit layout the flow's hold repair adds the delay.
+
+On the RTL of commit f7d8517 with the earlier constraints, both stitched blocks met setup by 16.3 ps after the block repair, with no slew or capacitance violation. Their worst path is the chase path of ``u_spc`` (59 cells), and the worst path between units, from ``paddr`` through ``u_out`` to ``pready``, has 495.2 ps. As stitched, before the block repair, both failed by 1,574.5 ps at 2,278 endpoints through nets between units that no unit run buffers, the worst being ``fvi_sym``, which leaves one flop of ``u_spc`` and reaches its loads in ``u_fv``. The block repair closes all of them without an RTL change. It took 58.2 minutes at a peak of 5.2 GB for ``default`` and 49.8 minutes at 5.7 GB for ``no_lineb``.
 
 The flat synthesis of the whole ``default`` block was started twice on an earlier RTL and stopped both times inside the flow's Yosys step, after 47 and 21 minutes. The flow's ABC mapping runs one module at a time, and ``sfh_spc_state`` alone took about 20 minutes in an earlier run. ``make synth`` therefore runs the stitched block.
 
@@ -478,4 +484,6 @@ Not run
 * ``make pnr-spc``, ``make pnr-fv`` and ``make pnr-out`` (placement and timing with placement parasitics) were not run.
 * The block repair of ``make syn-top-no_spec`` was stopped at the end of this work, after the unit run of ``sfh_spc`` in ``no_spec``.
 * ``make synth`` and ``make pnr`` have not been run end to end.
-* Hold timing, placement and routing of the stitched block were not run. The block has about 970,000 cells, far beyond what this host routes.
+* The block repair of ``make syn-top-default`` with the present constraints was still running at the end of this work. Setup, hold, recovery and removal of the block after the repair, the hold paths between units after it, and so the units' ``rst_n`` input delay taken from the block's recovery figure, are not measured. The unit runs keep the data budget on ``rst_n``.
+* ``make syn-top-no_lineb`` and ``make syn-units-no_spec`` were not run with the present constraints.
+* Placement and routing of the stitched block were not run, so the block has no hold figure with a clock tree. The block has about 970,000 cells, far beyond what this host routes.
