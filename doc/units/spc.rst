@@ -183,6 +183,8 @@ Markers
 
 ``GAP_SET`` updates the gap mirror. When the last open gap closes, every speculative symbol flips ``ver``, becomes clean and drops its chain in one cycle, and a ``COMMIT`` record goes out. A lost gap sends a ``LOST`` record (sequence the first lost number, value the count) and makes every symbol stale in one cycle. When the lost interval starts at or below ``C``, ``C`` moves to its end. Every walk context is freed and the replay candidates are dropped. ``SESSION`` sends a ``SESSION`` record and makes every symbol stale.
 
+``cfg_init_stale`` is sampled in the cycle the first item after reset is loaded into the input register, and when it is set every symbol becomes stale in that cycle, with no record. The state read of that item is made in the same cycle through the next-state function, so the item is already decided against the stale state. Software writes ``INIT_STALE`` together with ``ENABLE`` after the reset sweep, so the bit is not sampled at the end of the sweep.
+
 Scan
 ----
 

@@ -64,24 +64,32 @@ module sfh_spc (
   localparam integer HOST_W = 4;
 
   // sweep end and the initial stale states
-  reg run_q;
+  reg  run_q;
+  reg  loaded_q;
+  wire load;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       run_q <= 1'b0;
+      loaded_q <= 1'b0;
     end else begin
       run_q <= sweep_done && !sweep_active;
+      if (load) begin
+        loaded_q <= 1'b1;
+      end
     end
   end
 
-  wire init_stale = sweep_done && !sweep_active && !run_q && cfg_init_stale;
+  // INIT_STALE is sampled when the first item after reset is loaded, not at the sweep end,
+  // because software sets it after the sweep. The state read of that item sees it in that cycle.
+  wire init_stale = load && !loaded_q && cfg_init_stale;
 
   // read-ahead stage
   wire s1_valid;
   wire [SFH_ITEM_W-1:0] s1_q;
   wire [SFH_SEQ_W-1:0] s1_end_q, s1_next_q, s1_back_q;
   wire frame_busy, l_take;
-  wire load = in_valid && in_ready;
+  assign load = in_valid && in_ready;
   assign in_ready = run_q && !frame_busy && (!s1_valid || l_take);
 
   wire s1_marker = s1_q[SFH_ITEM_KIND_BIT];
