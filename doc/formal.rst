@@ -45,7 +45,7 @@ The design keeps its 64-bit sequence numbers. The ledger and the ``lost`` harnes
 Scheduler harness
 -----------------
 
-``sfh_arb_fml_sched`` drives ``sfh_arb_req`` from an abstract gap table of four entries (free, held, real), the full ``SFH_NUM_GAPS``. Any free entry can be allocated, any held entry made real or freed, any real entry freed, and any real entry split into a free one, in any cycle and in any combination the contract below allows. An entry that the scheduler gives up is freed in the same cycle, as ``sfh_arb_gaps`` does. ``cfg_req_timeout`` is 1 to 7 and ``cfg_retry_limit`` 0 to 3, both constant. The freeze input of an entry is high for at most 8 cycles in a row, and the upper part of a split continues the freeze run of its parent because it is still inside the fill frame that split it. For ``f_sched_due`` the sink accepts within 2 cycles of ``m_gap_tvalid`` (K = 1), and the other properties leave ``m_gap_tready`` free. Sequence numbers are not modelled, because the scheduler only copies them into the request.
+``sfh_arb_fml_sched`` drives ``sfh_arb_req`` from an abstract gap table of four entries (free, held, real), the full ``SFH_NUM_GAPS``. Any free entry can be allocated, any held entry made real or freed, any real entry freed, and any real entry split into a free one, in any cycle and in any combination the contract below allows. An entry that the scheduler gives up is freed in the same cycle, as ``sfh_arb_gaps`` does. ``cfg_req_timeout`` is 1 to 7 and ``cfg_retry_limit`` 0 to 3, both constant. The freeze input of an entry is high for at most 8 cycles in a row, and the upper part of a split continues the freeze run of its parent because it is still inside the fill frame that split it. For ``f_sched_due`` the sink accepts within 2 cycles of ``m_gap_tvalid`` (K = 1), and the other properties leave ``m_gap_tready`` free, which includes a sink that never accepts. Sequence numbers are not modelled, because the scheduler only copies them into the request.
 
 Properties
 ----------
@@ -97,7 +97,7 @@ Properties
      - The freeze input of an entry is high for at most 8 cycles in a row, counting the run of the parent for the upper part of a split.
    * - ``f_sched_life``
      - ``sfh_arb_fml_sched``
-     - A real entry whose gap has had a request accepted is freed within ``REQ_TIMEOUT`` x (``RETRY_LIMIT`` + 1) + 17 + 8 cycles of that acceptance, whatever the other entries, the splits and ``m_gap_tready`` do. The upper part of a split keeps the age of its parent.
+     - A real entry is freed within ``REQ_TIMEOUT`` x (``RETRY_LIMIT`` + 1) + 17 + 8 cycles of the end of its B-wait, or of the acceptance of its gap's first request once there is one, whatever the other entries, the splits and ``m_gap_tready`` do. The upper part of a split keeps the age of its parent.
    * - ``f_sched_fair``
      - ``sfh_arb_fml_sched``
      - While an entry has a request due, at most three requests of other entries are loaded into the request register.
@@ -112,7 +112,7 @@ Progress
 
 Progress is proved in two parts that meet at the ports of ``sfh_arb_req``. The five ``f_progress_*`` properties are the contract: together they say that the gap table of ``sfh_arb`` drives the scheduler only in ways the scheduler harness allows. The scheduler harness then proves ``f_sched_life``, ``f_sched_fair`` and ``f_sched_due`` for every scheduler input that keeps to the contract, by k-induction, so these hold at every depth for timeouts of 1 to 7 and 0 to 3 retries.
 
-A gap is therefore closed or declared lost within ``REQ_TIMEOUT`` x (``RETRY_LIMIT`` + 1) + 25 cycles of the acceptance of its first request. This lies inside the bound of the interface specification, ``REQ_TIMEOUT`` x (``RETRY_LIMIT`` + 1) + 64 cycles, and a freeze run of up to 47 cycles would still meet it. The scheduler has no sequence numbers and its four entries are the design's full table, so its proof carries over to the full-size design unchanged. The contract, in contrast, is bounded: it is proved on the whole arbiter at 3-bit sequence numbers and two sessions for the first 24 cycles after reset.
+A gap is therefore closed or declared lost within ``REQ_TIMEOUT`` x (``RETRY_LIMIT`` + 1) + 25 cycles of the acceptance of its first request, or of the end of its B-wait while that request has not been accepted. This lies inside the bound of the interface specification, ``REQ_TIMEOUT`` x (``RETRY_LIMIT`` + 1) + 64 cycles, and a freeze run of up to 47 cycles would still meet it. The scheduler has no sequence numbers and its four entries are the design's full table, so its proof carries over to the full-size design unchanged. The contract, in contrast, is bounded: it is proved on the whole arbiter at 3-bit sequence numbers and two sessions for the first 24 cycles after reset.
 
 The contract properties are relations between the gap table and the scheduler inputs in one cycle, and the harness turns the freeze run into one with a counter. A bounded run therefore checks them in every cycle up to its depth, and a break shows as soon as its state is reachable, with no timeout to run out first. The cover run shows that the gap-table events the contract speaks of are reached inside the 24 cycles: a held entry freed (step 13), a give-up (15), a split of a running gap (16) and a retry (17). The longest freeze run reached is 5 cycles (step 22), so the limit of 8 holds with a margin of 3 within the depth. Gap-table states that take more than 24 cycles to reach, such as four entries open at once with a split, or back-to-back fill frames of one gap, are not covered by the contract.
 

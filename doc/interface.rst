@@ -292,11 +292,11 @@ When B-wait expires the gap becomes real, whether or not walks are pending. A wa
 
 A gap is filled by messages in its range from any line or the recovery stream. Messages may arrive in any order and any grouping. A fill of part of a gap shrinks it, or splits it when there is a free gap entry. A gap closes when every message in its range has been delivered.
 
-When a fill splits a gap, the lower part keeps the gap entry and the upper part takes a free one. Both parts keep the gap's age (counted from the acceptance of its first request), its attempt number and the timeout that is running, and from then on each part is requested, retried, closed and declared lost on its own. The requests of the upper part carry its own entry number and continue the attempt numbers of the gap, so its first request after the split is a retry unless the gap's first request had not been accepted yet. A request of the gap that is waiting on ``m_gap_tready`` at the split still covers both parts, and both timeouts start when it is accepted.
+When a fill splits a gap, the lower part keeps the gap entry and the upper part takes a free one. Both parts keep the gap's age (counted as for the bound on every gap below), its attempt number and the timeout that is running, and from then on each part is requested, retried, closed and declared lost on its own. The requests of the upper part carry its own entry number and continue the attempt numbers of the gap, so its first request after the split is a retry unless the gap's first request had not been accepted yet. A request of the gap that is waiting on ``m_gap_tready`` at the split still covers both parts, and both timeouts start when it is accepted.
 
-A gap that is still open when its last retry times out is declared lost. A gap is also declared lost once ``REQ_TIMEOUT`` x (``RETRY_LIMIT`` + 1) + 16 cycles have passed since its first request was accepted, even if its last retry has not timed out or has not been sent yet. This limit only acts when requests of the gap had to wait on the gap-request stream or behind requests of other gaps, and it then shortens the last attempt. A lost gap is treated as filled with nothing, so the commit point passes it. A ``LOST`` record reports the interval, and every symbol becomes stale. The last four lost intervals are kept in ``LOST_*`` registers. A later message inside one of them is discarded and counted as a late fill.
+A gap that is still open when its last retry times out is declared lost. A gap is also declared lost once ``REQ_TIMEOUT`` x (``RETRY_LIMIT`` + 1) + 16 cycles have passed since its first request was accepted, or, while that request has not been accepted, since the gap's B-wait ended. This holds even if its last retry has not timed out or has not been sent yet. The limit only acts when requests of the gap had to wait on the gap-request stream or behind requests of other gaps, and it then shortens the last attempt or ends the gap before its first request is accepted. A lost gap is treated as filled with nothing, so the commit point passes it. A ``LOST`` record reports the interval, and every symbol becomes stale. The last four lost intervals are kept in ``LOST_*`` registers. A later message inside one of them is discarded and counted as a late fill.
 
-Every gap, and every part of a split gap, closes or is declared lost within ``REQ_TIMEOUT`` x (``RETRY_LIMIT`` + 1) + 64 cycles of the acceptance of the gap's first request, whatever the other gaps and ``m_gap_tready`` do. The time is counted to the ``LOST`` record of the part, or to the record of the last message that closes it, and cycles in which ``m_rec_tready`` is low are not counted. The timeout of a gap is not checked while a frame that fills part of it is being forwarded (see `Where two requests meet`_), so a fill frame in flight when the time runs out is completed first and the bound is extended by the cycles that frame takes on the message path.
+Every gap, and every part of a split gap, closes or is declared lost within ``REQ_TIMEOUT`` x (``RETRY_LIMIT`` + 1) + 64 cycles of the acceptance of the gap's first request, whatever the other gaps and ``m_gap_tready`` do. Until that request is accepted, the time counts from the end of the gap's B-wait, when the request falls due, so a gap whose first request is never accepted closes or is declared lost within the same time of the end of its B-wait. The time is counted to the ``LOST`` record of the part, or to the record of the last message that closes it, and cycles in which ``m_rec_tready`` is low are not counted. The timeout of a gap is not checked while a frame that fills part of it is being forwarded (see `Where two requests meet`_), so a fill frame in flight when the time runs out is completed first and the bound is extended by the cycles that frame takes on the message path.
 
 Window limit and gap entries
 ----------------------------
@@ -726,7 +726,7 @@ Gap requests
 
 Requests leave one at a time from a single output register, and ``m_gap_tdata`` is held while ``m_gap_tvalid`` is high and ``m_gap_tready`` low. The first request of a gap falls due when its B-wait ends, a retry when its timeout expires, and the request of the upper part of a split when the split happens, if the gap's own request was due and not yet sent. When requests of several gap entries are due, the entries are served in round-robin order, starting with the entry after the one loaded last. A due request therefore waits behind at most one request of every other entry, and behind at most one request of an earlier gap that used the same entry number and was still waiting on ``m_gap_tready`` when the entry was reused.
 
-Let K be the longest run of cycles in which ``m_gap_tvalid`` is high and ``m_gap_tready`` is low. Every request is accepted within 5 x (K + 2) cycles of falling due, whatever the other entries do. With ``m_gap_tready`` held high (K = 0) this is 10 cycles. A retry therefore goes out no earlier than ``REQ_TIMEOUT`` cycles and no later than ``REQ_TIMEOUT`` + 5 x (K + 2) cycles after the acceptance of the request before it, extended while a fill frame of the gap is in flight. The bound on the life of a gap under Gaps holds for any K. A sink that never asserts ``m_gap_tready`` receives no further requests, and its gaps are declared lost on time.
+Let K be the longest run of cycles in which ``m_gap_tvalid`` is high and ``m_gap_tready`` is low. Every request is accepted within 5 x (K + 2) cycles of falling due, whatever the other entries do. With ``m_gap_tready`` held high (K = 0) this is 10 cycles. A retry therefore goes out no earlier than ``REQ_TIMEOUT`` cycles and no later than ``REQ_TIMEOUT`` + 5 x (K + 2) cycles after the acceptance of the request before it, extended while a fill frame of the gap is in flight. The bound on the life of a gap under Gaps holds for any K. A sink that never asserts ``m_gap_tready`` receives no further requests, and each of its gaps is declared lost within the bound under `Gaps`_, counted from the end of the gap's B-wait.
 
 Registers
 =========

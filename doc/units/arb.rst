@@ -156,13 +156,16 @@ Request scheduler
    * - ``tries_q``
      - 4
      - attempt number of the next request
-   * - ``started_q``, ``life_q``, ``laps_q``
-     - 1, 25, 4
-     - life limit, running since the first accepted request of the gap
+   * - ``started_q``
+     - 1
+     - the gap's first request has been accepted
+   * - ``life_q``, ``laps_q``
+     - 25, 4
+     - life limit, running while the entry is real
 
 The register is loaded when it is empty. Entries with a request due are served in round-robin order from the entry after the one loaded last (``turn_q``), so a due request waits behind at most one request of every other entry. Loading only into an empty register leaves one idle cycle after each acceptance, so with ``m_gap_tready`` high every request takes two cycles. The bound in the specification, 5 x (K + 2) cycles from falling due to acceptance, is three requests of other entries, one left over from an earlier gap on the same entry, and the entry's own request, each taking K + 2 cycles.
 
-A timeout is loaded with ``REQ_TIMEOUT`` when the request is accepted and counts down. At zero the entry is given up if ``tries_q`` has reached ``RETRY_LIMIT`` and otherwise gets a retry. The life counter is loaded with ``REQ_TIMEOUT`` + 16 at the first acceptance and is reloaded with ``REQ_TIMEOUT`` ``RETRY_LIMIT`` times (``laps_q``), so it runs out ``REQ_TIMEOUT`` x (``RETRY_LIMIT`` + 1) + 16 cycles after the first acceptance whatever the retries did, and the entry is then given up. This avoids a multiplier and keeps the limit independent of how long the requests waited. With the register served at full rate, retries take three cycles beyond the timeout each, so the life limit only cuts the last attempt short from ``RETRY_LIMIT`` 6 on, or when requests waited. A frozen entry neither times out nor runs out of life until the fill frame has ended.
+A timeout is loaded with ``REQ_TIMEOUT`` when the request is accepted and counts down. At zero the entry is given up if ``tries_q`` has reached ``RETRY_LIMIT`` and otherwise gets a retry. The life counter is loaded with ``REQ_TIMEOUT`` + 16 when B-wait ends and again at the first acceptance, and is reloaded with ``REQ_TIMEOUT`` ``RETRY_LIMIT`` times (``laps_q``), so it runs out ``REQ_TIMEOUT`` x (``RETRY_LIMIT`` + 1) + 16 cycles after the first acceptance whatever the retries did, and the entry is then given up. The load at the end of B-wait gives up a gap whose first request is never accepted, which otherwise would stay open until the window limit ends it, with hedging suppressed all that time. This avoids a multiplier and keeps the limit independent of how long the requests waited. With the register served at full rate, retries take three cycles beyond the timeout each, so the life limit only cuts the last attempt short from ``RETRY_LIMIT`` 6 on, or when requests waited. A frozen entry neither times out nor runs out of life until the fill frame has ended.
 
 On a split the upper part takes the next-cycle request state of its parent, including a request being loaded or accepted in the same cycle. An entry freed while its request is still in the register can be allocated again, and the request left in the register then carries the old entry's range and number.
 
@@ -231,6 +234,6 @@ Checks
 
 The bound checker ``sfh_arb_chk`` asserts the ``frm_*`` and ``m_gap_*`` handshakes, the ingress port rules (pop and read only with a valid head, one read at a time), that the output queue never overflows, word byte counts and marker kinds. It checks that a frame starts with ``frm_first`` only after the previous frame's ``FRAME_END``, that every frame is closed by a ``frm_last`` word before its ``FRAME_END`` unless that marker is a bad cut-through verdict, and that a cut-through frame ends only after every word written has been read. It also asserts that at most one cut-through frame is in flight, that keep intervals are disjoint and ascending, that ``expected`` moves back only on a bad verdict or a session change, that every real entry lies below ``expected``, that the session changes only at a verified frame, and that a cut-through frame changes no gap entry except to report it lost. Each ordering property is also written as a clocked ``assert property`` of one expression. The stability of a head descriptor is an assumption on the ingress.
 
-Two checks cover the request scheduler. ``a_progress_life`` asserts that a real entry is closed or given up within ``REQ_TIMEOUT`` x (``RETRY_LIMIT`` + 1) + 17 cycles of its gap's first accepted request, extended by the cycles a fill frame of the entry has been in flight, with the age of a split parent carried over to its upper part. ``REQ_TIMEOUT`` is the highest value the register held since that acceptance, because a write does not change a timeout or life already loaded. ``a_request_fair`` asserts that while an entry has a request due, at most three requests of other entries are loaded before its own.
+Two checks cover the request scheduler. ``a_progress_life`` asserts that a real entry is closed or given up within ``REQ_TIMEOUT`` x (``RETRY_LIMIT`` + 1) + 17 cycles of the end of its B-wait, or of its gap's first accepted request once there is one, extended by the cycles a fill frame of the entry has been in flight, with the age of a split parent carried over to its upper part. ``REQ_TIMEOUT`` is the highest value the register held since the age last started, because a write does not change a timeout or life already loaded. ``a_request_fair`` asserts that while an entry has a request due, at most three requests of other entries are loaded before its own.
 
 Three checks follow the sequence numbers of the current session at full width. The checker keeps the intervals forwarded in kept intervals (other than snapshot intervals) and the intervals reported lost, each as a merged list that a session frame restarts at its first sequence number. ``a_dup_none`` asserts that no kept interval overlaps one already forwarded, and ``a_dup_inside`` that none lies below the session's first sequence number. A bad verdict takes the intervals of its cut-through frame back out of the list. ``a_lost_none`` asserts that every sequence number from the session's first frame up to ``expected`` was forwarded, lies in a gap entry that is not free, or lies in an interval reported lost. Gap entries left over from the previous session are not counted as open, and their lost reports are not counted. These are the concurrent forms of ``f_dup_none``, ``f_dup_inside`` and ``f_lost_none`` (see the formal proofs of the arbiter), and they run in every top-level test.

@@ -380,13 +380,15 @@ module sfh_arb_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       in_order_frame && !frame_session_q && last_valid_q |-> beyond_first > last_first_q);
 
-  // gap life from the first accepted request, and loads seen by a waiting entry
+  // gap life from the end of b-wait, counted again from the acceptance of the first request, and
+  // loads seen by a waiting entry
   localparam int N = SFH_NUM_GAPS;
 
   wire req_accept = m_gap_tvalid && m_gap_tready;
+  wire first_request = m_gap_tdata[SFH_GREQ_ATTEMPT_LSB+:SFH_GREQ_ATTEMPT_W] == '0;
   wire [N-1:0] accepted = req_accept ? req_offered : '0;
+  wire [N-1:0] restart = first_request ? accepted : '0;
   wire [N-1:0] is_real_now;
-  logic [N-1:0] run_q;
   logic [N-1:0][31:0] age_q;
   logic [N-1:0][31:0] hold_q;
   logic [N-1:0][2:0] served_q;
@@ -404,7 +406,6 @@ module sfh_arb_chk (
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       req_valid_prev_q <= 1'b0;
-      run_q <= '0;
       age_q <= '0;
       hold_q <= '0;
       served_q <= '0;
@@ -412,29 +413,28 @@ module sfh_arb_chk (
     end else begin
       req_valid_prev_q <= m_gap_tvalid && !m_gap_tready;
       for (int g = 0; g < N; g++) begin
-        run_q[g] <= is_real_now[g] && (run_q[g] || accepted[g]);
-        age_q[g] <= !run_q[g] ? 32'd1 : age_q[g] + 32'd1;
+        age_q[g] <= !is_real_now[g] || restart[g] ? 32'd1 : age_q[g] + 32'd1;
         hold_q[g] <= gap_freeze[g] && is_real_now[g] ? hold_q[g] + 32'd1 : 32'd0;
         // A request keeps the timeout it was accepted with, and a later lap of the life loads the
-        // register again, so the bound takes the highest REQ_TIMEOUT seen since the acceptance.
-        if (!run_q[g] || cfg_req_timeout > timeout_q[g]) timeout_q[g] <= cfg_req_timeout;
+        // register again, so the bound takes the highest REQ_TIMEOUT seen since the life started.
+        if (!is_real_now[g] || restart[g] || cfg_req_timeout > timeout_q[g])
+          timeout_q[g] <= cfg_req_timeout;
         if (!(is_real_now[g] && req_pending[g])) served_q[g] <= '0;
         else if (req_load && load_id != g[1:0] && served_q[g] != 3'd7) served_q[g] <= served_q[g] + 3'd1;
       end
       // the upper part of a split is still inside the fill frame that split it
       if (split) begin
-        run_q[split_child] <= run_q[split_parent] || accepted[split_parent];
-        age_q[split_child] <= run_q[split_parent] ? age_q[split_parent] + 32'd1 : 32'd1;
+        age_q[split_child] <= restart[split_parent] ? 32'd1 : age_q[split_parent] + 32'd1;
         hold_q[split_child] <= gap_freeze[split_parent] ? hold_q[split_parent] + 32'd1 : 32'd0;
         served_q[split_child] <= '0;
-        timeout_q[split_child] <= run_q[split_parent] && timeout_q[split_parent] > cfg_req_timeout ?
+        timeout_q[split_child] <= !restart[split_parent] && timeout_q[split_parent] > cfg_req_timeout ?
             timeout_q[split_parent] : cfg_req_timeout;
       end
     end
   end
 
   for (genvar g = 0; g < N; g++) begin : g_progress
-    wire live = is_real_now[g] && run_q[g];
+    wire live = is_real_now[g];
     wire [31:0] life_limit = {8'd0, timeout_q[g]} * ({28'd0, cfg_retry_limit} + 32'd1) +
         SFH_GAP_LIFE_SLACK + 32'd1;
 

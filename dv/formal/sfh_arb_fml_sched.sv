@@ -154,17 +154,21 @@ module sfh_arb_fml_sched #(
     else wait_q <= wait_q + 8'd1;
   end
 
+`ifdef SCHED_TIMED
   always_comb begin
     if (rst_n && m_gap_tvalid) assume (m_gap_tready || wait_q < READY_WITHIN - 1);
   end
+`endif
 
-  // bookkeeping: age since the first accepted request of a gap, and time an entry has been
-  // waiting for its request to be accepted. The wait of the upper
+  // bookkeeping: age since the end of b-wait or the acceptance of the gap's first request, and
+  // time an entry has been waiting for its request to be accepted. The wait of the upper
   // part of a split starts at the split, because its parent may be served first.
   wire req_accept = m_gap_tvalid && m_gap_tready;
   wire [N-1:0] offered = u_req.offered_q;
   wire [N-1:0] pending = u_req.pend_q;
   wire [N-1:0] accepted = req_accept ? offered : '0;
+  wire first_request = m_gap_tdata[SFH_GREQ_ATTEMPT_LSB+:SFH_GREQ_ATTEMPT_W] == '0;
+  wire [N-1:0] restart = first_request ? accepted : '0;
   wire split_any = split;
 
   logic [N-1:0] run_q;
@@ -179,13 +183,14 @@ module sfh_arb_fml_sched #(
     end else begin
       for (int g = 0; g < N; g++) begin
         run_q[g] <= is_real[g] && (run_q[g] || accepted[g]);
-        age_q[g] <= !run_q[g] ? 8'd1 : (age_q[g] == 8'hff ? age_q[g] : age_q[g] + 8'd1);
+        age_q[g] <= !is_real[g] || restart[g] ? 8'd1 :
+            (age_q[g] == 8'hff ? age_q[g] : age_q[g] + 8'd1);
         due_q[g] <= !(is_real[g] && (pending[g] || offered[g])) || accepted[g] ? 8'd0 :
             (due_q[g] == 8'hff ? due_q[g] : due_q[g] + 8'd1);
       end
       if (split_any) begin
         run_q[split_child] <= run_q[split_parent] || accepted[split_parent];
-        age_q[split_child] <= run_q[split_parent] ? age_q[split_parent] + 8'd1 : 8'd1;
+        age_q[split_child] <= restart[split_parent] ? 8'd1 : age_q[split_parent] + 8'd1;
         due_q[split_child] <= 8'd0;
       end
     end
@@ -231,6 +236,7 @@ module sfh_arb_fml_sched #(
 
   for (genvar g = 0; g < N; g++) begin : g_entry
     wire live = is_real[g] && run_q[g];
+    wire aging = is_real[g];
     wire waiting = is_real[g] && (pending[g] || offered[g]);
     wire [7:0] life = u_req.life_q[g][7:0];
     wire [7:0] laps = {4'd0, u_req.laps_q[g]};
@@ -238,7 +244,7 @@ module sfh_arb_fml_sched #(
 
 `ifdef FORMAL
     f_sched_life :
-    assert property (@(posedge clk) !rst_n || !live || age_q[g] <= life_bound);
+    assert property (@(posedge clk) !rst_n || !aging || age_q[g] <= life_bound);
 
     f_sched_fair :
     assert property (@(posedge clk) !rst_n || !(is_real[g] && pending[g]) || served_q[g] <= 3'd3);
@@ -274,10 +280,15 @@ module sfh_arb_fml_sched #(
                      u_req.tries_q[g] <= cfg_retry_limit && u_req.timer_q[g] <= cfg_req_timeout));
 
     f_inv_life :
-    assert property (@(posedge clk) !rst_n || !live ||
+    assert property (@(posedge clk) !rst_n || !aging ||
                      ((life != 8'd0 || laps < retries) ?
                      age_q[g] + life == timeout * (laps + 8'd1) + slack + 8'd1 :
                      age_q[g] <= timeout * (retries + 8'd1) + slack + 8'd1 + {4'd0, frozen_q[g]}));
+
+    f_inv_attempt :
+    assert property (@(posedge clk) !rst_n || !(is_real[g] && (pending[g] || offered[g])) ||
+                     (u_req.started_q[g] == (u_req.tries_q[g] != '0) && (!offered[g] ||
+                     m_gap_tdata[SFH_GREQ_ATTEMPT_LSB+:SFH_GREQ_ATTEMPT_W] == {4'd0, u_req.tries_q[g]})));
 
     f_inv_turn :
     assert property (@(posedge clk) !rst_n || !(is_real[g] && pending[g]) ||
@@ -293,10 +304,11 @@ module sfh_arb_fml_sched #(
     assert property (@(posedge clk) !rst_n || ((!offered[g] || u_req.req_valid_q) &&
                      !(pending[g] && offered[g]) && !(pending[g] && u_req.run_q[g]) &&
                      !(offered[g] && u_req.run_q[g]) && (!u_req.run_q[g] || u_req.started_q[g]) &&
-                     (!offered[g] || is_real[g] || !u_req.started_q[g])));
+                     (!offered[g] || is_real[g] || !u_req.started_q[g]) &&
+                     !(offered[g] && is_held[g])));
 `else
     a_sched_life :
-    assert property (@(posedge clk) disable iff (!rst_n) live |-> age_q[g] <= life_bound);
+    assert property (@(posedge clk) disable iff (!rst_n) aging |-> age_q[g] <= life_bound);
 
     a_sched_fair :
     assert property (@(posedge clk) disable iff (!rst_n) is_real[g] && pending[g] |-> served_q[g] <= 3'd3);

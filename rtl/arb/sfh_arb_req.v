@@ -88,7 +88,7 @@ module sfh_arb_req (
   always @(*) begin
     for (g = 0; g < N; g = g + 1) begin
       expired[g] = is_real[g] && run_q[g] && (timer_q[g] == {TIMER_W{1'b0}}) && !freeze[g];
-      deadline[g] = is_real[g] && started_q[g] && (life_q[g] == {LIFE_W{1'b0}}) &&
+      deadline[g] = is_real[g] && (life_q[g] == {LIFE_W{1'b0}}) &&
           (laps_q[g] >= cfg_retry_limit) && !freeze[g];
       retry[g] = expired[g] && !deadline[g] && (tries_q[g] < cfg_retry_limit);
     end
@@ -141,9 +141,9 @@ module sfh_arb_req (
       end
 
       // the life runs for the slack and then one timeout per retry allowed, whatever the retries do
-      if (started_q[g] && life_q[g] != {LIFE_W{1'b0}}) begin
+      if (is_real[g] && life_q[g] != {LIFE_W{1'b0}}) begin
         life_d[g] = life_q[g] - LIFE_ONE;
-      end else if (started_q[g] && laps_q[g] < cfg_retry_limit) begin
+      end else if (is_real[g] && laps_q[g] < cfg_retry_limit) begin
         life_d[g] = timeout_ext - LIFE_ONE;
         laps_d[g] = laps_q[g] + TRIES_ONE;
       end
@@ -158,6 +158,7 @@ module sfh_arb_req (
       if (req_accept && offered_q[g]) begin
         offered_d[g] = 1'b0;
       end
+      // the life starts when the first request falls due and again when that request is accepted
       if (req_accept && offered_q[g] && is_real[g]) begin
         run_d[g]   = 1'b1;
         timer_d[g] = cfg_req_timeout;
@@ -187,6 +188,8 @@ module sfh_arb_req (
         run_d[g] = 1'b0;
         started_d[g] = 1'b0;
         tries_d[g] = {TRIES_W{1'b0}};
+        life_d[g] = timeout_ext + LIFE_SLACK;
+        laps_d[g] = {TRIES_W{1'b0}};
       end
 
       if (alloc[g]) begin
