@@ -232,6 +232,8 @@ A frame failing a check found at the end of the frame is a bad frame. If it was 
 
 Within a good frame, a message whose type is unknown or whose locator is not in the locator table is a no-op. It consumes its sequence number, produces no record and is counted in ``UNKNOWN_TYPE`` or ``UNKNOWN_LOC`` of the frame's line.
 
+The messages of a bad cut-through frame are not counted in ``MESSAGES``, ``UNKNOWN_TYPE`` or ``UNKNOWN_LOC``. The counts of a cut-through frame are added after its good verdict, one per cycle in which the frame's line has no other message to count, so they can reach the counters some cycles after its ``VERDICT`` record.
+
 Line FIFOs
 ----------
 
@@ -954,10 +956,10 @@ Counters are 32 bits and wrap. They are cleared by reset only.
      - frames cut by a full FIFO
    * - 10
      - ``UNKNOWN_TYPE``
-     - messages of unknown type
+     - messages of unknown type in good frames
    * - 11
      - ``UNKNOWN_LOC``
-     - messages with an unknown locator
+     - messages with an unknown locator in good frames
    * - 12
      - ``DUPLICATE``
      - frames dropped whole as already delivered (an end-time failure of such a frame is still counted by its ingress)
@@ -969,7 +971,7 @@ Counters are 32 bits and wrap. They are cleared by reset only.
      - good frames dropped for the window limit, a missing gap entry, or as late fills
    * - 15
      - ``MESSAGES``
-     - messages kept and passed on
+     - messages kept and passed on, of good frames only
 
 .. list-table::
    :header-rows: 1
