@@ -272,14 +272,14 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - Software sets ``CTRL.INIT_STALE`` together with ``ENABLE`` after ``STATUS.SWEEP_DONE``, and ``CTRL`` reads back 0x5. ``sfh_spc`` sampled ``cfg_init_stale`` only in the cycle the sweep ended, so every symbol stayed clean. From the first frame on, ``COMMITTED`` and ``PROVISIONAL`` records went out for every symbol and hedges could fire, in all three builds.
      - wrong record
      - ``sfh_spc`` samples ``cfg_init_stale`` in the cycle the first item after reset is loaded, and every symbol becomes stale in that cycle. The state read of that item sees the stale state through the next-state function.
-     - ``init_stale_after_sweep`` (seed 83) passes in the default build: no record of a symbol before the snapshot restores it, 79 ``VERDICT`` records, 3 symbols restored and resumed. ``smoke`` and ``reset_first_cycle`` pass in the default build.
+     - ``init_stale_after_sweep`` (seed 83) passes in the default, ``SFH_NO_SPEC`` and ``SFH_NO_LINEB`` builds: no record of a symbol before the snapshot restores it, 79 ``VERDICT`` records, 3 symbols restored and resumed. ``smoke`` passes in all three builds and ``reset_first_cycle`` in the default build.
    * - DR-78
      - With ``m_gap_tready`` low from reset, ``BWAIT`` 20, ``REQ_TIMEOUT`` 500 and ``RETRY_LIMIT`` 1, the first request of a gap is offered and held. ``sfh_arb_req`` started the life counter only at the acceptance of that request, so the gap was never declared lost and hedging stayed suppressed until the window limit ended it. The interface specification did not say from when the life counts while the first request is not accepted.
      - missed bound
      - The life counter is loaded when B-wait ends and again when the first request is accepted, and it runs while the entry is real. The interface specification (Gaps, Gap requests) counts the bound from the end of B-wait until the first request is accepted. ``f_sched_life`` and ``a_progress_life`` count the age the same way, and the scheduler harness leaves ``m_gap_tready`` free for every property but ``f_sched_due``.
-     - ``gap_sink_never_ready`` (seed 84) passes in the default build, with the ``LOST`` record 1,046 cycles after the request was offered against the limit of 1,064. ``cover_life_limit``, ``split_gap_lower_silent`` and ``smoke`` pass in the default build. The ``sched`` prove, prove_timed and cover runs of ``make formal`` pass. A bmc of the scheduler harness on a copy of the previous ``sfh_arb_req`` fails at step 4 on ``f_inv_life``. At a load average of 35 the ``progress`` runs of ``make formal`` did not end within their guard of 600 s. Run alone with ``sby``, the ``progress`` bmc passes to depth 24 in 1,206 s of wall time. The ``progress`` cover reached its give-up, dropped, split and retry statements at the steps given in the formal proofs chapter before the guard, and not the freeze run.
+     - ``gap_sink_never_ready`` (seed 84) passes in all three builds, with the ``LOST`` record 1,046 cycles after the request was offered against the limit of 1,064. ``cover_life_limit``, ``split_gap_lower_silent`` and ``smoke`` pass in the default build. The ``sched`` prove, prove_timed and cover runs of ``make formal`` pass. A bmc of the scheduler harness on a copy of the previous ``sfh_arb_req`` fails at step 4 on ``f_inv_life``. At a load average of 35 the ``progress`` runs of ``make formal`` did not end within their guard of 600 s. Run alone with ``sby``, the ``progress`` bmc passes to depth 24 in 1,206 s of wall time. The ``progress`` cover reached its give-up, dropped, split and retry statements at the steps given in the formal proofs chapter before the guard, and not the freeze run.
    * - DR-79
      - Lines A and B carry the same frames, B 150 cycles behind. Line A's copy of a frame with one message of an unknown type and one with a locator not in the table has a bad FCS and goes cut-through. ``sfh_msx_ext`` and ``sfh_sym`` counted when the message passed, before the verdict, so line A counted ``UNKNOWN_TYPE`` 1 and ``UNKNOWN_LOC`` 1 and line B counted them again. ``MESSAGES`` counted the bad frame's messages on line A in the same way.
      - wrong counter
      - Items of class ``PROV`` are counted in frame registers and added to the line's counters only after a good verdict, one per cycle in which the line has nothing else to count. No message of a bad cut-through frame is counted in ``MESSAGES``, ``UNKNOWN_TYPE`` or ``UNKNOWN_LOC`` (interface specification, Drop rules and Counters).
-     - ``unknown_in_bad_cut`` (seed 85) passes in the default build (line A 0 and 0, line B 1 and 1). ``bad_fcs_cut``, ``dr06_bad_locator``, ``locators_under_traffic`` and ``make unit-msx`` pass.
+     - ``unknown_in_bad_cut`` (seed 85) passes in the default and ``SFH_NO_SPEC`` builds (line A 0 and 0, line B 1 and 1). ``bad_fcs_cut``, ``dr06_bad_locator``, ``locators_under_traffic`` and ``make unit-msx`` pass.
