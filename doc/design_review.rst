@@ -268,3 +268,13 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - missed clock
      - The read stage chooses its context from flops alone, and the scan request only gates the other contexts after the choice. The read enables and addresses of the link store and of both banks come from that choice and from a scan readiness taken from flops, so ``out_accept`` reaches a bank's chip enable only through the live row write at the last gate. A read that is then stopped is made anyway and dropped by the read stage's valid bit. The range compares and the bank-conflict bit of a returned link form one term, and each context loads its last row read from its own next-slot register or the link store output through one 2:1 multiplexer.
      - ``make unit-spc`` (18 tests pass). At the top level (default build) ``replay_rate``, ``replay_rate_one_chain``, ``busy_symbol_walk``, ``walk_close_latency``, ``walk_finish_after_stall``, ``spc_hold_during_close``, ``dr08_walk_live``, ``walk_then_new_gap``, ``undo_after_scan_pop``, ``dr29_restore_in_close``, ``random_skew``, ``smoke``, ``random_a`` and ``snapshot_restore`` pass at their seeds in ``dv/tests.mk``, with the same replay rate (0.761 ``REPLAY`` records per cycle, limit 0.6) and the same walk finish (24 cycles, limit 116) as before. Out of context (``make syn-units-tagged``, the flow of ``make syn-units-default`` on this RTL) ``sfh_spc`` meets the clock by 76.1 ps after buffering and sizing with no failing endpoint (425,525 cells, 99 macros). No path from ``out_accept`` to a bank chip enable is among the ten worst, and the worst ``out_accept`` path ends at ``u_ahead/r_off_q`` (40 cells, 83.7 ps). The aim of 250 ps and 40 cells is not met. The worst path still runs from ``rrow_q`` of ``u_chase`` to ``crow_seq_q`` (56 cells), now through the 51-bit increment of the upper sequence bits, into which synthesis folded the higher-slot bit as the carry input. The ``SFH_NO_SPEC`` build was not timed.
+   * - DR-74
+     - A pending decision was issued as soon as ``sfh_spc`` answered the clean query, while records that ``sfh_spc`` had issued for the symbol before it became clean were still in the fair-value pipeline or the decision queue, and the walk also took the gate slot ahead of them. After a lost gap and a snapshot (``hedge_restore_voided``) the restored symbols hedged with a voided ``SPECULATIVE`` value, or with their value from before the ``LOST`` record, about 10 cycles before their ``RESTORE`` records. With two gaps answered by one recovery frame (``hedge_fill_at_commit``) a symbol with a fill in the second gap hedged with its ``SPECULATIVE`` value before its fill, ``REPLAY`` and ``SYM_COMMIT`` records, and afterwards hedged back to an older value.
+     - wrong hedge
+     - The gate follows the items that ``sfh_spc`` issues to ``sfh_fv`` (``fvi_valid``, ``fvi_kind`` and ``fvi_sym``, wired from the top level). A picked symbol is issued from W2 only when none of its items of the last 19 cycles is on its way, no value record of it is pushed in that cycle, and its newest queued record, known from a 4,096-entry table of push counts, has left the decision queue. Otherwise its walk bit is set again while it is still pending. The interface specification (Hedge gate, Pending decisions) states that the gate opens only after the symbol's earlier records, and that the reference survives ``LOST`` and ``SESSION`` records and restores. The bound checker asserts the item-to-record latency and, from its own count of queued records per symbol, that no pending decision is issued ahead of one.
+     - ``hedge_restore_voided`` (seed 80) and ``hedge_fill_at_commit`` (seed 81) pass with the fix in the default top level, and every hedge of the runs matches the scoreboard's committed values. Their failure before the fix was not rerun on this change. With the fix ``fill_commit_latency`` (seed 22) measures 10 cycles from the last fill record to the first hedge, as before, and ``pending_hedge_load`` (seed 45) hedges the quiet symbol 15 cycles after the ``COMMIT`` record. ``hedge_waits_verdict``, ``busy_symbol_walk``, ``backpressure_replay``, ``fifth_gap_dropped``, ``snapshot_restore``, ``give_up_cleanly`` and ``lineb_loss`` pass at their seeds in ``dv/tests.mk``.
+   * - DR-75
+     - The gate wrote ``last`` from every value record in stream order. For a speculative symbol the scan sends ``COMMITTED`` records of older messages after the ``SPECULATIVE`` records of newer ones. With two gaps answered one after the other, the fill of the first gap scanned a symbol's messages from before its newer ``SPECULATIVE`` records, the fill of the second flipped it, and the flip evaluated it with the value of its last scanned message. The symbol was then left outside its band with no hedge.
+     - wrong hedge
+     - Each hysteresis entry keeps the low 16 bits of the sequence number of the record that wrote ``last``, and each symbol a flag that a ``SPECULATIVE`` record sets and the ``COMMIT`` record clears for all symbols. While the flag is set, a record older than the tag, compared as a serial number, leaves ``last`` alone. ``RESTORE`` and ``CORRECTION`` records write it regardless. The interface specification (Hedge gate) names the committed fair value as the value of a pending decision. The bound checker asserts that a record evaluated on arrival is never older than ``last``.
+     - ``hedge_flip_after_scan`` (seed 82, default top level) passes with the fix, with symbols 1, 3, 5 and 6 reaching the case, and its zero band makes every symbol end with its last hedge at its committed value. Its failure before the fix was not rerun on this change. The neighbours of DR-74 pass with this fix in place.

@@ -664,7 +664,7 @@ A B-wait hold delays the frames that arrive during it, and the frames that arriv
 Hedge gate
 ==========
 
-A hedge is considered for every message record of a clean symbol that becomes final, and for a clean symbol whose suppressed decision is evaluated again. It fires when ``CTRL.HEDGE_EN`` is set, no gap is open or in B-wait, no dropped range is outstanding, and the fair value differs from the symbol's reference by more than its band (``BAND`` table, same scale as ``fv``). The reference then becomes the fair value. A symbol with no reference yet takes the fair value as its reference without a hedge. A provisional decision is held until its frame's verdict. A decision suppressed by a gap or a symbol state sets a pending bit, which is evaluated again when the gate opens for that symbol. A pending decision is evaluated against the fair value of the symbol's last record, and a newer decision for the symbol replaces it. While ``CTRL.HEDGE_EN`` is clear, hedge decisions are dropped: no reference is taken, no pending bit is set and ``SUPPRESSED`` is not counted. A hedge leaves one cycle after its decision. The decision is taken before the record reaches the record FIFO, so a hedge can leave up to 24 cycles before the record that caused it, and earlier while the record stream is stalled.
+A hedge is considered for every message record of a clean symbol that becomes final, and for a clean symbol whose suppressed decision is evaluated again. It fires when ``CTRL.HEDGE_EN`` is set, no gap is open or in B-wait, no dropped range is outstanding, and the fair value differs from the symbol's reference by more than its band (``BAND`` table, same scale as ``fv``). The reference then becomes the fair value. A symbol with no reference yet takes the fair value as its reference without a hedge. A provisional decision is held until its frame's verdict. A decision suppressed by a gap or a symbol state sets a pending bit, which is evaluated again when the gate opens for that symbol. A pending decision is evaluated against the symbol's committed fair value, and a newer decision for the symbol replaces it. The committed fair value is the value of the symbol's record with the highest sequence number since its last ``RESTORE`` or ``CORRECTION`` record, and of two records with the same sequence number the later one counts. A ``PROVISIONAL`` record of a bad frame does not count. A symbol keeps its reference through ``LOST`` and ``SESSION`` records and through a restore, so the first evaluation after a restore compares the restored fair value with the reference taken before the loss. While ``CTRL.HEDGE_EN`` is clear, hedge decisions are dropped: no reference is taken, no pending bit is set and ``SUPPRESSED`` is not counted. A hedge leaves one cycle after its decision. The decision is taken before the record reaches the record FIFO, so a hedge can leave up to 24 cycles before the record that caused it, and earlier while the record stream is stalled.
 
 .. list-table::
    :header-rows: 1
@@ -689,7 +689,7 @@ A hedge is considered for every message record of a clean symbol that becomes fi
 Pending decisions
 -----------------
 
-The gate opens for a symbol when ``CTRL.HEDGE_EN`` is set, the symbol is clean, and no gap has been open or in B-wait and no dropped range outstanding for 32 cycles. A symbol that was suppressed only by a gap stays clean throughout. Otherwise it becomes clean at the flip (its ``COMMIT`` record) or at the end of its walk (its ``SYM_COMMIT`` record).
+The gate opens for a symbol when ``CTRL.HEDGE_EN`` is set, the symbol is clean, every record decided for the symbol before it became clean has reached the gate, and no gap has been open or in B-wait and no dropped range outstanding for 32 cycles. A symbol that was suppressed only by a gap stays clean throughout. Otherwise it becomes clean at the flip (its ``COMMIT`` record), at the end of its walk (its ``SYM_COMMIT`` record), or at the end of the scan for a poisoned or restoring symbol with nothing left to walk.
 
 Every pending decision is evaluated within 16 x N + 4,096 cycles after the gate opens for its symbol, where N is the number of symbols with a pending decision during that time. N is at most 4,096, so no pending decision waits more than 69,632 cycles. The bound holds at any record rate, including a record in every cycle, as long as the gate stays open for the symbol. Pending decisions take at most one gate slot in 16 away from new records while the record rate is that high.
 

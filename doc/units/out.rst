@@ -15,7 +15,7 @@ Output unit (sfh_out)
    * - ``sfh_out_queue``
      - Queue on an ``sfh_ram_1r1w`` with a two-entry flop skid at its head. A word pushed into an empty queue goes straight to the skid.
    * - ``sfh_out_gate``
-     - Decision queue, verdict outcomes, hysteresis table, gate pipeline, band writes, hedge output.
+     - Decision queue, verdict outcomes, hysteresis table, stamp table, gate pipeline, band writes, hedge output.
    * - ``sfh_out_walk``
      - Pending and walk bits of every symbol in flops, the pipelined round-robin pick and the slot share.
    * - ``sfh_out_regs``
@@ -74,10 +74,10 @@ Every record that matters to the gate enters a decision queue of 1,024 entries, 
      - verdict
      - no
    * - ``COMMIT``
-     - none
+     - clear the tag flags
      - no
 
-The first four rows apply to the records that carry a fair value of their symbol (kinds 0 to 3, ``CORRECTION``, ``SYM_COMMIT`` and ``RESTORE``), and every one of them also writes the last value of its symbol. The ``SYM_COMMIT``, ``RESTORE`` and ``COMMIT`` entries also start a walk when they reach the decision stage. ``LOST`` and ``SESSION`` records do not enter the queue.
+The first four rows apply to the records that carry a fair value of their symbol (kinds 0 to 3, ``CORRECTION``, ``SYM_COMMIT`` and ``RESTORE``), and every one of them also offers its value as the last value of its symbol (see `Last value`_). Each entry carries the low 16 bits of the record's sequence number and two flags, one for a ``SPECULATIVE`` record and one for a ``RESTORE`` or ``CORRECTION`` record, so an entry is 83 bits wide. The ``SYM_COMMIT``, ``RESTORE`` and ``COMMIT`` entries also start a walk when they reach the decision stage. ``LOST`` and ``SESSION`` records do not enter the queue.
 
 The good bit of each ``VERDICT`` record (value bit 47) is pushed into a 64-entry outcome FIFO when the record arrives. A held entry at the head of the queue waits until the outcome FIFO is not empty, and then runs as written on a good outcome or as a no-op on a bad one. The ``VERDICT`` entry itself pops the outcome. Because one cut-through frame is in flight at a time, the head outcome always belongs to the held entries at the head.
 
@@ -86,7 +86,7 @@ The decision queue accepts records while it holds fewer than 992 entries and the
 Hysteresis table
 ----------------
 
-One ``sfh_ram_1r1w`` of 4,096 entries of 129 bits holds the per-symbol state. The sweep writes zeros to every entry.
+One ``sfh_ram_1r1w`` of 4,096 entries of 145 bits holds the per-symbol state. The sweep writes zeros to every entry.
 
 .. list-table::
    :header-rows: 1
@@ -97,7 +97,7 @@ One ``sfh_ram_1r1w`` of 4,096 entries of 129 bits holds the per-symbol state. Th
      - Meaning
    * - 47:0
      - last
-     - Fair value of the last record of the symbol, used by the walk
+     - Committed fair value of the symbol, used by the walk
    * - 95:48
      - ref
      - Reference fair value
@@ -107,8 +107,22 @@ One ``sfh_ram_1r1w`` of 4,096 entries of 129 bits holds the per-symbol state. Th
    * - 128:97
      - band
      - Hysteresis band (``BAND[s]``)
+   * - 144:129
+     - tag
+     - Low 16 bits of the sequence number of the record that wrote ``last``
 
-The pending bit and the walk bit of each symbol are flops in ``sfh_out_walk``.
+The pending bit and the walk bit of each symbol are flops in ``sfh_out_walk``. The tag flag of each symbol is a flop in ``sfh_out_gate``.
+
+Last value
+----------
+
+A symbol's records reach the gate in sequence order, except from its first ``SPECULATIVE`` record to the next ``COMMIT`` record. In that time the scan and a fill at ``C`` send ``COMMITTED`` records of older messages after the ``SPECULATIVE`` records of newer ones, and the flip makes the newest speculative value the committed one. The gate therefore keeps ``last`` in sequence order while the symbol's tag flag is set. A ``SPECULATIVE`` record sets the flag, and the ``COMMIT`` record clears the flags of all symbols when it reaches G2. At G2 a value record writes ``last`` and the tag when any of these holds.
+
+* It is a ``RESTORE`` or ``CORRECTION`` record, which also clears the flag.
+* The flag is clear.
+* Its sequence tag minus the stored tag, taken as a 16-bit serial number, is not negative.
+
+A record that does not write ``last`` leaves the entry's last value and tag as they were. While a flag is set, the symbol's records in flight lie within the window of 8,192 numbers, so the 16-bit comparison is exact. After the ``COMMIT`` record a flipped symbol receives only newer records, and a poisoned symbol receives the scan's and walk's records in sequence order, so stream order is correct again. A stale symbol receives no value record before its ``RESTORE`` record, which takes effect regardless. In the ``SFH_NO_SPEC`` build no flag is ever set. A record evaluated on arrival is the newest of its symbol, and the bound checker asserts that it always writes ``last``.
 
 Gate pipeline
 -------------
@@ -162,9 +176,9 @@ A suppress operation sets the pending bit and counts ``SUPPRESSED`` while ``CTRL
 Pending walk
 ------------
 
-A walk sets the walk bit of every pending symbol. It is started by a ``COMMIT``, ``SYM_COMMIT`` or ``RESTORE`` entry at G2, when ``gap_active`` has stayed low for 32 cycles, when ``spc_walks_pending`` falls, and one cycle after a decision is suppressed while ``spc_walks_pending`` and ``gap_active`` are low. The last two start a walk for symbols that become clean at the end of a scan without a record, and for suppressed decisions of the scan that reach G2 after it has ended. The delay lets the records issued before the gap closed reach the table, so a flipped symbol is evaluated against its final speculative value. Walk bits are picked while ``CTRL.HEDGE_EN`` is set, the gap has been closed for 32 cycles and the sweep is over.
+A walk sets the walk bit of every pending symbol. It is started by a ``COMMIT``, ``SYM_COMMIT`` or ``RESTORE`` entry at G2, when ``gap_active`` has stayed low for 32 cycles, when ``spc_walks_pending`` falls, and one cycle after a decision is suppressed while ``spc_walks_pending`` and ``gap_active`` are low. The last two start a walk for symbols that become clean at the end of a scan without a record, and for suppressed decisions of the scan that reach G2 after it has ended. Walk bits are picked while ``CTRL.HEDGE_EN`` is set, the gap has been closed for 32 cycles and the sweep is over.
 
-The 4,096 walk bits form 64 groups of 64. The pick is spread over registered steps so that no logic works on more than one group of 64 bits, or on the 64 group summaries, in one cycle. The only wide structures are the 64-way group read of the load step and the 4,096-way pending-bit read of G1, which are plain multiplexers on flop outputs.
+The 4,096 walk bits form 64 groups of 64. The pick is spread over registered steps so that no logic works on more than one group of 64 bits, or on the 64 group summaries, in one cycle. The only wide structures are the 64-way group read of the load step and the 4,096-way pending-bit and tag-flag reads of G1, which are plain multiplexers on flop outputs.
 
 .. list-table::
    :header-rows: 1
@@ -196,11 +210,31 @@ The picked symbol then goes through the clean query.
    * - W1
      - ``clean_query_sym`` from the W0 flop.
    * - W2
-     - ``clean_query_clean`` arrives. A clean symbol is issued at G0 ahead of the queue head and is evaluated against its last value if still pending at G2.
+     - ``clean_query_clean`` arrives. A clean symbol is issued at G0 ahead of the queue head and is evaluated against its last value if still pending at G2, unless a record of it is still on its way (see `Clean order`_).
 
 A pick is made in every cycle in which the queue head cannot issue. In addition, when 15 cycles have passed without a pick, the next cycle picks whether or not the head is ready, so a walk advances by at least one symbol every 16 cycles. A clean symbol then takes one G0 slot from the queue, so pending decisions take at most one slot in 16 while the queue is busy. A symbol that is not clean takes no slot, keeps its pending bit and waits for the next walk.
 
 A set or clear of a pending bit made at G2 is registered and lands in the pending bits one cycle later, so the decode over 4,096 bits starts from flops and not from the G2 decision. A walk started in that cycle takes the registered set or clear into account. The pending bit for G2 is read at G1 and registered, with the registered set or clear and the one made at G2 in the same cycle forwarded, so the 4,096-bit read is not in the G2 decision path.
+
+Clean order
+-----------
+
+A picked symbol is issued from W2 only when no record of it issued by ``sfh_spc`` up to the clean query is still ahead of G0. This covers every record decided before the symbol became clean, whatever made it clean. The gate watches the items that ``sfh_spc`` issues to ``sfh_fv`` (``fvi_valid``, ``fvi_kind``, ``fvi_sym``), and an item of a kind that carries a symbol reaches the decision queue as a record exactly 19 cycles later (``ISSUE_TO_QUEUE``) unless ``sfh_fv`` drops it. The bound checker asserts that latency. In W1, while the query is made, three places are searched for the picked symbol.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Place
+     - Search
+   * - Item input and an 18-stage shift register of item symbols
+     - Items of the last 19 cycles, compared by symbol.
+   * - Record stage ``_s1``
+     - The value record pushed in the W1 cycle.
+   * - Stamp table, one ``sfh_ram_1r1w`` of 4,096 entries of 16 bits
+     - The push count of the symbol's newest value record, written at the push. In W2 the record is still queued when the stamp minus the pop count is below the push count minus the pop count, all as 16-bit numbers. The sweep writes zeros.
+
+A symbol found in any of them is not issued, and its walk bit is set again. Push and pop counts are 16-bit counters of the decision queue, band entries included. A stamp that was written 65,536 or more pushes ago can look queued, which only delays the symbol until the pop count has moved past it.
 
 Pending bound
 -------------
@@ -211,6 +245,7 @@ The bound of the specification follows from the pick rate and the round-robin or
 * While a symbol's walk bit waits, its group is always eligible, so every choice moves toward that group and no group is loaded twice before it. At most 63 other groups of 64 bits and the rest of the word being picked (63 bits) come first, which is at most ``N + 64`` picks for N pending symbols.
 * Each pick takes at most 16 cycles, and W1, W2 and G0 to G3 add 6 cycles.
 * The entry that starts the walk can wait in the decision queue behind at most 1,024 entries, drained at 15 in 16 cycles, and behind the verdict of the frame in flight, at most a maximum frame and the pipeline (about 240 cycles).
+* A symbol with a record on its way is picked again after the rest of the walk. Its records were issued before the gate opened for it or are newer records of the clean symbol, and a newer record that evaluates the symbol clears its pending bit. Records that keep arriving for the symbol without evaluating it could hold it back further, and that case is not counted below.
 
 This gives at most ``16 x (N + 64) + 1,100 + 240 + 32 + 6`` cycles from the gate opening to the evaluation, within the specified ``16 x N + 4,096``. The bound checker follows one symbol at a time from the walk that marks it to its pick and asserts at most ``16 x (4,096 + 64) + 8`` cycles in which the walk may run.
 
@@ -236,6 +271,8 @@ Hazards
      - The group's walk bits are set again and the group is chosen once more after the others, so its symbols are visited twice, which changes nothing.
    * - A new evaluation of a pending symbol
      - The evaluation clears the pending bit, since the walk would compare the same last value against the same reference.
+   * - A record of a picked symbol issued up to its clean query and not yet past G0
+     - The pick is not issued and its walk bit is set again (see `Clean order`_).
    * - ``gap_active`` rising in the cycle after a decision
      - The hedge decided at G2 leaves from the G3 register one cycle later. No hedge is decided while ``gap_active`` is high.
 
@@ -275,4 +312,4 @@ Each counter is the OR of the event pulses for its index, registered once, so a 
 Reset
 =====
 
-Every control flop is reset by ``rst_n``. The sweep starts with reset, drives ``sweep_active`` with ``sweep_addr`` counting from 0 to 4,095, and then keeps ``sweep_done`` high. During the sweep the hysteresis table is written with zeros through its write port, and ``out_accept`` is low. The queue pointers, the outcome FIFO, the pending and walk bits, the group summaries, the word register and the slot share counter are flops cleared by reset, so no RAM content is trusted after reset.
+Every control flop is reset by ``rst_n``. The sweep starts with reset, drives ``sweep_active`` with ``sweep_addr`` counting from 0 to 4,095, and then keeps ``sweep_done`` high. During the sweep the hysteresis and stamp tables are written with zeros through their write ports, and ``out_accept`` is low. The queue pointers, the outcome FIFO, the pending and walk bits, the tag flags, the push and pop counts, the item shift register, the group summaries, the word register and the slot share counter are flops cleared by reset, so no RAM content is trusted after reset.

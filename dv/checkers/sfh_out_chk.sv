@@ -66,6 +66,22 @@ module sfh_out_chk (
     input logic       g2_valid,
     input logic [2:0] g2_op,
     input logic       g2_fire,
+    input logic        g2_new_last,
+    input logic        g2_tag_valid,
+    input logic [15:0] g2_tag_ahead,
+
+    // order of pending decisions
+    input logic        g0_walk_issue,
+    input logic [11:0] g0_walk_sym,
+    input logic [15:0] dq_pop_count,
+    input logic [15:0] dq_push_count,
+    input logic [11:0] dq_count,
+    input logic [ 2:0] dq_head_op,
+    input logic [11:0] dq_head_sym,
+    input logic [11:0] rec_sym_s1,
+    input logic [11:0] rec_sym,
+    input logic        fvi_valid,
+    input logic [11:0] fvi_sym,
 
     // pending walk
     input logic            walk_enable,
@@ -89,6 +105,8 @@ module sfh_out_chk (
   localparam logic [2:0] OpEval = 3'd2;
   localparam logic [2:0] OpPending = 3'd6;
   localparam logic [2:0] OpNop = 3'd0;
+  localparam logic [2:0] OpLast = 3'd1;
+  localparam logic [2:0] OpSupp = 3'd3;
   localparam logic [3:0] KindVerdict = 4'd4;
   localparam logic [3:0] KindProvisional = 4'd1;
   localparam int unsigned WalkShare = 16;
@@ -184,6 +202,40 @@ module sfh_out_chk (
 
   discarded_hold_never_evaluates :
   assert property (g0_drain && g0_head_held && !g0_outcome_good |-> g0_op == OpNop);
+
+  // A record that is evaluated when it arrives is the newest of its symbol, so its own value is
+  // the committed one. An older record would leave its value unused in the entry.
+  eval_record_is_newest :
+  assert property (g2_valid && g2_op == OpEval |-> g2_new_last);
+
+  older_record_only_while_tagged :
+  assert property (g2_valid && (g2_op == OpEval || g2_op == OpSupp || g2_op == OpLast) &&
+      !g2_new_last |-> g2_tag_valid && g2_tag_ahead[15]);
+
+  // pending decisions and the records of their symbols
+  dq_counts_agree :
+  assert property (dq_push_count - dq_pop_count == 16'(dq_count));
+
+  // the gate assumes that an item of sfh_spc becomes a record exactly 18 cycles later
+  item_to_record_latency :
+  assert property (rec_valid |-> $past(fvi_valid, 18) && $past(fvi_sym, 18) == rec_sym);
+
+  // queued value records of every symbol, counted apart from the gate's own stamps
+  int unsigned queued[4096];
+  logic value_push, value_pop;
+  assign value_push = rec_enqueue && rec_op inside {OpLast, OpEval, OpSupp};
+  assign value_pop = g0_drain && dq_head_op inside {OpLast, OpEval, OpSupp};
+
+  always_ff @(posedge clk or negedge rst_n)
+    if (!rst_n) begin
+      foreach (queued[y]) queued[y] <= 0;
+    end else begin
+      if (value_push && !(value_pop && dq_head_sym == rec_sym_s1)) queued[rec_sym_s1] <= queued[rec_sym_s1] + 1;
+      if (value_pop && !(value_push && dq_head_sym == rec_sym_s1)) queued[dq_head_sym] <= queued[dq_head_sym] - 1;
+    end
+
+  pending_after_queued_records :
+  assert property (g0_walk_issue |-> queued[g0_walk_sym] == 0);
 
   // hedges
   hedge_from_evaluation :

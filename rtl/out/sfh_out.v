@@ -35,6 +35,9 @@ module sfh_out (
     spc_walks_pending,
     clean_query_sym,
     clean_query_clean,
+    fvi_valid,
+    fvi_kind,
+    fvi_sym,
     ing_a_evt,
     ing_b_evt,
     ing_r_evt,
@@ -131,6 +134,9 @@ module sfh_out (
   input wire spc_walks_pending;
   output wire [SFH_SYM_W-1:0] clean_query_sym;
   input wire clean_query_clean;
+  input wire fvi_valid;
+  input wire [SFH_RK_W-1:0] fvi_kind;
+  input wire [SFH_SYM_W-1:0] fvi_sym;
 
   input wire [SFH_LINE_CNT-1:0] ing_a_evt;
   input wire [SFH_LINE_CNT-1:0] ing_b_evt;
@@ -257,6 +263,7 @@ module sfh_out (
       .rec_valid_s1     (rec_valid_s1),
       .rec_kind_s1      (rec_kind_s1),
       .rec_sym_s1       (rec_sym_s1),
+      .rec_seq_s1       (rec_seq_s1),
       .rec_value_s1     (rec_value_s1),
       .rec_hedge_s1     (rec_hedge_s1),
       .gap_active       (gap_active),
@@ -271,6 +278,9 @@ module sfh_out (
       .host_slot_req    (host_slot_req),
       .clean_query_sym  (clean_query_sym),
       .clean_query_clean(clean_query_clean),
+      .fvi_valid        (fvi_valid),
+      .fvi_kind         (fvi_kind),
+      .fvi_sym          (fvi_sym),
       .m_hdg_tdata      (m_hdg_tdata),
       .m_hdg_tvalid     (m_hdg_tvalid),
       .suppressed_evt   (suppressed_evt),

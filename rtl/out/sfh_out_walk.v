@@ -5,6 +5,8 @@ module sfh_out_walk (
     set_sym,
     clear_valid,
     clear_sym,
+    retry_valid,
+    retry_sym,
     refresh,
     walk_enable,
     gate_idle,
@@ -25,6 +27,8 @@ module sfh_out_walk (
   input wire [SFH_SYM_W-1:0] set_sym;
   input wire clear_valid;
   input wire [SFH_SYM_W-1:0] clear_sym;
+  input wire retry_valid;
+  input wire [SFH_SYM_W-1:0] retry_sym;
   input wire refresh;
   input wire walk_enable;
   input wire gate_idle;
@@ -134,6 +138,9 @@ module sfh_out_walk (
     end
     if (refresh) begin
       todo_next = todo_next | pending_next;
+    end
+    if (retry_valid && pending_next[retry_sym]) begin
+      todo_next[retry_sym] = 1'b1;
     end
     for (g = 0; g < NUM_GROUPS; g = g + 1) begin
       group_any_next[g] = |todo_next[g*GROUP_W+:GROUP_W];
