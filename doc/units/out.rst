@@ -245,7 +245,7 @@ The bound of the specification follows from the pick rate and the round-robin or
 * While a symbol's walk bit waits, its group is always eligible, so every choice moves toward that group and no group is loaded twice before it. At most 63 other groups of 64 bits and the rest of the word being picked (63 bits) come first, which is at most ``N + 64`` picks for N pending symbols.
 * Each pick takes at most 16 cycles, and W1, W2 and G0 to G3 add 6 cycles.
 * The entry that starts the walk can wait in the decision queue behind at most 1,024 entries, drained at 15 in 16 cycles, and behind the verdict of the frame in flight, at most a maximum frame and the pipeline (about 240 cycles).
-* A symbol with a record on its way is picked again after the rest of the walk. Its records were issued before the gate opened for it or are newer records of the clean symbol, and a newer record that evaluates the symbol clears its pending bit. Records that keep arriving for the symbol without evaluating it could hold it back further, and that case is not counted below.
+* A symbol with a record on its way is picked again after the rest of the walk. Once the gate has opened for it, such a record is a newer record of the clean symbol, and one that evaluates the symbol clears its pending bit. Newer records that keep arriving without evaluating it could hold it back further, and that case is not counted below.
 
 This gives at most ``16 x (N + 64) + 1,100 + 240 + 32 + 6`` cycles from the gate opening to the evaluation, within the specified ``16 x N + 4,096``. The bound checker follows one symbol at a time from the walk that marks it to its pick and asserts at most ``16 x (4,096 + 64) + 8`` cycles in which the walk may run.
 
