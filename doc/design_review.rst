@@ -272,7 +272,7 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - A pending decision was issued as soon as ``sfh_spc`` answered the clean query, while records that ``sfh_spc`` had issued for the symbol before it became clean were still in the fair-value pipeline or the decision queue, and the walk also took the gate slot ahead of them. After a lost gap and a snapshot (``hedge_restore_voided``) the restored symbols hedged with a voided ``SPECULATIVE`` value, or with their value from before the ``LOST`` record, about 10 cycles before their ``RESTORE`` records. With two gaps answered by one recovery frame (``hedge_fill_at_commit``) a symbol with a fill in the second gap hedged with its ``SPECULATIVE`` value before its fill, ``REPLAY`` and ``SYM_COMMIT`` records, and afterwards hedged back to an older value.
      - wrong hedge
      - The gate follows the items that ``sfh_spc`` issues to ``sfh_fv`` (``fvi_valid``, ``fvi_kind`` and ``fvi_sym``, wired from the top level). A picked symbol is issued from W2 only when none of its items of the last 19 cycles is on its way, no value record of it is pushed in that cycle, and its newest queued record, known from a 4,096-entry table of push counts, has left the decision queue. Otherwise its walk bit is set again while it is still pending. The interface specification (Hedge gate, Pending decisions) states that the gate opens only after the symbol's earlier records, and that the reference survives ``LOST`` and ``SESSION`` records and restores. The bound checker asserts the item-to-record latency and, from its own count of queued records per symbol, that no pending decision is issued ahead of one.
-     - ``hedge_restore_voided`` (seed 80) and ``hedge_fill_at_commit`` (seed 81) pass with the fix in the default top level, and every hedge of the runs matches the scoreboard's committed values. Their failure before the fix was not rerun on this change. With the fix ``fill_commit_latency`` (seed 22) measures 10 cycles from the last fill record to the first hedge, as before, and ``pending_hedge_load`` (seed 45) hedges the quiet symbol 15 cycles after the ``COMMIT`` record. ``hedge_waits_verdict``, ``busy_symbol_walk``, ``backpressure_replay``, ``fifth_gap_dropped``, ``snapshot_restore``, ``give_up_cleanly`` and ``lineb_loss`` pass at their seeds in ``dv/tests.mk``.
+     - ``hedge_restore_voided`` (seed 80) and ``hedge_fill_at_commit`` (seed 81) pass with the fix in the default top level, and every hedge of the runs matches the scoreboard's committed values. Their failure before the fix was not rerun on this change. With the fix ``fill_commit_latency`` (seed 22) measures 10 cycles from the last fill record to the first hedge, as before, and ``pending_hedge_load`` (seed 45) hedges the quiet symbol 15 cycles after the ``COMMIT`` record. ``hedge_waits_verdict``, ``busy_symbol_walk``, ``backpressure_replay``, ``fifth_gap_dropped``, ``snapshot_restore``, ``give_up_cleanly`` and ``lineb_loss`` pass at their seeds in ``dv/tests.mk``, and ``fifth_gap_dropped``, ``snapshot_restore`` and ``give_up_cleanly`` also in the ``SFH_NO_SPEC`` build.
    * - DR-75
      - The gate wrote ``last`` from every value record in stream order. For a speculative symbol the scan sends ``COMMITTED`` records of older messages after the ``SPECULATIVE`` records of newer ones. With two gaps answered one after the other, the fill of the first gap scanned a symbol's messages from before its newer ``SPECULATIVE`` records, the fill of the second flipped it, and the flip evaluated it with the value of its last scanned message. The symbol was then left outside its band with no hedge.
      - wrong hedge
