@@ -288,13 +288,15 @@ Gaps
 
 A new gap first waits in B-wait for ``BWAIT`` cycles, so that the other line can deliver the missing range in order. Frames beyond the gap are held in their FIFOs during B-wait. Hedging is suppressed from the cycle the gap is detected. If the missing range arrives in order within B-wait, the gap closes without a request.
 
-When B-wait expires the gap becomes real, whether or not walks are pending. A walk that reaches a row beyond the start of the oldest real gap flips its symbol there, so every row below the gap is committed and a ``SYM_COMMIT`` record goes out, and the rest of its chain waits for that gap. A fill for a symbol that is still walking waits until the walk has flipped. A gap request (session, first missing sequence number, count) is offered on the gap-request stream, the held frames are forwarded as post-gap frames, and their messages are applied speculatively. If no fill has closed the gap ``REQ_TIMEOUT`` cycles after a request was accepted, the request is sent again with the attempt number increased, up to ``RETRY_LIMIT`` retries. Every request carries the gap's current first missing sequence number and count, so a retry after a partial answer asks only for what is still missing. The timeout counts from acceptance and takes the ``REQ_TIMEOUT`` value at that cycle, so a write changes only requests accepted after it. How requests of several gaps share the stream, and how long they can wait, is given in `Gap requests`_.
+When B-wait expires the gap becomes real, whether or not walks are pending. A walk that reaches a row beyond the start of the oldest real gap flips its symbol there, so every row below the gap is committed and a ``SYM_COMMIT`` record goes out, and the rest of its chain waits for that gap. A fill for a symbol that is still walking waits until the walk has flipped. A gap request (session, first missing sequence number, count) is offered on the gap-request stream, the held frames are forwarded as post-gap frames, and their messages are applied speculatively. If no fill has closed the gap ``REQ_TIMEOUT`` cycles after a request was accepted, the request is sent again with the attempt number increased, up to ``RETRY_LIMIT`` retries. Every request carries the gap's current first missing sequence number and the count from there to the gap's end, so a retry after a partial answer does not ask again for what was delivered at either end. It can ask again for messages that were delivered inside that range. The timeout counts from acceptance and takes the ``REQ_TIMEOUT`` value at that cycle, so a write changes only requests accepted after it. How requests of several gaps share the stream, and how long they can wait, is given in `Gap requests`_.
 
-A gap is filled by messages in its range from any line or the recovery stream. Messages may arrive in any order and any grouping. A fill of part of a gap shrinks it, or splits it when there is a free gap entry. A gap closes when every message in its range has been delivered.
+A gap is filled by messages in its range from any line or the recovery stream. Messages may arrive in any order and any grouping. A fill of part of a gap shrinks it, or splits it when there is a free gap entry. With no free entry, or in a gap that already holds such a fill, a fill of the middle is delivered and remembered inside the gap, and the gap's first missing sequence number later moves past it. A gap closes when every message in its range has been delivered.
+
+A message is never delivered twice. While a gap holds messages delivered inside it, a fill of that gap that repeats any of them delivers only the gap's first missing message if it holds it, and otherwise nothing of that gap. A frame left with nothing kept is counted in ``DUPLICATE`` when all of its messages had been delivered, and otherwise in ``DROPPED`` and ``NO_ENTRY``. The messages it did not deliver are asked for again by the next retry. A gap that spans more than 8,192 sequence numbers takes no fill of its middle without a free entry, and such a fill is dropped and counted in the same way.
 
 When a fill splits a gap, the lower part keeps the gap entry and the upper part takes a free one. Both parts keep the gap's age (counted from the acceptance of its first request), its attempt number and the timeout that is running, and from then on each part is requested, retried, closed and declared lost on its own. The requests of the upper part carry its own entry number and continue the attempt numbers of the gap, so its first request after the split is a retry unless the gap's first request had not been accepted yet. A request of the gap that is waiting on ``m_gap_tready`` at the split still covers both parts, and both timeouts start when it is accepted.
 
-A gap that is still open when its last retry times out is declared lost. A gap is also declared lost once ``REQ_TIMEOUT`` x (``RETRY_LIMIT`` + 1) + 16 cycles have passed since its first request was accepted, even if its last retry has not timed out or has not been sent yet. This limit only acts when requests of the gap had to wait on the gap-request stream or behind requests of other gaps, and it then shortens the last attempt. A lost gap is treated as filled with nothing, so the commit point passes it. A ``LOST`` record reports the interval, and every symbol becomes stale. The last four lost intervals are kept in ``LOST_*`` registers. A later message inside one of them is discarded and counted as a late fill.
+A gap that is still open when its last retry times out is declared lost. A gap is also declared lost once ``REQ_TIMEOUT`` x (``RETRY_LIMIT`` + 1) + 16 cycles have passed since its first request was accepted, even if its last retry has not timed out or has not been sent yet. This limit only acts when requests of the gap had to wait on the gap-request stream or behind requests of other gaps, and it then shortens the last attempt. A lost gap is treated as filled with nothing, so the commit point passes it. A ``LOST`` record reports the interval from the gap's first missing sequence number to its end, which can hold messages delivered inside the gap, and every symbol becomes stale. The last four lost intervals are kept in ``LOST_*`` registers. A later message inside one of them is discarded and counted as a late fill.
 
 Every gap, and every part of a split gap, closes or is declared lost within ``REQ_TIMEOUT`` x (``RETRY_LIMIT`` + 1) + 64 cycles of the acceptance of the gap's first request, whatever the other gaps and ``m_gap_tready`` do. The time is counted to the ``LOST`` record of the part, or to the record of the last message that closes it, and cycles in which ``m_rec_tready`` is low are not counted. The timeout of a gap is not checked while a frame that fills part of it is being forwarded (see `Where two requests meet`_), so a fill frame in flight when the time runs out is completed first and the bound is extended by the cycles that frame takes on the message path.
 
@@ -1022,7 +1024,7 @@ Counters are 32 bits and wrap. They are cleared by reset only.
      - gaps declared lost by the window limit
    * - 14
      - ``NO_ENTRY``
-     - frames dropped for want of a gap entry
+     - frames dropped for want of a gap entry, and fills dropped because they repeat part of a gap already delivered
    * - 15
      - ``SESSIONS``
      - session changes

@@ -81,14 +81,14 @@ A decision is taken in the idle state on the picked head only. The rules below a
    * - never-seen session on the recovery stream
      - popped once good, ``DROPPED``, and ``LATE_FILLS`` unless it is a snapshot
 
-A popped frame with nothing kept is counted in ``DUPLICATE``, except on the recovery stream when it overlaps a kept lost interval (``DROPPED`` and ``LATE_FILLS``), and except when its only kept part was the middle of a gap with no free entry to split it (``DROPPED`` and ``NO_ENTRY``).
+A popped frame with nothing kept is counted in ``DUPLICATE``, except on the recovery stream when it overlaps a kept lost interval (``DROPPED`` and ``LATE_FILLS``), and except when a part of a gap that it held could not be kept (``DROPPED`` and ``NO_ENTRY``). A part is not kept when it is the middle of a gap wider than 8,192 with no free entry, or when the gap holds delivered messages and the frame covers a delivered row, unless every row of the frame is delivered.
 
 A continuation is a line A or B head of the current session whose range contains ``expected``, with no real gap open, a started session, and no forced verification for that line. It is forwarded cut-through whether or not its end status is already known, so the class depends on the frame and not on its timing. A frame whose head needed the window limit is marked for verification and is never sent cut-through.
 
 Keep intervals
 --------------
 
-Intervals 0 to 3 hold the fills in sequence order. The order of the gap entries is kept as a 4 x 4 "below" matrix that is written when an entry is allocated, so the rank of each entry is known without a compare. Interval 4 holds the part at and beyond ``expected``. Unused intervals are all zero.
+Intervals 0 to 3 hold the fills in sequence order, one per gap entry. The order of the gap entries is kept as a 4 x 4 "below" matrix that is written when an entry is allocated, so the rank of each entry is known without a compare. Interval 4 holds the part at and beyond ``expected``. Unused intervals are all zero.
 
 Frame in flight
 ---------------
@@ -124,14 +124,39 @@ Each entry holds its state, its first and end (one past the last) sequence numbe
      - attempt below ``RETRY_LIMIT``: request again with the next attempt number, otherwise state lost and report
    * - fill covering the front, the back or both
      - first or end moved, or freed, and reported after ``FRAME_END``
-   * - fill of the middle
+   * - fill of the middle, free entry, nothing delivered inside
      - parent keeps the lower part, the lowest free entry takes the upper part with the parent's request state
+   * - fill of the middle, otherwise
+     - rows of the fill marked delivered, entry marked as holding delivered rows, no report
    * - window limit
      - oldest real entry lost, counted in ``WINDOW``
    * - session change
      - every real entry lost, a held entry freed without a report
 
 Only one B-wait timer exists, because a frame beyond ``expected`` is held while a gap is in B-wait, so no second gap can open. The held entry always starts at ``expected``.
+
+Delivered map
+-------------
+
+The map holds one bit per replay row (sequence number modulo 8,192) in 128 words of 64 bits. A bit is set for every row of a fill taken into the middle of a gap, and means that the message was delivered although its gap entry still covers it. Each entry has a flag (``mixed_q``) that is set by such a fill and cleared when the entry is allocated, and a flag (``narrow_q``) that the entry spans at most 8,192 numbers, registered one cycle after its first or end changes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Map change
+   * - gap opened
+     - rows from ``expected`` to the new end cleared, all rows for a gap of 8,192 or more
+   * - fill of the middle taken without a split
+     - rows of the frame set
+   * - fill covering the front of an entry that holds delivered rows
+     - first moved to the first clear row at or beyond the fill end, the rows passed cleared, entry freed if that row is at or beyond its end
+
+The first clear row is found in the cycle ``FRAME_END`` is issued. The word of the start row is searched above the start bit, and otherwise a rotated vector of "word not full" flags gives the next word that holds a clear row. So the first of a real entry is never a delivered row, and the message at the first of an entry is always missing.
+
+In the decision cycle the rows of the picked frame are compared with the map, giving whether any and whether every row is delivered. In an entry that holds delivered rows, a frame covering a delivered row keeps only the message at the entry's first if it holds it (``fill_one``, which is registered at dispatch so that the first moves by one). The first row is then searched from there as above. Otherwise a fill of such an entry is kept as in an entry with no delivered rows, except that its middle is never split.
+
+The map is correct only while every open gap lies within 8,192 numbers of the others, which the window limit keeps once a frame moves ``expected``. A gap opened by a frame far beyond the oldest real gap breaks this until the next frame beyond ``expected`` is decided.
 
 Request scheduler
 =================

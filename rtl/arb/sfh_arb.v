@@ -223,6 +223,10 @@ module sfh_arb (
   wire [SFH_NUM_GAPS*SFH_SEQ_W-1:0] gap_end;
   wire [SFH_NUM_GAPS*SFH_SEQ_W-1:0] gap_lim;
   wire [SFH_NUM_GAPS*SFH_GAP_ID_W-1:0] gap_rank;
+  wire [SFH_NUM_GAPS-1:0] gap_mixed;
+  wire [SFH_NUM_GAPS-1:0] gap_narrow;
+  wire frame_any;
+  wire frame_all;
   wire real_open;
   wire held_open;
   wire [SFH_SEQ_W-1:0] held_end;
@@ -244,6 +248,7 @@ module sfh_arb (
   wire [SFH_NUM_GAPS-1:0] fill_keep;
   wire [SFH_NUM_GAPS-1:0] fill_front;
   wire [SFH_NUM_GAPS-1:0] fill_back;
+  wire [SFH_NUM_GAPS-1:0] fill_one;
   wire has_beyond;
   wire split_blocked;
   wire [SFH_KEEP_W-1:0] dispatch_keep;
@@ -302,6 +307,10 @@ module sfh_arb (
       .force_verified(force_verified),
       .gap_state     (gap_state),
       .gap_rank      (gap_rank),
+      .gap_mixed     (gap_mixed),
+      .gap_narrow    (gap_narrow),
+      .frame_any     (frame_any),
+      .frame_all     (frame_all),
       .gap_first     (gap_first),
       .gap_end       (gap_end),
       .gap_lim       (gap_lim),
@@ -325,6 +334,7 @@ module sfh_arb (
       .fill_keep     (fill_keep),
       .fill_front    (fill_front),
       .fill_back     (fill_back),
+      .fill_one      (fill_one),
       .has_beyond    (has_beyond),
       .split_blocked (split_blocked),
       .dispatch_keep (dispatch_keep),
@@ -360,6 +370,12 @@ module sfh_arb (
       .fill_back      (ctx_back),
       .fill_first     (ctx_first),
       .fill_fend      (ctx_fend),
+      .dispatch       (d_dispatch),
+      .dispatch_one   (fill_one),
+      .sel_slot       (sel_first[SFH_SLOT_W-1:0]),
+      .sel_count      (sel_count),
+      .frame_any      (frame_any),
+      .frame_all      (frame_all),
       .kill_oldest    (gap_kill_oldest),
       .kill_all       (gap_kill_all),
       .freeze         (gap_freeze),
@@ -374,6 +390,8 @@ module sfh_arb (
       .gap_end        (gap_end),
       .gap_lim        (gap_lim),
       .gap_rank       (gap_rank),
+      .gap_mixed      (gap_mixed),
+      .gap_narrow     (gap_narrow),
       .real_open      (real_open),
       .held_open      (held_open),
       .held_end       (held_end),

@@ -16,6 +16,12 @@ module sfh_arb_gaps (
     fill_back,
     fill_first,
     fill_fend,
+    dispatch,
+    dispatch_one,
+    sel_slot,
+    sel_count,
+    frame_any,
+    frame_all,
     kill_oldest,
     kill_all,
     freeze,
@@ -30,6 +36,8 @@ module sfh_arb_gaps (
     gap_end,
     gap_lim,
     gap_rank,
+    gap_mixed,
+    gap_narrow,
     real_open,
     held_open,
     held_end,
@@ -72,6 +80,12 @@ module sfh_arb_gaps (
   input wire [SFH_NUM_GAPS-1:0] fill_back;
   input wire [SFH_SEQ_W-1:0] fill_first;
   input wire [SFH_SEQ_W-1:0] fill_fend;
+  input wire dispatch;
+  input wire [SFH_NUM_GAPS-1:0] dispatch_one;
+  input wire [SFH_SLOT_W-1:0] sel_slot;
+  input wire [SFH_COUNT_W-1:0] sel_count;
+  output wire frame_any;
+  output wire frame_all;
   input wire kill_oldest;
   input wire kill_all;
   input wire [SFH_NUM_GAPS-1:0] freeze;
@@ -88,6 +102,8 @@ module sfh_arb_gaps (
   output wire [SFH_NUM_GAPS*SFH_SEQ_W-1:0] gap_end;
   output wire [SFH_NUM_GAPS*SFH_SEQ_W-1:0] gap_lim;
   output wire [SFH_NUM_GAPS*SFH_GAP_ID_W-1:0] gap_rank;
+  output wire [SFH_NUM_GAPS-1:0] gap_mixed;
+  output wire [SFH_NUM_GAPS-1:0] gap_narrow;
   output wire real_open;
   output wire held_open;
   output wire [SFH_SEQ_W-1:0] held_end;
@@ -114,6 +130,11 @@ module sfh_arb_gaps (
   localparam integer N = SFH_NUM_GAPS;
   localparam [SFH_SEQ_W-1:0] WINDOW = {{(SFH_SEQ_W - 32) {1'b0}}, SFH_REPLAY_DEPTH};
   localparam [SFH_SEQ_W-1:0] ONE = 1;
+  localparam [SFH_MAP_LEN_W-1:0] MAP_ALL = {1'b1, {(SFH_MAP_LEN_W - 1) {1'b0}}};
+  localparam [SFH_MAP_LEN_W-1:0] WORD_ROWS = {
+    {(SFH_MAP_LEN_W - SFH_MAP_BIT_INDEX_W - 1) {1'b0}}, 1'b1, {SFH_MAP_BIT_INDEX_W{1'b0}}
+  };
+  localparam [SFH_MAP_WORD_W-1:0] WORD_ONES = {SFH_MAP_WORD_W{1'b1}};
 
   reg [SFH_GAP_STATE_W-1:0] state_q[0:N-1];
   reg [SFH_SEQ_W-1:0] first_q[0:N-1];
@@ -122,6 +143,10 @@ module sfh_arb_gaps (
   reg [N-1:0] report_q;
   reg [N-1:0] child_q;
   reg [N-1:0] below_q[0:N-1];
+  reg [N-1:0] mixed_q;
+  reg [N-1:0] narrow_q;
+  reg [N-1:0] one_q;
+  reg [SFH_MAP_WORD_W-1:0] map_q[0:SFH_MAP_WORDS-1];
   reg [SFH_BWAIT_W-1:0] bwait_q;
 
   reg [SFH_SEQ_W-1:0] lost_first_q[0:SFH_NUM_LOST_KEPT-1];
@@ -130,6 +155,58 @@ module sfh_arb_gaps (
 
   integer g;
   integer j;
+  integer w;
+
+  // bits of one map word that lie in the circular range of len rows from first
+  function automatic [SFH_MAP_WORD_W-1:0] range_word;
+    input [SFH_MAP_WORD_INDEX_W-1:0] word;
+    input [SFH_SLOT_W-1:0] first;
+    input [SFH_MAP_LEN_W-1:0] len;
+    reg [SFH_SLOT_W-1:0] last;
+    reg [SFH_MAP_WORD_INDEX_W-1:0] rel;
+    reg [SFH_MAP_WORD_INDEX_W-1:0] span;
+    reg [SFH_MAP_WORD_W-1:0] low;
+    reg [SFH_MAP_WORD_W-1:0] high;
+    begin
+      last = first + len[SFH_SLOT_W-1:0] - {{(SFH_SLOT_W - 1) {1'b0}}, 1'b1};
+      rel  = word - first[SFH_SLOT_W-1:SFH_MAP_BIT_INDEX_W];
+      span = last[SFH_SLOT_W-1:SFH_MAP_BIT_INDEX_W] - first[SFH_SLOT_W-1:SFH_MAP_BIT_INDEX_W];
+      low  = WORD_ONES << first[SFH_MAP_BIT_INDEX_W-1:0];
+      high = WORD_ONES >> ({SFH_MAP_BIT_INDEX_W{1'b1}} - last[SFH_MAP_BIT_INDEX_W-1:0]);
+      if (len == {SFH_MAP_LEN_W{1'b0}}) begin
+        range_word = {SFH_MAP_WORD_W{1'b0}};
+      end else if (len[SFH_MAP_LEN_W-1]) begin
+        range_word = WORD_ONES;
+      end else if (rel == {SFH_MAP_WORD_INDEX_W{1'b0}}) begin
+        if (span != {SFH_MAP_WORD_INDEX_W{1'b0}}) begin
+          range_word = low;
+        end else if (len > WORD_ROWS) begin
+          range_word = low | high;
+        end else begin
+          range_word = low & high;
+        end
+      end else if (rel < span || (span == {SFH_MAP_WORD_INDEX_W{1'b0}} && len > WORD_ROWS)) begin
+        range_word = WORD_ONES;
+      end else if (rel == span) begin
+        range_word = high;
+      end else begin
+        range_word = {SFH_MAP_WORD_W{1'b0}};
+      end
+    end
+  endfunction
+
+  function automatic [SFH_MAP_BIT_INDEX_W-1:0] lowest_one;
+    input [SFH_MAP_WORD_W-1:0] bits;
+    integer b;
+    begin
+      lowest_one = {SFH_MAP_BIT_INDEX_W{1'b0}};
+      for (b = SFH_MAP_WORD_W - 1; b >= 0; b = b - 1) begin
+        if (bits[b]) begin
+          lowest_one = b[SFH_MAP_BIT_INDEX_W-1:0];
+        end
+      end
+    end
+  endfunction
 
   // entry classes
   reg [N-1:0] is_real;
@@ -189,17 +266,77 @@ module sfh_arb_gaps (
     end
   end
 
-  // entries given up, filled or split
+  // the entry whose first moves to the end of a fill, past the rows already delivered
+  reg skip_any;
+  reg [SFH_GAP_ID_W-1:0] skip_id;
+
+  always @(*) begin
+    skip_any = 1'b0;
+    skip_id  = 2'd0;
+    for (g = 0; g < N; g = g + 1) begin
+      if (fill_apply && fill_mask[g] && is_real[g] && fill_front[g] && !fill_back[g]) begin
+        skip_any = 1'b1;
+        skip_id  = g[SFH_GAP_ID_W-1:0];
+      end
+    end
+  end
+
+  wire [SFH_SEQ_W-1:0] skip_from = one_q[skip_id] ? first_q[skip_id] + ONE : fill_fend;
+  wire [SFH_MAP_WORD_INDEX_W-1:0] from_word = skip_from[SFH_SLOT_W-1:SFH_MAP_BIT_INDEX_W];
+  wire [SFH_MAP_BIT_INDEX_W-1:0] from_bit = skip_from[SFH_MAP_BIT_INDEX_W-1:0];
+
+  reg [SFH_MAP_WORDS-1:0] word_open;
+  reg [2*SFH_MAP_WORDS-1:0] open_turned;
+  reg [SFH_MAP_WORD_W-1:0] skip_zeros;
+  reg [SFH_MAP_WORD_INDEX_W-1:0] skip_step;
+  reg skip_found;
+  reg [SFH_MAP_LEN_W-1:0] skip_dist;
+
+  always @(*) begin
+    for (w = 0; w < SFH_MAP_WORDS; w = w + 1) begin
+      word_open[w] = ~&map_q[w];
+    end
+    open_turned = {word_open, word_open} >> from_word;
+    skip_zeros  = ~map_q[from_word] & (WORD_ONES << from_bit);
+    skip_step   = {SFH_MAP_WORD_INDEX_W{1'b0}};
+    skip_found  = 1'b0;
+    for (w = SFH_MAP_WORDS - 1; w >= 1; w = w - 1) begin
+      if (open_turned[w]) begin
+        skip_step  = w[SFH_MAP_WORD_INDEX_W-1:0];
+        skip_found = 1'b1;
+      end
+    end
+    if (!mixed_q[skip_id]) begin
+      skip_dist = {SFH_MAP_LEN_W{1'b0}};
+    end else if (|skip_zeros) begin
+      skip_dist = {1'b0, from_word, lowest_one(skip_zeros)} - {1'b0, from_word, from_bit};
+    end else if (skip_found) begin
+      skip_dist = {1'b0, skip_step, lowest_one(~map_q[from_word+skip_step])} -
+          {{(SFH_MAP_LEN_W - SFH_MAP_BIT_INDEX_W) {1'b0}}, from_bit};
+    end else begin
+      skip_dist = MAP_ALL;
+    end
+  end
+
+  wire [SFH_SEQ_W-1:0] skip_first = skip_from + {{(SFH_SEQ_W - SFH_MAP_LEN_W) {1'b0}}, skip_dist};
+  wire skip_close = skip_first >= end_q[skip_id];
+
+  // entries given up, filled, split or taking a fill into their middle
   wire [N-1:0] give_up;
-  reg  [N-1:0] kill;
-  reg  [N-1:0] filled;
-  reg  [N-1:0] split_src;
+  reg [N-1:0] kill;
+  reg [N-1:0] filled;
+  reg [N-1:0] split_src;
+  reg [N-1:0] absorb;
 
   always @(*) begin
     for (g = 0; g < N; g = g + 1) begin
       kill[g] = is_real[g] && (give_up[g] || kill_all || (kill_oldest && is_oldest[g]));
-      filled[g] = fill_apply && fill_mask[g] && is_real[g] && fill_front[g] && fill_back[g];
-      split_src[g] = fill_apply && fill_mask[g] && !fill_front[g] && !fill_back[g];
+      filled[g] = fill_apply && fill_mask[g] && is_real[g] && fill_front[g] &&
+          (fill_back[g] || skip_close);
+      split_src[g] = fill_apply && fill_mask[g] && !fill_front[g] && !fill_back[g] &&
+          free_any && !mixed_q[g];
+      absorb[g] = fill_apply && fill_mask[g] && is_real[g] && !fill_front[g] && !fill_back[g] &&
+          !(free_any && !mixed_q[g]);
     end
   end
 
@@ -227,6 +364,7 @@ module sfh_arb_gaps (
         end_q[g] <= {SFH_SEQ_W{1'b0}};
         report_q[g] <= 1'b0;
         child_q[g] <= 1'b0;
+        mixed_q[g] <= 1'b0;
         for (j = 0; j < N; j = j + 1) begin
           below_q[g][j] <= 1'b0;
         end
@@ -263,15 +401,18 @@ module sfh_arb_gaps (
           report_q[g] <= 1'b1;
         end
 
-        if (fill_apply && fill_mask[g] && is_real[g]) begin
+        if (fill_apply && fill_mask[g] && is_real[g] && !absorb[g]) begin
           report_q[g] <= 1'b1;
-          if (fill_front[g] && fill_back[g]) begin
+          if (filled[g]) begin
             state_q[g] <= SFH_GAP_FREE;
           end else if (fill_front[g]) begin
-            first_q[g] <= fill_fend;
+            first_q[g] <= skip_first;
           end else begin
             end_q[g] <= fill_first;
           end
+        end
+        if (absorb[g]) begin
+          mixed_q[g] <= 1'b1;
         end
 
       end
@@ -282,6 +423,7 @@ module sfh_arb_gaps (
         first_q[free_id] <= expected;
         end_q[free_id] <= open_end;
         report_q[free_id] <= 1'b0;
+        mixed_q[free_id] <= 1'b0;
         bwait_q <= cfg_bwait;
         for (j = 0; j < N; j = j + 1) begin
           below_q[j][free_id] <= (j[SFH_GAP_ID_W-1:0] != free_id);
@@ -296,6 +438,7 @@ module sfh_arb_gaps (
         end_q[free_id] <= end_q[split_parent];
         report_q[free_id] <= 1'b1;
         child_q[free_id] <= 1'b1;
+        mixed_q[free_id] <= 1'b0;
         for (j = 0; j < N; j = j + 1) begin
           if (j[SFH_GAP_ID_W-1:0] == split_parent) begin
             below_q[j][free_id] <= 1'b1;
@@ -315,6 +458,88 @@ module sfh_arb_gaps (
       lim_q[g] <= first_q[g] + WINDOW;
     end
   end
+
+  // delivered map, changed by one range per cycle
+  wire [SFH_SEQ_W-1:0] open_span = open_end - expected;
+  wire [SFH_SEQ_W-1:0] absorb_span = fill_fend - fill_first;
+  reg map_change;
+  reg map_set;
+  reg [SFH_SLOT_W-1:0] change_first;
+  reg [SFH_MAP_LEN_W-1:0] change_len;
+
+  always @(*) begin
+    map_change = 1'b0;
+    map_set = 1'b0;
+    change_first = expected[SFH_SLOT_W-1:0];
+    change_len = (|open_span[SFH_SEQ_W-1:SFH_SLOT_W]) ? MAP_ALL : open_span[SFH_MAP_LEN_W-1:0];
+    if (open_held) begin
+      map_change = 1'b1;
+    end else if (|absorb) begin
+      map_change = 1'b1;
+      map_set = 1'b1;
+      change_first = fill_first[SFH_SLOT_W-1:0];
+      change_len = (|absorb_span[SFH_SEQ_W-1:SFH_SLOT_W]) ? MAP_ALL :
+          absorb_span[SFH_MAP_LEN_W-1:0];
+    end else if (skip_any) begin
+      map_change   = 1'b1;
+      change_first = skip_from[SFH_SLOT_W-1:0];
+      change_len   = skip_dist;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (w = 0; w < SFH_MAP_WORDS; w = w + 1) begin
+        map_q[w] <= {SFH_MAP_WORD_W{1'b0}};
+      end
+    end else if (map_change) begin
+      for (w = 0; w < SFH_MAP_WORDS; w = w + 1) begin
+        if (map_set) begin
+          map_q[w] <= map_q[w] | range_word(w[SFH_MAP_WORD_INDEX_W-1:0], change_first, change_len);
+        end else begin
+          map_q[w] <= map_q[w] & ~range_word(w[SFH_MAP_WORD_INDEX_W-1:0], change_first, change_len);
+        end
+      end
+    end
+  end
+
+  // rows of the selected frame already delivered
+  wire [SFH_MAP_LEN_W-1:0] frame_len = (|sel_count[SFH_COUNT_W-1:SFH_SLOT_W]) ? MAP_ALL :
+      {1'b0, sel_count[SFH_SLOT_W-1:0]};
+  reg [SFH_MAP_WORD_W-1:0] frame_mask;
+  reg frame_any_c;
+  reg frame_all_c;
+
+  always @(*) begin
+    frame_any_c = 1'b0;
+    frame_all_c = 1'b1;
+    for (w = 0; w < SFH_MAP_WORDS; w = w + 1) begin
+      frame_mask  = range_word(w[SFH_MAP_WORD_INDEX_W-1:0], sel_slot, frame_len);
+      frame_any_c = frame_any_c | (|(map_q[w] & frame_mask));
+      frame_all_c = frame_all_c & (&(map_q[w] | ~frame_mask));
+    end
+  end
+
+  assign frame_any = frame_any_c;
+  assign frame_all = frame_all_c;
+
+  // per-entry flags of the fill decision
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      narrow_q <= {N{1'b0}};
+      one_q <= {N{1'b0}};
+    end else begin
+      for (g = 0; g < N; g = g + 1) begin
+        narrow_q[g] <= (end_q[g] - first_q[g]) <= WINDOW;
+      end
+      if (dispatch) begin
+        one_q <= dispatch_one;
+      end
+    end
+  end
+
+  assign gap_mixed  = mixed_q;
+  assign gap_narrow = narrow_q;
 
   // request scheduler
   wire [N-1:0] held_start = expire ? is_held : {N{1'b0}};

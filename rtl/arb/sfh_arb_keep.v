@@ -6,6 +6,10 @@ module sfh_arb_keep (
     free_avail,
     gap_state,
     gap_rank,
+    gap_mixed,
+    gap_narrow,
+    frame_any,
+    frame_all,
     sel_line,
     sel_snapshot,
     sel_count,
@@ -29,6 +33,7 @@ module sfh_arb_keep (
     fill_keep,
     fill_front,
     fill_back,
+    fill_one,
     has_beyond,
     split_blocked,
     dispatch_keep,
@@ -55,6 +60,10 @@ module sfh_arb_keep (
   input wire free_avail;
   input wire [SFH_NUM_GAPS*SFH_GAP_STATE_W-1:0] gap_state;
   input wire [SFH_NUM_GAPS*SFH_GAP_ID_W-1:0] gap_rank;
+  input wire [SFH_NUM_GAPS-1:0] gap_mixed;
+  input wire [SFH_NUM_GAPS-1:0] gap_narrow;
+  input wire frame_any;
+  input wire frame_all;
 
   input wire [SFH_LINE_W-1:0] sel_line;
   input wire sel_snapshot;
@@ -80,6 +89,7 @@ module sfh_arb_keep (
   output reg [SFH_NUM_GAPS-1:0] fill_keep;
   output reg [SFH_NUM_GAPS-1:0] fill_front;
   output reg [SFH_NUM_GAPS-1:0] fill_back;
+  output reg [SFH_NUM_GAPS-1:0] fill_one;
   output reg has_beyond;
   output reg split_blocked;
   output wire [SFH_KEEP_W-1:0] dispatch_keep;
@@ -105,7 +115,8 @@ module sfh_arb_keep (
   reg [SFH_MSG_INDEX_W-1:0] fill_hi[0:SFH_NUM_GAPS-1];
   reg [SFH_NUM_GAPS-1:0] is_real;
   reg [SFH_NUM_GAPS-1:0] fill_hit;
-  reg [SFH_NUM_GAPS-1:0] fill_split;
+  reg [SFH_NUM_GAPS-1:0] fill_middle;
+  reg [SFH_NUM_GAPS-1:0] fill_trim;
   reg [SFH_KEEP_W-1:0] keep_frame;
   reg [SFH_CLASS_W-1:0] beyond_class;
   reg over_arch;
@@ -127,9 +138,25 @@ module sfh_arb_keep (
       fill_front[g] = !sel_gf_neg[g];
       fill_back[g] = sel_ge_neg[g] || (!sel_ge_big[g] &&
           sel_ge_lo[g*SFH_MSG_INDEX_W+:SFH_MSG_INDEX_W] <= sel_count);
-      fill_split[g] = fill_hit[g] && !fill_front[g] && !fill_back[g];
-      fill_keep[g] = fill_hit[g] && (!fill_split[g] || free_avail);
-      if (fill_hit[g] && fill_split[g] && !free_avail) begin
+      fill_middle[g] = fill_hit[g] && !fill_front[g] && !fill_back[g];
+
+      // a gap holding delivered messages takes only fills that repeat none of them
+      fill_trim[g] = gap_mixed[g] && frame_any;
+      fill_one[g] = fill_hit[g] && fill_trim[g] && fill_front[g];
+      if (fill_trim[g]) begin
+        fill_keep[g] = fill_one[g];
+      end else if (fill_middle[g]) begin
+        fill_keep[g] = (free_avail && !gap_mixed[g]) || (gap_narrow[g] && !frame_any);
+      end else begin
+        fill_keep[g] = fill_hit[g];
+      end
+
+      // the message at the first of a gap is never delivered, so it alone is taken
+      if (fill_one[g]) begin
+        fill_hi[g]   = fill_lo[g] + {{(SFH_MSG_INDEX_W - 1) {1'b0}}, 1'b1};
+        fill_back[g] = 1'b0;
+      end
+      if (fill_hit[g] && !fill_keep[g] && !(gap_mixed[g] && frame_all)) begin
         split_blocked = 1'b1;
       end
       if (is_real[g] && sel_over_lim[g]) begin

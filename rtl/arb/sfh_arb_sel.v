@@ -23,6 +23,10 @@ module sfh_arb_sel (
     force_verified,
     gap_state,
     gap_rank,
+    gap_mixed,
+    gap_narrow,
+    frame_any,
+    frame_all,
     gap_first,
     gap_end,
     gap_lim,
@@ -46,6 +50,7 @@ module sfh_arb_sel (
     fill_keep,
     fill_front,
     fill_back,
+    fill_one,
     has_beyond,
     split_blocked,
     dispatch_keep,
@@ -91,6 +96,10 @@ module sfh_arb_sel (
   input wire [SFH_NUM_LINES-1:0] force_verified;
   input wire [SFH_NUM_GAPS*SFH_GAP_STATE_W-1:0] gap_state;
   input wire [SFH_NUM_GAPS*SFH_GAP_ID_W-1:0] gap_rank;
+  input wire [SFH_NUM_GAPS-1:0] gap_mixed;
+  input wire [SFH_NUM_GAPS-1:0] gap_narrow;
+  input wire frame_any;
+  input wire frame_all;
   input wire [SFH_NUM_GAPS*SFH_SEQ_W-1:0] gap_first;
   input wire [SFH_NUM_GAPS*SFH_SEQ_W-1:0] gap_end;
   input wire [SFH_NUM_GAPS*SFH_SEQ_W-1:0] gap_lim;
@@ -116,6 +125,7 @@ module sfh_arb_sel (
   output wire [SFH_NUM_GAPS-1:0] fill_keep;
   output wire [SFH_NUM_GAPS-1:0] fill_front;
   output wire [SFH_NUM_GAPS-1:0] fill_back;
+  output wire [SFH_NUM_GAPS-1:0] fill_one;
   output wire has_beyond;
   output wire split_blocked;
   output wire [SFH_KEEP_W-1:0] dispatch_keep;
@@ -322,6 +332,10 @@ module sfh_arb_sel (
       .free_avail   (free_avail),
       .gap_state    (gap_state),
       .gap_rank     (gap_rank),
+      .gap_mixed    (gap_mixed),
+      .gap_narrow   (gap_narrow),
+      .frame_any    (frame_any),
+      .frame_all    (frame_all),
       .sel_line     (sel_line),
       .sel_snapshot (sel_snapshot),
       .sel_count    (sel_count),
@@ -345,6 +359,7 @@ module sfh_arb_sel (
       .fill_keep    (fill_keep),
       .fill_front   (fill_front),
       .fill_back    (fill_back),
+      .fill_one     (fill_one),
       .has_beyond   (has_beyond),
       .split_blocked(split_blocked),
       .dispatch_keep(dispatch_keep),

@@ -124,6 +124,13 @@ localparam [1:0] SFH_GAP_HELD = 2'd1;
 localparam [1:0] SFH_GAP_REAL = 2'd2;
 localparam [1:0] SFH_GAP_LOST = 2'd3;
 
+// delivered map, one bit per replay row in words of 64 bits
+localparam integer SFH_MAP_WORD_W = 64;
+localparam integer SFH_MAP_WORDS = 128;
+localparam integer SFH_MAP_WORD_INDEX_W = 7;
+localparam integer SFH_MAP_BIT_INDEX_W = 6;
+localparam integer SFH_MAP_LEN_W = 14;
+
 // per-symbol states
 localparam integer SFH_SST_W = 3;
 localparam [2:0] SFH_SST_CLEAN = 3'd0;
