@@ -268,3 +268,8 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - missed clock
      - The read stage chooses its context from flops alone, and the scan request only gates the other contexts after the choice. The read enables and addresses of the link store and of both banks come from that choice and from a scan readiness taken from flops, so ``out_accept`` reaches a bank's chip enable only through the live row write at the last gate. A read that is then stopped is made anyway and dropped by the read stage's valid bit. The range compares and the bank-conflict bit of a returned link form one term, and each context loads its last row read from its own next-slot register or the link store output through one 2:1 multiplexer.
      - ``make unit-spc`` (18 tests pass). At the top level (default build) ``replay_rate``, ``replay_rate_one_chain``, ``busy_symbol_walk``, ``walk_close_latency``, ``walk_finish_after_stall``, ``spc_hold_during_close``, ``dr08_walk_live``, ``walk_then_new_gap``, ``undo_after_scan_pop``, ``dr29_restore_in_close``, ``random_skew``, ``smoke``, ``random_a`` and ``snapshot_restore`` pass at their seeds in ``dv/tests.mk``, with the same replay rate (0.761 ``REPLAY`` records per cycle, limit 0.6) and the same walk finish (24 cycles, limit 116) as before. Out of context (``make syn-units-tagged``, the flow of ``make syn-units-default`` on this RTL) ``sfh_spc`` meets the clock by 76.1 ps after buffering and sizing with no failing endpoint (425,525 cells, 99 macros). No path from ``out_accept`` to a bank chip enable is among the ten worst, and the worst ``out_accept`` path ends at ``u_ahead/r_off_q`` (40 cells, 83.7 ps). The aim of 250 ps and 40 cells is not met. The worst path still runs from ``rrow_q`` of ``u_chase`` to ``crow_seq_q`` (56 cells), now through the 51-bit increment of the upper sequence bits, into which synthesis folded the higher-slot bit as the carry input. The ``SFH_NO_SPEC`` build was not timed.
+   * - DR-76
+     - A gap of about 150 messages is answered one message per recovery frame in random order. The first fills from its middle split it until the four entries are in use, and every later fill that would split a part again is dropped and counted in ``NO_ENTRY``. Each retry asks for the parts again and meets the same, so the gap is declared lost although every message was sent three times. Per-interval bookkeeping cannot describe the holes, which can reach half the gap.
+     - lost data
+     - A fill of the middle of a gap with no free entry, or of an entry that already holds one, is delivered, and its rows are set in a map of 8,192 delivered bits (one per replay row). A gap open clears the rows of its range, so the map needs no clear at a session change. When a fill moves the first of an entry that holds delivered rows, the first moves to the next clear row in the same cycle, found through per-word "not full" flags, and the rows passed are cleared. The gap then closes as soon as the last missing message passes, so the resume target and the timeout bound are unchanged. A frame that covers a delivered row of such an entry keeps only the entry's first message, because the frame path has no per-message mask, so no message is delivered twice. Splitting with a free entry stays, so each part keeps its own requests. Requests still carry the first missing number and the count to the end. A lost entry reports its whole range, delivered rows included. Two cases are left open. A frame whose undelivered messages lie only beyond a delivered row of its gap is dropped and asked for again, so a host that regroups its answer can run out of retries. The map also trusts every open gap to lie within 8,192 numbers of the others, which a gap opened far beyond the oldest real gap breaks until the next frame beyond ``expected`` is decided (see the arbiter unit description, Delivered map).
+     - ``fill_out_of_order``

@@ -524,14 +524,20 @@ module sfh_arb_gaps (
   assign frame_all = frame_all_c;
 
   // per-entry flags of the fill decision
+  reg [N-1:0] narrow_now;
+
+  always @(*) begin
+    for (g = 0; g < N; g = g + 1) begin
+      narrow_now[g] = (end_q[g] - first_q[g]) <= WINDOW;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       narrow_q <= {N{1'b0}};
       one_q <= {N{1'b0}};
     end else begin
-      for (g = 0; g < N; g = g + 1) begin
-        narrow_q[g] <= (end_q[g] - first_q[g]) <= WINDOW;
-      end
+      narrow_q <= narrow_now;
       if (dispatch) begin
         one_q <= dispatch_one;
       end
