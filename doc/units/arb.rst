@@ -249,7 +249,7 @@ Every control flop, the sequence state, the gap table, the request state and the
 Timing
 ======
 
-S1 holds one 64-bit compare or subtract per result, followed by a few gates. S2 holds the line pick, a three-way multiplexer and one 64-bit subtract or compare per result. The decision cycle holds 16-bit compares and the interval multiplexers. Each 64-bit compare is a single carry chain. Whether that fits 2.56 ns at the slow corner has not been measured.
+S1 holds one 64-bit compare or subtract per result, followed by a few gates. S2 holds the line pick, a three-way multiplexer and one 64-bit subtract or compare per result. The decision cycle holds 16-bit compares and the interval multiplexers. Each 64-bit compare is a single carry chain. The decision cycle also holds the compare of the picked frame's rows with the delivered map, a range mask and a reduction over 8,192 bits, and the ``FRAME_END`` cycle holds the search for the next clear row. Whether these fit 2.56 ns at the slow corner has not been measured.
 
 Checks
 ======
