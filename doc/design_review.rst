@@ -272,4 +272,4 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - A gap of about 150 messages is answered one message per recovery frame in random order. The first fills from its middle split it until the four entries are in use, and every later fill that would split a part again is dropped and counted in ``NO_ENTRY``. Each retry asks for the parts again and meets the same, so the gap is declared lost although every message was sent three times. Per-interval bookkeeping cannot describe the holes, which can reach half the gap.
      - lost data
      - A fill of the middle of a gap with no free entry, or of an entry that already holds one, is delivered, and its rows are set in a map of 8,192 delivered bits (one per replay row). A gap open clears the rows of its range, so the map needs no clear at a session change. When a fill moves the first of an entry that holds delivered rows, the first moves to the next clear row in the same cycle, found through per-word "not full" flags, and the rows passed are cleared. The gap then closes as soon as the last missing message passes, so the resume target and the timeout bound are unchanged. A frame that covers a delivered row of such an entry keeps only the entry's first message, because the frame path has no per-message mask, so no message is delivered twice. Splitting with a free entry stays, so each part keeps its own requests. Requests still carry the first missing number and the count to the end. A lost entry reports its whole range, delivered rows included. Two cases are left open. A frame whose undelivered messages lie only beyond a delivered row of its gap is dropped and asked for again, so a host that regroups its answer can run out of retries. The map also trusts every open gap to lie within 8,192 numbers of the others, which a gap opened far beyond the oldest real gap breaks until the next frame beyond ``expected`` is decided (see the arbiter unit description, Delivered map).
-     - ``fill_out_of_order``
+     - ``fill_out_of_order`` (passes at seed 1, with one request, no retry and no ``LOST`` record). The bounded proofs of the arbiter did not reach their solvers within their guards at a load average of about 35, so they were not run to a result on this change.
