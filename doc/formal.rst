@@ -42,6 +42,8 @@ A head descriptor stays valid and unchanged until it is popped, ``hd_avail`` nev
 
 The design keeps its 64-bit sequence numbers. The ledger and the ``lost`` harness do their own arithmetic in 5 bits (``SEQ_W``, the sequence bits plus two). ``f_ledger_narrow`` and ``f_lost_narrow`` assert in every cycle that each number and keep bound they use is below 16, so the sum of two such numbers is below 32 and every 5-bit compare gives the same result as a 64-bit one. A design that produced a wider number would fail these assertions rather than pass. The ``order`` harness keeps 64 bits, because it has only a few compares.
 
+The delivered map of ``sfh_arb_gaps`` is built with 16 rows in words of 8 bits under ``FORMAL`` (``SFH_MAP_ROWS`` and ``SFH_MAP_WORD_W`` in ``sfh_params.vh``), in place of 8,192 rows in words of 64 bits. The map is indexed by the sequence number modulo its row count. In the harness every sequence number the arbiter sees is at most 8, and a fill sets only rows below 8, so each number has its own row, row 8 and above are never set, and every search for a clear row stops at or before row 8. The small map therefore gives the same result as the full one for every input the harness allows.
+
 Scheduler harness
 -----------------
 

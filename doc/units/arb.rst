@@ -140,6 +140,8 @@ Delivered map
 
 The map holds one bit per replay row (sequence number modulo 8,192) in 128 words of 64 bits. A bit is set for every row of a fill taken into the middle of a gap, and means that the message was delivered although its gap entry still covers it. Each entry has a flag (``mixed_q``) that is set by such a fill and cleared when the entry is allocated, and a flag (``narrow_q``) that the entry spans at most 8,192 numbers, registered one cycle after its first or end changes.
 
+The row count (``SFH_MAP_ROWS``) and word width (``SFH_MAP_WORD_W``) are set in ``sfh_params.vh``, and the index widths follow from them. The formal proofs build a map of 16 rows, as described in Formal proofs of the arbiter, section Harness.
+
 .. list-table::
    :header-rows: 1
 

@@ -135,6 +135,7 @@ module sfh_arb_gaps (
     {(SFH_MAP_LEN_W - SFH_MAP_BIT_INDEX_W - 1) {1'b0}}, 1'b1, {SFH_MAP_BIT_INDEX_W{1'b0}}
   };
   localparam [SFH_MAP_WORD_W-1:0] WORD_ONES = {SFH_MAP_WORD_W{1'b1}};
+  localparam [SFH_MAP_INDEX_W-1:0] MAP_ONE = 1;
 
   reg [SFH_GAP_STATE_W-1:0] state_q[0:N-1];
   reg [SFH_SEQ_W-1:0] first_q[0:N-1];
@@ -157,35 +158,29 @@ module sfh_arb_gaps (
   integer j;
   integer w;
 
-  // bits of one map word that lie in the circular range of len rows from first
+  // bits of one map word in a circular range, from terms shared by every word
   function automatic [SFH_MAP_WORD_W-1:0] range_word;
-    input [SFH_MAP_WORD_INDEX_W-1:0] word;
-    input [SFH_SLOT_W-1:0] first;
-    input [SFH_MAP_LEN_W-1:0] len;
-    reg [SFH_SLOT_W-1:0] last;
-    reg [SFH_MAP_WORD_INDEX_W-1:0] rel;
-    reg [SFH_MAP_WORD_INDEX_W-1:0] span;
-    reg [SFH_MAP_WORD_W-1:0] low;
-    reg [SFH_MAP_WORD_W-1:0] high;
+    input [SFH_MAP_WORD_INDEX_W-1:0] rel;
+    input [SFH_MAP_WORD_INDEX_W-1:0] span;
+    input [SFH_MAP_WORD_W-1:0] low;
+    input [SFH_MAP_WORD_W-1:0] high;
+    input empty;
+    input whole;
+    input around;
     begin
-      last = first + len[SFH_SLOT_W-1:0] - {{(SFH_SLOT_W - 1) {1'b0}}, 1'b1};
-      rel  = word - first[SFH_SLOT_W-1:SFH_MAP_BIT_INDEX_W];
-      span = last[SFH_SLOT_W-1:SFH_MAP_BIT_INDEX_W] - first[SFH_SLOT_W-1:SFH_MAP_BIT_INDEX_W];
-      low  = WORD_ONES << first[SFH_MAP_BIT_INDEX_W-1:0];
-      high = WORD_ONES >> ({SFH_MAP_BIT_INDEX_W{1'b1}} - last[SFH_MAP_BIT_INDEX_W-1:0]);
-      if (len == {SFH_MAP_LEN_W{1'b0}}) begin
+      if (empty) begin
         range_word = {SFH_MAP_WORD_W{1'b0}};
-      end else if (len[SFH_MAP_LEN_W-1]) begin
+      end else if (whole) begin
         range_word = WORD_ONES;
       end else if (rel == {SFH_MAP_WORD_INDEX_W{1'b0}}) begin
         if (span != {SFH_MAP_WORD_INDEX_W{1'b0}}) begin
           range_word = low;
-        end else if (len > WORD_ROWS) begin
+        end else if (around) begin
           range_word = low | high;
         end else begin
           range_word = low & high;
         end
-      end else if (rel < span || (span == {SFH_MAP_WORD_INDEX_W{1'b0}} && len > WORD_ROWS)) begin
+      end else if (rel < span || (span == {SFH_MAP_WORD_INDEX_W{1'b0}} && around)) begin
         range_word = WORD_ONES;
       end else if (rel == span) begin
         range_word = high;
@@ -282,7 +277,7 @@ module sfh_arb_gaps (
   end
 
   wire [SFH_SEQ_W-1:0] skip_from = one_q[skip_id] ? first_q[skip_id] + ONE : fill_fend;
-  wire [SFH_MAP_WORD_INDEX_W-1:0] from_word = skip_from[SFH_SLOT_W-1:SFH_MAP_BIT_INDEX_W];
+  wire [SFH_MAP_WORD_INDEX_W-1:0] from_word = skip_from[SFH_MAP_INDEX_W-1:SFH_MAP_BIT_INDEX_W];
   wire [SFH_MAP_BIT_INDEX_W-1:0] from_bit = skip_from[SFH_MAP_BIT_INDEX_W-1:0];
 
   reg [SFH_MAP_WORDS-1:0] word_open;
@@ -464,28 +459,38 @@ module sfh_arb_gaps (
   wire [SFH_SEQ_W-1:0] absorb_span = fill_fend - fill_first;
   reg map_change;
   reg map_set;
-  reg [SFH_SLOT_W-1:0] change_first;
+  reg [SFH_MAP_INDEX_W-1:0] change_first;
   reg [SFH_MAP_LEN_W-1:0] change_len;
 
   always @(*) begin
     map_change = 1'b0;
     map_set = 1'b0;
-    change_first = expected[SFH_SLOT_W-1:0];
-    change_len = (|open_span[SFH_SEQ_W-1:SFH_SLOT_W]) ? MAP_ALL : open_span[SFH_MAP_LEN_W-1:0];
+    change_first = expected[SFH_MAP_INDEX_W-1:0];
+    change_len = (|open_span[SFH_SEQ_W-1:SFH_MAP_INDEX_W]) ? MAP_ALL : open_span[SFH_MAP_LEN_W-1:0];
     if (open_held) begin
       map_change = 1'b1;
     end else if (|absorb) begin
       map_change = 1'b1;
       map_set = 1'b1;
-      change_first = fill_first[SFH_SLOT_W-1:0];
-      change_len = (|absorb_span[SFH_SEQ_W-1:SFH_SLOT_W]) ? MAP_ALL :
+      change_first = fill_first[SFH_MAP_INDEX_W-1:0];
+      change_len = (|absorb_span[SFH_SEQ_W-1:SFH_MAP_INDEX_W]) ? MAP_ALL :
           absorb_span[SFH_MAP_LEN_W-1:0];
     end else if (skip_any) begin
       map_change   = 1'b1;
-      change_first = skip_from[SFH_SLOT_W-1:0];
+      change_first = skip_from[SFH_MAP_INDEX_W-1:0];
       change_len   = skip_dist;
     end
   end
+
+  wire [SFH_MAP_INDEX_W-1:0] change_last = change_first + change_len[SFH_MAP_INDEX_W-1:0] - MAP_ONE;
+  wire [SFH_MAP_WORD_INDEX_W-1:0] change_word = change_first[SFH_MAP_INDEX_W-1:SFH_MAP_BIT_INDEX_W];
+  wire [SFH_MAP_WORD_INDEX_W-1:0] change_span =
+      change_last[SFH_MAP_INDEX_W-1:SFH_MAP_BIT_INDEX_W] - change_word;
+  wire [SFH_MAP_WORD_W-1:0] change_low = WORD_ONES << change_first[SFH_MAP_BIT_INDEX_W-1:0];
+  wire [SFH_MAP_WORD_W-1:0] change_high =
+      WORD_ONES >> ({SFH_MAP_BIT_INDEX_W{1'b1}} - change_last[SFH_MAP_BIT_INDEX_W-1:0]);
+  wire change_empty = change_len == {SFH_MAP_LEN_W{1'b0}};
+  wire change_around = change_len > WORD_ROWS;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -495,17 +500,44 @@ module sfh_arb_gaps (
     end else if (map_change) begin
       for (w = 0; w < SFH_MAP_WORDS; w = w + 1) begin
         if (map_set) begin
-          map_q[w] <= map_q[w] | range_word(w[SFH_MAP_WORD_INDEX_W-1:0], change_first, change_len);
+          map_q[w] <= map_q[w] | range_word(
+              w[SFH_MAP_WORD_INDEX_W-1:0] - change_word,
+              change_span,
+              change_low,
+              change_high,
+              change_empty,
+              change_len[SFH_MAP_LEN_W-1],
+              change_around
+          );
         end else begin
-          map_q[w] <= map_q[w] & ~range_word(w[SFH_MAP_WORD_INDEX_W-1:0], change_first, change_len);
+          map_q[w] <= map_q[w] & ~range_word(
+              w[SFH_MAP_WORD_INDEX_W-1:0] - change_word,
+              change_span,
+              change_low,
+              change_high,
+              change_empty,
+              change_len[SFH_MAP_LEN_W-1],
+              change_around
+          );
         end
       end
     end
   end
 
   // rows of the selected frame already delivered
-  wire [SFH_MAP_LEN_W-1:0] frame_len = (|sel_count[SFH_COUNT_W-1:SFH_SLOT_W]) ? MAP_ALL :
-      {1'b0, sel_count[SFH_SLOT_W-1:0]};
+  wire [SFH_MAP_LEN_W-1:0] frame_len = (|sel_count[SFH_COUNT_W-1:SFH_MAP_INDEX_W]) ? MAP_ALL :
+      {1'b0, sel_count[SFH_MAP_INDEX_W-1:0]};
+  wire [SFH_MAP_INDEX_W-1:0] frame_first = sel_slot[SFH_MAP_INDEX_W-1:0];
+  wire [SFH_MAP_INDEX_W-1:0] frame_last = frame_first + frame_len[SFH_MAP_INDEX_W-1:0] - MAP_ONE;
+  wire [SFH_MAP_WORD_INDEX_W-1:0] frame_word = frame_first[SFH_MAP_INDEX_W-1:SFH_MAP_BIT_INDEX_W];
+  wire [SFH_MAP_WORD_INDEX_W-1:0] frame_span =
+      frame_last[SFH_MAP_INDEX_W-1:SFH_MAP_BIT_INDEX_W] - frame_word;
+  wire [SFH_MAP_WORD_W-1:0] frame_low = WORD_ONES << frame_first[SFH_MAP_BIT_INDEX_W-1:0];
+  wire [SFH_MAP_WORD_W-1:0] frame_high =
+      WORD_ONES >> ({SFH_MAP_BIT_INDEX_W{1'b1}} - frame_last[SFH_MAP_BIT_INDEX_W-1:0]);
+  wire frame_empty = frame_len == {SFH_MAP_LEN_W{1'b0}};
+  wire frame_around = frame_len > WORD_ROWS;
+
   reg [SFH_MAP_WORD_W-1:0] frame_mask;
   reg frame_any_c;
   reg frame_all_c;
@@ -514,7 +546,15 @@ module sfh_arb_gaps (
     frame_any_c = 1'b0;
     frame_all_c = 1'b1;
     for (w = 0; w < SFH_MAP_WORDS; w = w + 1) begin
-      frame_mask  = range_word(w[SFH_MAP_WORD_INDEX_W-1:0], sel_slot, frame_len);
+      frame_mask = range_word(
+        w[SFH_MAP_WORD_INDEX_W-1:0] - frame_word,
+        frame_span,
+        frame_low,
+        frame_high,
+        frame_empty,
+        frame_len[SFH_MAP_LEN_W-1],
+        frame_around
+      );
       frame_any_c = frame_any_c | (|(map_q[w] & frame_mask));
       frame_all_c = frame_all_c & (&(map_q[w] | ~frame_mask));
     end

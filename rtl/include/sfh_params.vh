@@ -124,12 +124,20 @@ localparam [1:0] SFH_GAP_HELD = 2'd1;
 localparam [1:0] SFH_GAP_REAL = 2'd2;
 localparam [1:0] SFH_GAP_LOST = 2'd3;
 
-// delivered map, one bit per replay row in words of 64 bits
+// delivered map, one bit per replay row, indexed by sequence number modulo its row count
+`ifdef FORMAL
+// the proof harness keeps every sequence number at or below 8, so 16 rows hold them without wrapping
+localparam integer SFH_MAP_ROWS = 16;
+localparam integer SFH_MAP_WORD_W = 8;
+`else
+localparam integer SFH_MAP_ROWS = SFH_REPLAY_DEPTH;
 localparam integer SFH_MAP_WORD_W = 64;
-localparam integer SFH_MAP_WORDS = 128;
-localparam integer SFH_MAP_WORD_INDEX_W = 7;
-localparam integer SFH_MAP_BIT_INDEX_W = 6;
-localparam integer SFH_MAP_LEN_W = 14;
+`endif
+localparam integer SFH_MAP_WORDS = SFH_MAP_ROWS / SFH_MAP_WORD_W;
+localparam integer SFH_MAP_INDEX_W = $clog2(SFH_MAP_ROWS);
+localparam integer SFH_MAP_WORD_INDEX_W = $clog2(SFH_MAP_WORDS);
+localparam integer SFH_MAP_BIT_INDEX_W = $clog2(SFH_MAP_WORD_W);
+localparam integer SFH_MAP_LEN_W = SFH_MAP_INDEX_W + 1;
 
 // per-symbol states
 localparam integer SFH_SST_W = 3;
