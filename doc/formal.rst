@@ -190,71 +190,71 @@ The bounded proofs (``order``, ``lost``, ``dup`` and ``progress``) use the ``abc
    * - ``order`` bmc
      - 20
      - pass
-     - 257 s
+     - 75 s
      - 900 s
      - 
    * - ``order`` cover
      - 20
      - pass
-     - 52 s
+     - 14 s
      - 600 s
      - second in-order frame (11), bad verdict (12), frame after a bad verdict (16)
    * - ``lost`` bmc
      - 18
      - pass
-     - 522 s
+     - 137 s
      - 1,500 s
      - 
    * - ``lost`` cover
      - 18
      - pass
-     - 100 s
+     - 27 s
      - 600 s
      - session change (10), fill frame (15), lost report (16), number accounted for by a lost report only (17)
    * - ``dup`` bmc
      - 18
      - pass
-     - 330 s
+     - 95 s
      - 1,200 s
      - 
    * - ``dup`` cover
      - 18
      - pass
-     - 42 s
+     - 13 s
      - 600 s
      - frame after a bad verdict (16)
    * - ``progress`` bmc
      - 24
      - pass
-     - 171 s
+     - 51 s
      - 600 s
      - 
    * - ``progress`` cover
      - 24
      - pass
-     - 86 s
+     - 41 s
      - 600 s
      - held entry freed (13), give-up (15), split of a running gap (16), retry accepted (17), freeze run of 5 cycles (22)
    * - ``sched`` prove
      - 4 (induction)
      - pass
-     - 96 s
+     - 16 s
      - 600 s
      - 
    * - ``sched`` prove_timed
      - 4 (induction)
      - pass
-     - 98 s
+     - 17 s
      - 600 s
      - 
    * - ``sched`` cover
      - 12
      - pass
-     - 7 s
+     - 2 s
      - 600 s
      - four entries with a request due (6), a split while a timeout runs (6), retry accepted (9)
 
-The times were measured by ``make formal`` on a shared machine of 8 cores at a load average between 30 and 39, with three runs side by side. The whole target took 622 s of wall time. The ``lost`` bmc is started first and ends last, and every other run fits beside it in the two remaining places. At this load the Yosys steps that build the model take about 3 minutes of each bounded run for about 25 s of processor time, and the solver takes the rest. Each guard is at least twice the measured time. A run of the same proofs with two more ``opt`` passes in the abc script took 785 s at a load average between 33 and 43. Beside a build of the default testbench (Verilator and four compile jobs), at a load average between 35 and 41, the whole target took 790 s and the ``lost`` bmc 646 s. The target was not timed beside the whole test command of ``.ci/run``.
+The times were measured by ``make formal`` on a shared machine of 8 cores at a load average between 6 and 9, with three runs side by side. The whole target took 186 s of wall time. At this load the Yosys steps that build the model take about one minute of each bounded run, and the solver takes the rest. Each guard is at least twice the measured time. The target was not timed at a higher load, beside a build of the testbench or beside the whole test command of ``.ci/run``.
 
 Most of the time of a bounded run goes to the last few steps, each of which takes about twice as long as the one before. On the ``lost`` model, the 64-bit compares and adders of the ledger and the ``lost`` harness were 192 of the 246 such cells before the harness arithmetic was narrowed to 5 bits. With the narrowed harness, smtbmc with yices took 384 s to depth 17, and ``abc bmc3`` took 275 s of solver time to depth 18, at load averages between 20 and 32. With smtbmc, boolector was no faster than yices, and ``btormc`` had reached only bound 14 of ``lost`` after 5 minutes. abc pdr did not converge on the ordering proof within 10 minutes, nor on the contract, where it was stopped after 8 minutes at frame 10.
 

@@ -75,7 +75,7 @@ Each figure was measured on this repository by the make target named beside it. 
 | Decay after a quiet spell, one symbol quiet for more than 2^32 ticks next to one quiet for just under 2^30 | full decay from 2^30 ticks on, as the model | symbols quiet for 4,296,015,876 and 1,071,644,675 ticks, records equal to the model | `make test` (`tick_wrap`) |
 | Gap protocol model | no error, under 5 minutes | 1,594,391 states, 35 s on a quiet machine, 255 s at a load average of 15 to 30 | `make model` |
 | Speculation pipeline model with the walk chase and the read-ahead check, two configurations | no error, under 5 minutes each | 234,827 states in 10 s and 5,045,618 states in 145 s (loaded machine) | `make model` |
-| Arbiter ordering, nothing lost, nothing duplicated | proved at small sizes | bounded proofs at depths 20, 18 and 18 (3-bit sequence numbers, three or two sessions, the design's four gap entries) passed in 257, 522 and 330 s at a load average of 30 to 39 | `make formal` (`order`, `lost`, `dup`) |
+| Arbiter ordering, nothing lost, nothing duplicated | proved at small sizes | bounded proofs at depths 20, 18 and 18 (3-bit sequence numbers, three or two sessions, the design's four gap entries, a delivered map of 16 rows) passed in 75, 137 and 95 s at a load average of 6 to 9 | `make formal` (`order`, `lost`, `dup`) |
 | Gap closed or declared lost after its first request, formal | within timeout x (retries + 1) + 64 cycles | timeout x (retries + 1) + 25: the request scheduler by k-induction at timeout 1 to 7 and 0 to 3 retries (passes on this RTL), and the gap table keeps to the scheduler's contract in a bounded proof of depth 24 | `make formal` (`sched`, `progress`) |
 | Setup slack after buffering and sizing, units out of context at the slow corner | at least 0 ps at 2,560 ps | `sfh_ing` +580.5, recovery `sfh_ing` +356.3, `sfh_arb` +537.4, `sfh_sym` +880.4, `sfh_msx` +627.5, `sfh_fv` +870.9, `sfh_out` +491.6, `sfh_spc` +33.7 ps (RTL of commit f7d8517, before the read-stage change of DR-73) | `make syn-units-default` |
 | Setup slack of `sfh_spc` with the read stage chosen from flops and early bank enables (DR-73), out of context after buffering and sizing, slow corner, no wire delay | at least 0 ps at 2,560 ps (aim 250 ps and 40 cells) | +76.1 ps, no failing endpoint; 425,525 cells, 112,710 um2, 99 macros; worst path `u_chase` row register to `u_walk/crow_seq_q`, 56 cells; no path from `out_accept` to a bank chip enable among the ten worst | `make syn-units-default` (run on this RTL as `make syn-units-tagged`) |
