@@ -128,6 +128,20 @@ localparam [1:0] SFH_GAP_LOST = 2'd3;
 localparam integer SFH_TAKEN_W = 2;
 localparam integer SFH_TAKEN_END = 0;
 localparam integer SFH_TAKEN_LOST = 1;
+// delivered map, one bit per replay row, indexed by sequence number modulo its row count
+`ifdef FORMAL
+// the proof harness keeps every sequence number at or below 8, so 16 rows hold them without wrapping
+localparam integer SFH_MAP_ROWS = 16;
+localparam integer SFH_MAP_WORD_W = 8;
+`else
+localparam integer SFH_MAP_ROWS = SFH_REPLAY_DEPTH;
+localparam integer SFH_MAP_WORD_W = 64;
+`endif
+localparam integer SFH_MAP_WORDS = SFH_MAP_ROWS / SFH_MAP_WORD_W;
+localparam integer SFH_MAP_INDEX_W = $clog2(SFH_MAP_ROWS);
+localparam integer SFH_MAP_WORD_INDEX_W = $clog2(SFH_MAP_WORDS);
+localparam integer SFH_MAP_BIT_INDEX_W = $clog2(SFH_MAP_WORD_W);
+localparam integer SFH_MAP_LEN_W = SFH_MAP_INDEX_W + 1;
 
 // per-symbol states
 localparam integer SFH_SST_W = 3;
