@@ -69,7 +69,7 @@ A decision is taken in the idle state on the picked head only. The rules below a
    * - current session, snapshot
      - sent whole with one ``SNAP`` interval once good
    * - current session, first sequence number beyond ``expected``
-     - once good: opens a gap in B-wait ``[expected, first)`` and stays at its head, or with no free entry is popped and counted in ``DROPPED`` and ``NO_ENTRY``, and its frame end becomes the dropped range
+     - once good: popped and counted in ``DROPPED`` when its frame end lies above the window limit (see `Window limit`_), otherwise opens a gap in B-wait ``[expected, first)`` and stays at its head, or with no free entry is popped and counted in ``DROPPED`` and ``NO_ENTRY``, and its frame end becomes the dropped range
    * - current session, cut-through continuation
      - dispatched at once with class ``PROV``, ``expected`` moves to the frame end
    * - current session, anything else
@@ -170,6 +170,8 @@ Window limit
 ============
 
 For a good frame that would move ``expected`` to its frame end ``E``, the limit is checked in two steps. If any real entry has first + 8,192 below ``E``, the oldest real entry is declared lost and the frame is decided again. Otherwise, if ``E`` is above the window base + 8,192, the frame is popped and counted in ``DROPPED``. The first step uses the gap table itself, so several gaps are not declared lost while the commit point is still catching up.
+
+A frame whose first sequence number lies beyond ``expected`` takes the second step before it opens its gap, because the gap moves ``expected`` to that number when it leaves B-wait, and its fills are written below it. When no real entry is over the first step and ``E`` is above the window base + 8,192, the frame is popped and counted in ``DROPPED`` without opening a gap. The range up to it is opened later by a frame that fits. Otherwise a walk would count its head back from an ``expected`` more than 8,192 above it, and a fill would overwrite a row that a walk has still to read.
 
 The window base is min(``spc_commit``, ``spc_walk_low``), lowered to the snapshot hold while one is held. It is registered three times and so lags the speculation controller by three cycles. The fall of the base at a restore comes later still, when the snapshot record reaches ``sfh_spc``, and the snapshot hold covers it.
 

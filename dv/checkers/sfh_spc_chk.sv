@@ -502,4 +502,89 @@ module sfh_spc_chk (
   else $error("sfh_spc: row %0d written over row %0d, which the rescan from %0d has not read",
               sfh_spc.s1_seq, sfh_spc.s1_seq - RESCAN_ROWS[SFH_SEQ_W-1:0], scan_pointer);
 
+  // sequence number held by every slot of the replay buffer
+  logic [SFH_SEQ_W-1:0] row_shadow[SFH_REPLAY_DEPTH];
+  logic [SFH_REPLAY_DEPTH-1:0] row_known;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_known <= '0;
+    end else if (sfh_spc.row_we) begin
+      row_known[sfh_spc.s1_slot] <= 1'b1;
+      row_shadow[sfh_spc.s1_slot] <= sfh_spc.s1_seq;
+    end
+  end
+
+  // a row applied from the buffer is still the row its sequence number names
+  wire row_decided = sfh_spc.u_decide.r_take && sfh_spc.fire && sfh_spc.op == 3'd0;
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    row_decided |-> row_known[sfh_spc.rp_slot] && row_shadow[sfh_spc.rp_slot] == sfh_spc.rp_seq)
+  else $error("sfh_spc: row %0d applied from slot %0d, which holds row %0d",
+              sfh_spc.rp_seq, sfh_spc.rp_slot, row_shadow[sfh_spc.rp_slot]);
+
+`ifndef SFH_NO_SPEC
+  // a walk reads the rows of its own symbol, before they are overwritten
+  wire [SFH_SLOT_W-1:0] walk_row_slot = sfh_spc.u_replay.u_walk.row_slot_next;
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    walk_row |-> row_known[walk_row_slot] && row_shadow[walk_row_slot] == walk_row_seq)
+  else $error("sfh_spc: walk read row %0d from slot %0d, which holds row %0d",
+              walk_row_seq, walk_row_slot, row_shadow[walk_row_slot]);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    row_decided && sfh_spc.rp_src == SFH_SPC_SRC_ROW |->
+      sfh_spc.rp_row[SFH_ROW_SYM_LSB+:SFH_SYM_W] == sfh_spc.rp_sym)
+  else $error("sfh_spc: walk of symbol %0d replayed row %0d of symbol %0d",
+              sfh_spc.rp_sym, sfh_spc.rp_seq, sfh_spc.rp_row[SFH_ROW_SYM_LSB+:SFH_SYM_W]);
+
+  // no row write reaches the last row decided by a running walk, nor the bound the arbiter gets
+  localparam logic [SFH_SEQ_W:0] WALK_ROWS = SFH_REPLAY_DEPTH;
+
+  always_ff @(posedge clk) begin
+    if (rst_n && sfh_spc.row_we) begin
+      for (int c = 0; c < 4; c++) begin
+        if (sfh_spc.u_replay.u_walk.cst_q[c] == 2'd2 && sfh_spc.u_replay.u_walk.cbuilt_q[c])
+          assert ({1'b0, sfh_spc.s1_seq} < {1'b0, sfh_spc.u_replay.u_walk.clast_seq_q[c]} + WALK_ROWS)
+          else $error("sfh_spc: row %0d written over the last row %0d decided by walk context %0d",
+                      sfh_spc.s1_seq, sfh_spc.u_replay.u_walk.clast_seq_q[c], c);
+      end
+      if (sfh_spc.spc_walks_pending)
+        assert ({1'b0, sfh_spc.s1_seq} < {1'b0, sfh_spc.spc_walk_low} + WALK_ROWS)
+        else $error("sfh_spc: row %0d written 8,192 or more above the walk bound %0d",
+                    sfh_spc.s1_seq, sfh_spc.spc_walk_low);
+    end
+  end
+
+  // A walk counts its head back from expected, which is exact only within 8,192 of every row
+  // still to be walked.
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sfh_spc.spc_walks_pending |-> {1'b0, expected} <= {1'b0, sfh_spc.spc_walk_low} + WALK_ROWS)
+  else $error("sfh_spc: expected %0d more than 8,192 above the walk bound %0d",
+              expected, sfh_spc.spc_walk_low);
+
+  // a walk never replays a row at or below the point its symbol was applied to
+  logic [SFH_SEQ_W-1:0] applied_point[SFH_NUM_SYMBOLS];
+  logic [SFH_NUM_SYMBOLS-1:0] applied_known;
+  wire committed_item = fvi_valid && fvi_op == 3'd0 && fvi_kind == SFH_RK_MSG_COMMITTED;
+  wire restore_item = fvi_valid && fvi_op == 3'd2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      applied_known <= '0;
+    end else begin
+      if (replay_item) begin
+        assert (!applied_known[fvi_sym] || fvi_seq > applied_point[fvi_sym])
+        else $error("sfh_spc: REPLAY of row %0d of symbol %0d, applied up to %0d",
+                    fvi_seq, fvi_sym, applied_point[fvi_sym]);
+      end
+      if (replay_item || committed_item || restore_item) begin
+        applied_known[fvi_sym] <= 1'b1;
+        applied_point[fvi_sym] <= fvi_seq;
+      end
+      if (session) applied_known <= '0;
+    end
+  end
+`endif
+
 endmodule

@@ -194,7 +194,12 @@ module sfh_arb_keep (
           d_snap = 1'b1;
         end else if (sel_f_gt_e) begin
           if (sel_done && !held_open) begin
-            if (free_avail) begin
+            // The gap below the frame would move expected past the window, so the frame is
+            // dropped and its range is opened later by a frame that fits.
+            if (sel_over_spc && !over_arch) begin
+              d_pop = 1'b1;
+              d_dropped = 1'b1;
+            end else if (free_avail) begin
               d_open = 1'b1;
             end else begin
               d_pop = 1'b1;
