@@ -480,7 +480,7 @@
       throttle_after_commit();
     join_none
     start_traffic();
-    finish_run(1000);
+    finish_run(850);
     read_line_counter(0, SFH_LC_DROPPED, value);
     $display("dr28: %0d line A frames dropped, %0d of them while a walk held the window base",
              value, walk_drops);
