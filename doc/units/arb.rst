@@ -171,7 +171,7 @@ Window limit
 
 For a good frame that would move ``expected`` to its frame end ``E``, the limit is checked in two steps. If any real entry has first + 8,192 below ``E``, the oldest real entry is declared lost and the frame is decided again. Otherwise, if ``E`` is above the window base + 8,192, the frame is popped and counted in ``DROPPED``. The first step uses the gap table itself, so several gaps are not declared lost while the commit point is still catching up.
 
-A frame whose first sequence number lies beyond ``expected`` takes the second step before it opens its gap, because the gap moves ``expected`` to that number when it leaves B-wait, and its fills are written below it. When no real entry is over the first step and ``E`` is above the window base + 8,192, the frame is popped and counted in ``DROPPED`` without opening a gap. The range up to it is opened later by a frame that fits. Otherwise a walk would count its head back from an ``expected`` more than 8,192 above it, and a fill would overwrite a row that a walk has still to read.
+A frame whose first sequence number lies beyond ``expected`` takes the second step before it opens its gap, because the gap moves ``expected`` to that number when it leaves B-wait, and its fills are written below it. When no real entry is over the first step and ``E`` is above min(``spc_commit``, ``spc_walk_low``) + 8,192, the frame is popped and counted in ``DROPPED`` without opening a gap. The range up to it is opened later by a frame that fits. Otherwise a walk would count its head back from an ``expected`` more than 8,192 above it, and a fill would overwrite a row that a walk has still to read. This limit leaves out the snapshot hold, because only a frame that commits can release the hold, and with the hold in it every later frame would be dropped.
 
 The window base is min(``spc_commit``, ``spc_walk_low``), lowered to the snapshot hold while one is held. It is registered three times and so lags the speculation controller by three cycles. The fall of the base at a restore comes later still, when the snapshot record reaches ``sfh_spc``, and the snapshot hold covers it.
 

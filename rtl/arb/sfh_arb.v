@@ -182,6 +182,7 @@ module sfh_arb (
   wire [SFH_FV_W-1:0] session_first;
   wire session_mark;
   wire [SFH_SEQ_W-1:0] spc_lim;
+  wire [SFH_SEQ_W-1:0] walk_lim;
   wire held_close_now;
   wire expire_now;
   wire dropped_passed;
@@ -309,6 +310,7 @@ module sfh_arb (
       .lost_last     (lost_last),
       .lost_valid    (lost_valid),
       .spc_lim       (spc_lim),
+      .walk_lim      (walk_lim),
       .dropped_end   (dropped_end),
       .decide        (decide),
       .out_clear     (out_clear),
@@ -511,6 +513,7 @@ module sfh_arb (
       .session_first   (session_first),
       .session_mark    (session_mark),
       .spc_lim         (spc_lim),
+      .walk_lim        (walk_lim),
       .line_evt        (line_evt),
       .block_evt       (block_evt),
       .gap_active      (gap_active)

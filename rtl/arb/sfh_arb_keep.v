@@ -25,6 +25,7 @@ module sfh_arb_keep (
     sel_ge_lo,
     sel_over_lim,
     sel_over_spc,
+    sel_over_walk,
     sel_lost_hit,
     fill_keep,
     fill_front,
@@ -75,6 +76,7 @@ module sfh_arb_keep (
   input wire [SFH_NUM_GAPS*SFH_MSG_INDEX_W-1:0] sel_ge_lo;
   input wire [SFH_NUM_GAPS-1:0] sel_over_lim;
   input wire sel_over_spc;
+  input wire sel_over_walk;
   input wire sel_lost_hit;
 
   output reg [SFH_NUM_GAPS-1:0] fill_keep;
@@ -195,8 +197,9 @@ module sfh_arb_keep (
         end else if (sel_f_gt_e) begin
           if (sel_done && !held_open) begin
             // The gap below the frame would move expected past the window, so the frame is
-            // dropped and its range is opened later by a frame that fits.
-            if (sel_over_spc && !over_arch) begin
+            // dropped and its range is opened later by a frame that fits. The snapshot hold is
+            // left out, because only a frame that commits can release it.
+            if (sel_over_walk && !over_arch) begin
               d_pop = 1'b1;
               d_dropped = 1'b1;
             end else if (free_avail) begin

@@ -30,6 +30,7 @@ module sfh_arb_sel (
     lost_last,
     lost_valid,
     spc_lim,
+    walk_lim,
     dropped_end,
     decide,
     out_clear,
@@ -98,6 +99,7 @@ module sfh_arb_sel (
   input wire [SFH_NUM_LOST_KEPT*SFH_SEQ_W-1:0] lost_last;
   input wire [SFH_NUM_LOST_KEPT-1:0] lost_valid;
   input wire [SFH_SEQ_W-1:0] spc_lim;
+  input wire [SFH_SEQ_W-1:0] walk_lim;
   input wire [SFH_SEQ_W-1:0] dropped_end;
   input wire decide;
   input wire out_clear;
@@ -150,6 +152,7 @@ module sfh_arb_sel (
   reg [SFH_NUM_GAPS*SFH_MSG_INDEX_W-1:0] sel_ge_lo;
   reg [SFH_NUM_GAPS-1:0] sel_over_lim;
   reg sel_over_spc;
+  reg sel_over_walk;
   reg sel_lost_hit;
 
   localparam integer SEQ_HI_W = SFH_SEQ_W - SFH_MSG_INDEX_W;
@@ -285,6 +288,7 @@ module sfh_arb_sel (
     sel_e_big <= s1_e_big[pick];
     sel_e_lo <= s1_e_lo[pick];
     sel_over_spc <= pick_fend > spc_lim;
+    sel_over_walk <= pick_fend > walk_lim;
     sel_dropped_gt <= pick_fend > dropped_end;
     sel_lost_hit <= |lost_hit;
   end
@@ -341,6 +345,7 @@ module sfh_arb_sel (
       .sel_ge_lo    (sel_ge_lo),
       .sel_over_lim (sel_over_lim),
       .sel_over_spc (sel_over_spc),
+      .sel_over_walk(sel_over_walk),
       .sel_lost_hit (sel_lost_hit),
       .fill_keep    (fill_keep),
       .fill_front   (fill_front),

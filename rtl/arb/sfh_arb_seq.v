@@ -54,6 +54,7 @@ module sfh_arb_seq (
     session_first,
     session_mark,
     spc_lim,
+    walk_lim,
     line_evt,
     block_evt,
     gap_active
@@ -124,6 +125,7 @@ module sfh_arb_seq (
   output wire [SFH_FV_W-1:0] session_first;
   output wire session_mark;
   output wire [SFH_SEQ_W-1:0] spc_lim;
+  output wire [SFH_SEQ_W-1:0] walk_lim;
 
   output wire [SFH_NUM_LINES*SFH_LINE_CNT-1:0] line_evt;
   output wire [SFH_BLOCK_CNT-1:0] block_evt;
@@ -144,6 +146,7 @@ module sfh_arb_seq (
   reg [SFH_SEQ_W-1:0] session_first_q;
   reg [SFH_SEQ_W-1:0] spc_base_q;
   reg [SFH_SEQ_W-1:0] spc_lim_q;
+  reg [SFH_SEQ_W-1:0] walk_lim_q;
 
   // idle actions ahead of any frame decision
   assign held_close_now = idle && held_open && (expected_q >= held_end);
@@ -303,6 +306,7 @@ module sfh_arb_seq (
     spc_base_q <= (spc_walk_low < spc_commit) ? spc_walk_low : spc_commit;
     base_q <= (snap_hold_q && snap_base_q < spc_base_q) ? snap_base_q : spc_base_q;
     spc_lim_q <= base_q + WINDOW;
+    walk_lim_q <= spc_base_q + WINDOW;
   end
 
   // counter events
@@ -357,5 +361,6 @@ module sfh_arb_seq (
   assign session_first = session_first_q[SFH_FV_W-1:0];
   assign session_mark = session_mark_q;
   assign spc_lim = spc_lim_q;
+  assign walk_lim = walk_lim_q;
 
 endmodule
