@@ -68,7 +68,8 @@ TOP_TESTS_RECOVERY := \
   dr30_restore_near_window:46 \
   dr30_ignored_snapshot_hold:49 \
   dr30_restore_behind_stall:80 \
-  dr28_walk_window:47
+  dr28_walk_window:47 \
+  dr28_walk_window_long:47
 
 # load tests: busy symbols, long chains, FIFO holds and request scheduling
 TOP_TESTS_LOAD := \

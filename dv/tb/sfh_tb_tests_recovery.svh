@@ -531,7 +531,7 @@
     rec_ready_ppm = 1000000;
   endtask
 
-  task automatic test_dr28_walk_window();
+  task automatic dr28_walk_run(input int unsigned frames);
     logic [31:0] value;
     venue_directed(8, 1'b0);
     knob("idle_ppm", 0);
@@ -557,13 +557,22 @@
       throttle_after_commit();
     join_none
     start_traffic();
-    finish_run(1000);
+    finish_run(frames);
     read_line_counter(0, SFH_LC_DROPPED, value);
     $display("dr28: %0d line A frames dropped, %0d of them while a walk held the window base",
              value, walk_drops);
     if (walk_drops == 0) fail("no frame was dropped while a walk held the window base");
     require_kind(SFH_RK_MSG_REPLAY, "REPLAY");
     require_kind(SFH_RK_SYM_COMMIT, "SYM_COMMIT");
+  endtask
+
+  task automatic test_dr28_walk_window();
+    dr28_walk_run(850);
+  endtask
+
+  // the throttle held for the whole run, so the range dropped under the walks grows into one gap
+  task automatic test_dr28_walk_window_long();
+    dr28_walk_run(1000);
   endtask
 
   `SFH_TOP_TEST(dr05_snapshot_after_live)
@@ -576,3 +585,4 @@
   `SFH_TOP_TEST(dr30_ignored_snapshot_hold)
   `SFH_TOP_TEST(dr30_restore_behind_stall)
   `SFH_TOP_TEST(dr28_walk_window)
+  `SFH_TOP_TEST(dr28_walk_window_long)
