@@ -201,18 +201,9 @@ Window limit
 
 For a good frame that would move ``expected`` to its frame end ``E``, the limit is checked in two steps. If any real entry has first + 8,192 below ``E``, the oldest real entry is declared lost and the frame is decided again. Otherwise, if ``E`` is above the window limit, the frame is popped and counted in ``DROPPED``, unless the limit can still rise for what went ahead of it, in which case the frame waits at its head. The first step uses the gap table itself, so several gaps are not declared lost while the commit point is still catching up. Every limit saturates at 2^64 - 1, so a limit past 2^64 can never be passed.
 
-<<<<<<< HEAD
+A frame whose first sequence number lies beyond ``expected`` takes the second step before it opens its gap, because the gap moves ``expected`` to that number when it leaves B-wait, and its fills are written below it. When no real entry is over the first step and ``E`` is above the window limit, the frame waits at its head while the limit can still rise (see below), and is otherwise popped and counted in ``DROPPED`` without opening a gap. The range up to it is opened later by a frame that fits. Otherwise a walk would count its head back from an ``expected`` more than 8,192 above it, and a fill would overwrite a row that a walk has still to read.
+
 The window base from ``sfh_spc`` is min(``spc_commit``, ``spc_walk_low``). It is registered once, and the limit (base + 8,192) once more, so the limit shows the speculation controller as it was two cycles earlier. The base in ``sfh_spc`` moves only when it takes an item, which is several cycles after the arbiter has sent it, so the arbiter keeps its own account of what is on the way.
-=======
-A frame whose first sequence number lies beyond ``expected`` takes the second step before it opens its gap, because the gap moves ``expected`` to that number when it leaves B-wait, and its fills are written below it. When no real entry is over the first step and ``E`` is above min(``spc_commit``, ``spc_walk_low``) + 8,192, the frame is popped and counted in ``DROPPED`` without opening a gap. The range up to it is opened later by a frame that fits. Otherwise a walk would count its head back from an ``expected`` more than 8,192 above it, and a fill would overwrite a row that a walk has still to read. This limit leaves out the snapshot hold, because only a frame that commits can release the hold, and with the hold in it every later frame would be dropped.
-
-The window base is min(``spc_commit``, ``spc_walk_low``), lowered to the snapshot hold while one is held. It is registered three times and so lags the speculation controller by three cycles. The fall of the base at a restore comes later still, when the snapshot record reaches ``sfh_spc``, and the snapshot hold covers it.
-
-Snapshot hold
--------------
-
-A restore moves the scan pointer back to ``N + 1`` when its record is decided in ``sfh_spc``, several cycles after the snapshot frame has left the arbiter. The frames behind it are decided in that time, so the hold lowers the base to ``N + 1`` from the dispatch of the snapshot frame.
->>>>>>> ddr28
 
 .. list-table::
    :header-rows: 1
