@@ -94,9 +94,8 @@ Not measured: detailed routing to its end of any unit, layout of `ing_r`, `sym`,
 Each line names what does not work or was not done, and why. Tests listed in `dv/tests/known_failures.txt` stay in the suite and do not fail CI, and mutant rows listed in `dv/mutants/known_survivors.txt` are open survivors.
 
 - DR-26 is open. While a walk closes, the held message of its symbol blocks every item behind it for up to 2n + 40 cycles, and a `FILL` message of a lagging symbol blocks them until its walk flips, with no bound when the walk trails its symbol. A line B fill behind either hold can be suppressed past the lag plus 32 cycles when the lag is shorter than the close, or at any lag behind a trailing walk. This was found by reasoning and no test shows it: `lineb_fill_behind_close` (seed 46, worst 419 cycles against 422) and `lineb_fill_close_short_lag` (seed 48, lags 20, 60 and 120) pass, and whether a fill waited behind a closing hold is not visible at the ports. Both tests charge a hole from the later of its reveal and the `COMMIT` of a requested gap below it, up to its last record that is not a `REPLAY` record, so holes applied only by the replay of an older gap are not measured against the lag (4 of 33 at seed 46). At seed 1 the test finds no hole behind a walk, and its worst hole is 3 cycles inside the limit at every seed run.
-- `dr28_walk_window` (DR-28) fails at seed 47, with data corruption. It first stopped at cycle 59,033 because the speculation controller's copy of `expected` did not follow a gap leaving B-wait while the window limit dropped every frame beyond (DR-61, fixed in `sfh_spc_mirror`). With the fix the run goes on, and from cycle 115,365 committed records of symbols 2 to 6 carry fair values other than the model's, and sequence 20070 commits twice (a `REPLAY` record after its `COMMITTED` record). The window limit under a walking symbol therefore still corrupts committed state, and the cause is not found. On a loaded machine the run passes the 600 s wall-clock limit of the test list before it ends.
-- DR-30 has no test that fails on the RTL before its fix. `dr30_restore_near_window` passes on both versions, because the restore reaches `sfh_spc` before any new line A frame is decided, and a variant with the record stream stopped behind three waiting frames also passed on both, so the snapshot hold rests on reasoning. The `sfh_spc` bound checker asserts that no replay row is written over a row that the rescan of a restore has not read, and that assertion fired on neither version.
-- `dr30_ignored_snapshot_hold` fails at seed 49. A snapshot of symbols that are not stale, as of `N` with `N + 8,193` four above `expected`, keeps the arbiter's window base at `N + 1` until a frame that fits below `N + 8,193` commits, so the arbiter drops 2 line A frames, which are recovered as gaps (no `LOST` record). The test passes on the RTL before the hold. A fix needs a signal from `sfh_spc` that a snapshot frame's records have been decided, which the arbiter does not receive.
+- `dr28_walk_window_long` (DR-28) fails at seed 47. It is the 1,000-frame run of the window limit under walking symbols with the record stream throttled throughout, and `dr28_walk_window` is the same run cut to 850 frames, which passes. The data corruption it showed before (committed values of symbols 2 to 6 other than the model's, sequence 20070 committed twice) came from a frame beyond `expected` that opened its gap without the window check, and is mended. In the longer run the line A frames dropped while walks hold the window base form one gap (18,774 to 24,080), and the gap-table limit declares it lost before the recovery stream fills it, so a walking symbol is made stale after all, and the model refuses that `LOST` record.
+- DR-30 has no test that fails on the RTL before its fix. The arbiter now holds its window limit at `N + 8,193` from the dispatch of a snapshot frame until `sfh_spc` has taken that frame (`spc_taken`), and `dr30_ignored_snapshot_hold` passes. `dr30_restore_behind_stall` (seed 80) is listed: it reaches a line A decision while a restore is on its way at only one of its three restores (two on a copy without the hold), and on both versions committed state equals the model and no checker fires. During a hold, a frame beyond `expected` waits rather than opening a gap past the hold, but that this protects the rows of a rescan rests on reasoning.
 - Timing margin is thin, and the aim of 250 ps and 40 cells for `sfh_spc` is missed after two attempts. Out of context after buffering and sizing, with no wire delay, `sfh_spc` meets 2,560 ps by 76.1 ps (`make syn-units-tagged` on this RTL, the flow of `make syn-units-default`). Its worst path still runs from the row register of the chase link store to `crow_seq_q`, 56 cells, through the 51-bit increment of the upper sequence bits, into which synthesis folds the link store's higher-slot bit as the carry input (DR-73). Precomputing the increment for every value the upper bits can be loaded from would take the adder off the RAM output; it is not written. The stitched blocks were timed with the `sfh_spc` before this change (see `doc/synthesis.rst`).
 - `make pnr` has not passed, after two attempts at the layout. Detailed routing of `sfh_ing` did not finish in either: in the first it reached 787 violations in its second optimization iteration, in the second, on a machine running test builds and block synthesis, its first pass left 7,459 violations after about 85 minutes and the run was stopped in the first optimization iteration. `sfh_arb` reached 14,820 violations after the first pass of the first attempt and was not run again. `ing_r`, `sym` and `msx` were never run, `sfh_spc`, `sfh_fv` and `sfh_out` were never placed, and the netlist test from X was not run.
 - `sfh_spc_decide.v` is 604 lines, at the 600-line guide.
@@ -111,7 +110,14 @@ Each line names what does not work or was not done, and why. Tests listed in `dv
 - Coverage is measured in part, and `make coverage` has not run to its end. Started on this RTL beside the other builds of this change, its three coverage testbenches had not finished compiling after 50 minutes and it was stopped. The figures of the measured-results table come from a separate coverage build of the default testbench (the flags of `make coverage`, C++ at -O0) with 11 tests on the RTL of commit e86f704, so the `SFH_NO_SPEC`, `SFH_NO_LINEB` and unit-bench runs are not in them. There 197 of 267 functional bins were hit, 22 are waived with a reason of the design in `dv/coverage/waivers.txt`, and 48 reachable bins are open, so `make coverage` fails until a run hits them. Still open with no test: `lagging_to_poisoned`, `lagging_to_stale`, `restoring_to_stale`, line A duplicate and retired drops, line B dropped and unknown-locator drops, line R duplicate drops. A test that stops at an assertion writes no coverage data.
 - `.ci/run` in its final form was not timed. The last landed version passed CI in 937 s (without the proofs). A run of this change on a clean clone with an empty compiler cache, with the proofs still in the same make and a machine also running block synthesis and other test builds at a load average of 20 to 30, took 4,313 s: the three testbenches took about 49 minutes to build, every test list, the record comparison, the unit benches, the accuracy runs and `mutants-ci` passed, and only the proofs failed, past their guards. `make formal` alone then passed in 305 s, and `.ci/run` now runs it after the rest.
 - The speculation protocol model's earlier `CLOSE_MAX` results were measured before the read-ahead stage was added and were not run again.
+- `window_trigger_frame` fails in the `SFH_NO_SPEC` build (seed 82). After the last gap is declared lost, the scan of that build runs to `expected` and the rows from its pointer up stay protected, so the frame that triggered the window limit is dropped (line A `DROPPED` 1) and its range requested again. It passes in the default and single-line builds.
+- A frame over the window limit, or beyond `expected` and over it, waits at the head of its FIFO while the limit can still rise (a session or snapshot hold, or a lost report on its way to `sfh_spc`). The picker keeps choosing it, so the other lines' frames wait as long, which a stalled record stream lengthens. If a dispatched frame never reached the `FRAME_END` decision of `sfh_spc`, a hold would never end. The checkers assert that the in-flight counts never underflow or overflow, but not that every hold ends.
+- A range dropped by the window limit is opened as a gap only by a later frame beyond it, so with no later line A or B frame (or heartbeat) it is never requested. A frame over both the gap-table limit and the window still opens its gap first, and its B-wait fills can pass the window before the oldest gap is declared lost. These were found by reasoning and no test shows them.
+- A fill of the middle of a gap with no free gap entry is delivered and recorded in the delivered map, but the frame path has no per-message mask, so a later fill of that gap that repeats a delivered message delivers only the gap's first missing message, if it holds it, and nothing else of that gap (counted in `DUPLICATE`, or in `DROPPED` and `NO_ENTRY`). A host that answers every retry with frames that straddle delivered messages can therefore still have the gap declared lost. `fill_out_of_order` answers with one message per frame and passes.
+- The delivered map is indexed by sequence number modulo 8,192 and relies on every open gap lying within 8,192 of the others, which a gap opened far beyond the oldest real gap breaks until the next frame beyond `expected` is decided. Its compare in the decision cycle and its search in the `FRAME_END` cycle were timed only out of context (see the measured results).
+- The hedge gate holds a pending decision while an item of its symbol sent to `sfh_fv` in the last 19 cycles is on its way, a constant that must equal the depth of `sfh_fv`; only a checker assertion ties the two. Its per-symbol tag flags are cleared only by a `COMMIT` record, not by `LOST` or `SESSION`, which is correct only because a stale symbol receives no value record before its `RESTORE`. A symbol whose records keep arriving is picked again every round of the pending walk, a case outside the pending bound. A decision stamp written 65,536 or more records ago can look queued and delays its symbol by at most one queue drain.
+- The messages of a good cut-through frame reach `MESSAGES`, `UNKNOWN_TYPE` and `UNKNOWN_LOC` up to a frame's messages after its `VERDICT` record, later while the line keeps sending. A first request accepted just before its gap's life runs out restarts the life, so such a gap can live almost two bounds from the end of its B-wait (interface specification, Gaps).
+- The scoreboard's gap-life invariant adds the cycles a request waited on `m_gap_tready` to its limit, so only `gap_sink_never_ready` checks a sink that never accepts, and the end-of-run checks of `UNKNOWN_TYPE`, `UNKNOWN_LOC`, `MESSAGES` and `DROPPED` run only in line A tests without gaps. The hedge check looks back 24 cycles from a `COMMIT` record, so a long record stall lets an older hedge through, and the first hedge after a restore is not checked against the band.
 - B-wait expiry and the closing of a held gap are acted on between frames only, so B-wait can end up to one frame late.
-- A frame that triggers the window limit is dropped and its range requested again, rather than delivered once it fits.
 - `locator_full_load` takes about 280 s of processor time in a coverage build (511 s of wall time against its 600 s guard on a loaded machine), so it can run past the guard when the machine is busy.
 - `sfh_ing` sizes some group-filter buses from expressions of `SFH_NUM_GROUPS` rather than named widths, and the formal harness ports keep literal widths.
