@@ -62,6 +62,8 @@ Agent modes
      - Full, partial, split or dup, drawn per request, with a delay drawn between the limits.
    * - script
      - Holds the first requests of a round until the round's count has arrived, then answers them in a given order, each in its own style, ``delay_min`` plus 250 cycles per place in the order (the step is a test setting). The styles are full, partial (the first half in frames of two messages, the rest on a retry), split, span (one retransmission from the first missing number of the round's previous gap in sequence order to the end of this one, so it covers a gap, a delivered range and this gap), dup, slow (whole, after a fixed delay longer than ``REQ_TIMEOUT``), never, late (whole, after the ``LOST`` or ``SESSION`` record that ends the gap) and partial-silent (the first half, nothing on retries). Requests after the last round are answered whole.
+   * - shuffle
+     - Every request, whole, after the delay, one message per frame with the frames in random order.
 
 Invariants
 ==========
@@ -84,6 +86,8 @@ No hedge during a gap
 
 A gap is open at the ports from the first cycle its first request is valid until the ``COMMIT`` or ``LOST`` record that ends it. A gap filled while a later gap is open sends no record, because only the last gap to close sends a ``COMMIT``. It is taken as closed at the ``LOST`` record of that later gap when good frames received after its first request hold its whole range. A symbol is also shut from its first ``REPLAY`` record (or the last ``COMMIT`` before it) to its ``SYM_COMMIT``, and every symbol from a ``LOST`` or ``SESSION`` record to its ``RESTORE``. Records pass the output FIFO after the hedge gate, so the end of each window is taken back to the start of the run of valid record cycles that ends at the closing record, less 24 cycles (the latency budget from the speculation controller to the record port, 2 + 18 + 3 cycles, rounded up). A hedge inside a window is a failure.
 
+At the end of the run every hedge is also checked against the committed values of its symbol. These are the final message records, a ``SPECULATIVE`` value replaced before its ``COMMIT`` excluded, and the values of ``RESTORE`` records the model accepts, ordered by the ``LOST`` and ``SESSION`` records before them and then by sequence number. A hedge must carry one of them, and the hedges of a symbol must follow that order. A value from before a ``LOST`` or ``SESSION`` record may not leave after that record. Once a ``COMMIT`` record has made speculative records of a symbol final, no value of the symbol older than the newest of them may leave. A ``COMMIT`` record counts for every hedge taken up to 24 cycles before it, the skew allowance above.
+
 In tests without gaps (``exact`` below) every final message record goes through the model's hedge rule in finalization order, and the hedges seen must equal the predicted ones per symbol, value and direction. In tests with gaps the reference of a symbol is not known after suppression, so each hedge after a symbol's first must be more than the band from the previous one and point the right way, and at the end every symbol's committed value must lie within the band of its last hedge.
 
 Bit-exact state
@@ -91,7 +95,7 @@ Bit-exact state
 
 Every final message record must carry the symbol and value the model gives for its sequence number. For each symbol that the model holds clean at the end, its last final record must sit at the model's applied point and carry the model's fair value. A good ``VERDICT`` must match a good frame offered on line A or B with the same end, and a bad one a bad frame on line A or B whose header range holds its sequence number (the header is parsed by the testbench, because the model does not decode bad frames). A ``COMMITTED`` record inside the range of a later ``VERDICT`` is a failure. ``CORRECTION`` records must come one per symbol of the voided records, in the order of their first record, before the next message record, each with the model's committed value and applied point at the verdict. ``SYM_COMMIT`` must sit at the symbol's last final record, or at its restore point with the restored value when no message record has followed its ``RESTORE``. ``COMMIT`` must lie beyond every speculative record it finalizes. A symbol whose state at the end is the one its last ``RESTORE`` set is compared with that record instead of a message record.
 
-Gap requests must carry the current session, a nonzero count, zero reserved bits and no committed sequence number. Retries must follow one another by attempt number, no sooner than ``REQ_TIMEOUT`` after the previous acceptance and never past ``RETRY_LIMIT``. A gap must be declared lost within ``REQ_TIMEOUT`` x (``RETRY_LIMIT`` + 1) + 64 cycles of its first request, plus the cycles its requests waited on ``m_gap_tready``.
+Gap requests must carry the current session, a nonzero count, zero reserved bits and no committed sequence number. Retries must follow one another by attempt number, no sooner than ``REQ_TIMEOUT`` after the previous acceptance and never past ``RETRY_LIMIT``. A gap must be declared lost within ``REQ_TIMEOUT`` x (``RETRY_LIMIT`` + 1) + 64 cycles of its first request, plus the cycles its requests waited on ``m_gap_tready``. Because the waiting cycles extend the limit, this invariant cannot fail on a request sink that never accepts, and only ``gap_sink_never_ready`` checks that case.
 
 Registers at the end
 --------------------
@@ -126,6 +130,8 @@ Registers at the end
      - in the recovery tests, the recovery frames that the model decides are late fills
    * - ``WINDOW``
      - zero, one in ``overflow_two_gaps``
+
+The line counters ``UNKNOWN_TYPE``, ``UNKNOWN_LOC``, ``MESSAGES`` and ``DROPPED`` are compared at the end only in tests that drive line A alone and have no gap. Elsewhere they are checked only where a test reads them itself, as ``unknown_in_bad_cut`` and ``window_trigger_frame`` do.
 
 Tests
 =====
@@ -244,6 +250,12 @@ The seeds are those of the test list in ``dv/tests.mk``. ``make test-top`` build
    * - ``give_up_cleanly``
      - 45
      - Use case 3 acceptance. Lines A and B, 32 symbols, line B lagging 100 cycles, 0.5% loss per line never on both, ``BWAIT`` 300, ``REQ_TIMEOUT`` 2,000, ``RETRY_LIMIT`` 1. Frames 20, 140, 260, 380 and 500 are dropped on both lines and answered never, late, full, partial and silent, and late. A snapshot while no symbol is stale must be ignored. 300 cycles after each ``LOST`` record, a snapshot of symbols 0 to 7 below the lost interval (late), one of symbols 0 to 23 as of the last delivered number, and a second one of symbols 8 to 11 (ignored) go out, so symbols 24 to 31 stay stale to the end. Four ``LOST`` and 96 ``RESTORE`` records are required, ``LATE_FILLS`` must equal the late answer's frames, and at least one hedge must fire.
+   * - ``dr30_restore_behind_stall``
+     - 80
+     - DR-30. 16 symbols, line A only at full rate, 8 to 16 messages per frame, frame 10 dropped and never answered, ``REQ_TIMEOUT`` 2,000 and ``RETRY_LIMIT`` 1. After the ``LOST`` record later gaps are answered whole and ``REQ_TIMEOUT`` is raised to 40,000. Three times, ``m_rec_tready`` drops to 2% of cycles while eight line A frames back the message path up, and once ``EXPECTED`` equals the venue's next number, four symbols are restored as of 8,191, 8,190 and 8,000 below it. Line A then resumes at full rate and the record stream at full rate once the restore is decided. At least one line A frame must be decided between the dispatch of each snapshot frame and its restore, and 12 ``RESTORE`` records are required. Listed as a known failure.
+   * - ``dr28_walk_window_long``
+     - 47
+     - DR-28. Eight symbols, line A only at full rate, 20 to 40 messages per frame, symbol 0 taking 90% of them, no unknown messages, frame 10 dropped and answered after 12,000 cycles, ``REQ_TIMEOUT`` 60,000 and ``RETRY_LIMIT`` 2. From the ``COMMIT`` record on, ``m_rec_tready`` is high 30% of cycles until the venue is idle, so the walks of symbol 0 hold the window base. FIFO overflow is allowed. A line A frame must be dropped while a walk holds the base, and ``REPLAY`` and ``SYM_COMMIT`` records are required. The run lasts 1,000 frames, where ``dr28_walk_window`` stops at 850. Listed as a known failure.
    * - ``walk_then_new_gap``
      - 39
      - DR-23. Four symbols, lines A and B, line B lagging 200 cycles, up to 24 messages per frame, no heartbeats, default ``BWAIT`` (470). Frame 10 is dropped on both lines and answered after 12,000 cycles, so the fill leaves long chains. At the first ``REPLAY`` record the next frame built is dropped on both lines. Its gap request must follow the first beat of the line A frame that reveals it within ``BWAIT`` + 64 cycles, at least 1,000 ``REPLAY`` records are required, a walk must still run when the request goes out, and no line FIFO may overflow.
@@ -534,6 +546,70 @@ These tests cover rows of the design review document. They are listed in ``TOP_T
      - 62
      - DR-16. 4,096 symbols, line A only at full rate, up to 16 messages per frame, 0.5% unknown locators, every counter exact, bands zero, watchdog at 2,000,000 cycles. The venue's placement (load 1.0, two-choice with relocation and the stash) is written before traffic and checked against the candidate sets. Under traffic, the free stash entries are filled by moves of random locators, relocations (into a free way of the other set or a free stash entry) bring the moves to 512, the stash is filled again, and every stash entry and 64 random entries are rewritten. Every move writes the new place before it clears the old one. After the last write the stash must be full and every locator inside its candidate places, and every one of the 4,096 symbols must have a final record taken after the last table write, within 120,000 cycles.
 
+Hedge gate and gap-table tests
+==============================
+
+These tests cover the pending decisions and values of the hedge gate, ``CTRL.INIT_STALE``, the gap table and the window limit. They are listed in ``TOP_TESTS_GATE`` and ``TOP_TESTS_GAPS`` of ``dv/tests.mk`` and run in the default build with the rest of ``make test-top``. ``init_stale_after_sweep`` also runs in the ``SFH_NO_SPEC`` and ``SFH_NO_LINEB`` builds, every gap-table test runs in the ``SFH_NO_SPEC`` build, and every gap-table test but ``unknown_in_bad_cut`` runs in the ``SFH_NO_LINEB`` build. ``window_trigger_frame`` is a listed known failure in the ``SFH_NO_SPEC`` build.
+
+Venue knobs
+-----------
+
+Three more knobs serve these tests. Each is off by default.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Knob
+     - Effect
+   * - ``empty_ppm``
+     - Share of messages built with an empty body, of unknown type.
+   * - ``mark_frame``
+     - Source frame index plus one whose first message is of unknown type and whose second has an unknown locator, zero for none.
+   * - ``no_ifg``
+     - The next frame starts in the cycle after the last beat of the previous one, with no interframe gap.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - Test
+     - Seed
+     - Stimulus and checks beyond the invariants
+   * - ``hedge_restore_voided``
+     - 80
+     - DR-74. Eight symbols, line A only, session starting at 100, 1 to 4 messages per frame, band zero, 80 frames. Frame 21 is dropped and never answered (``BWAIT`` 20, ``REQ_TIMEOUT`` 400, ``RETRY_LIMIT`` 0). After the ``LOST`` record and the end of the feed, all eight symbols are restored as of ``EXPECTED`` less one, so no restored symbol has a message to scan. A ``SPECULATIVE`` record voided by the ``LOST`` record and eight ``RESTORE`` records are required, and every hedge after the ``LOST`` record must carry its symbol's restored value or a committed value above its restore point.
+   * - ``hedge_fill_at_commit``
+     - 2
+     - DR-74. Four symbols, line A only, band zero, ``BWAIT`` 20, 120 frames. Frames 30 and 33 are dropped. The agent in script mode leaves the first gap unanswered and answers the second with one span frame that covers both gaps and the messages between them. For every symbol with a message in the second gap and ``SPECULATIVE`` records after it before the ``COMMIT`` record, no hedge after the first request may be taken more than 24 cycles before the last record that commits the fill and those messages, or before the symbol's first ``SYM_COMMIT`` after the ``COMMIT`` record when that is later. Each such hedge must carry a committed value at or above its last ``SPECULATIVE`` sequence number. At least one symbol must have a ``SPECULATIVE`` value replaced after the fill.
+   * - ``hedge_flip_after_scan``
+     - 82
+     - DR-75. Eight symbols, line A only, session starting at 1,000, 1 to 3 messages per frame, band zero, 65 frames. Frames 10 and 40 are dropped (``REQ_TIMEOUT`` 20,000, ``RETRY_LIMIT`` 2). After the feed has ended, the first gap is answered 4,500 cycles after its request and the second 6,000 cycles after its request, so the scan's ``COMMITTED`` records of a speculative symbol leave after its newer ``SPECULATIVE`` records and the second fill flips it. For every symbol in neither gap that reaches this case, each hedge from 24 cycles before the ``COMMIT`` record on must carry a committed value at or above the one it held at the flip. At least one symbol must reach the case, and every clean symbol must end with its last hedge at its committed value.
+   * - ``init_stale_after_sweep``
+     - 83
+     - DR-77. Eight symbols, line A only, session starting at 1,000, four messages per frame, band zero, 80 frames. After the sweep ``CTRL`` is written with ``INIT_STALE`` and ``ENABLE`` and must read back as written. After 40 frames symbols 0 to 2 are restored as of ``EXPECTED`` less one. No record other than ``VERDICT`` may come for a symbol before its ``RESTORE`` record, and no hedge may be taken more than 24 cycles before it. A ``VERDICT`` record is required, and the three restored symbols must have records after the snapshot.
+   * - ``fill_out_of_order``
+     - 1
+     - DR-76. 12 symbols, line A only, session starting at 700, 2 to 4 messages per frame, 200 frames. Frames 30 to 79 are dropped (``BWAIT`` 20, ``REQ_TIMEOUT`` 2,500, ``RETRY_LIMIT`` 2) and the agent answers in shuffle mode after 200 cycles. The loss must be one range of at least 100 messages and the first request must ask for exactly that range. A good one-message recovery frame is required for every number of it, with at least one out of order. No ``LOST`` record may go out, and ``NO_ENTRY`` and recovery ``DROPPED`` must read zero.
+   * - ``session_start_high``
+     - 81
+     - DR-80. 16 symbols, line A only, session starting at 435,245, no heartbeats, no idle cycles and ``no_ifg`` set, 40 frames, exact counters and hedges. The first two line A frames must be good and back to back. No gap request may go out, and line A ``DROPPED``, ``GAPS`` and ``SUPPRESSED`` must read zero.
+   * - ``window_trigger_frame``
+     - 82
+     - DR-81. 16 symbols, line A only, session starting at 1,000. The first frame holds 30 messages, and the second (1,030 to 1,034) is dropped and never answered (``REQ_TIMEOUT`` 4,000,000, ``RETRY_LIMIT`` 0). Then frames of 1 to 700 messages with ``empty_ppm`` at 90% go out one at a time, 800 cycles apart, until the venue passes 10,000, so the window limit is reached and ``WINDOW`` must read one. A good line A frame must start at or below 1,030 + 8,192 and end above it. The only ``LOST`` record must be for 1,030 + 5, every gap request must be for 1,030, and line A ``DROPPED`` must read zero.
+   * - ``window_near_top``
+     - 83
+     - DR-82. 16 symbols, line A only, session starting at 2^64 - 1,001, four messages per frame, 250 frames, so the venue ends at 2^64 - 1. The lines pause 300 cycles after the first frame. Frame 2 is dropped and answered whole after 300 cycles. The first request must be for the four messages of frame 2, and no ``LOST`` record may go out.
+   * - ``gap_sink_never_ready``
+     - 84
+     - DR-78. Eight symbols, line A only, frame 10 dropped, ``m_gap_tready`` never high, ``BWAIT`` 20, ``REQ_TIMEOUT`` 500, ``RETRY_LIMIT`` 1, 80 frames. The first request must be offered within ``BWAIT`` + 64 cycles of the first beat of the frame that reveals the loss. The ``LOST`` record must name exactly the loss and follow the first cycle the request was offered within ``REQ_TIMEOUT`` x (``RETRY_LIMIT`` + 1) + 64 cycles, and no request may be accepted.
+   * - ``unknown_in_bad_cut``
+     - 85
+     - DR-79. 16 symbols, lines A and B, line B lagging 150 cycles, no heartbeats and no random unknown messages, at least four messages per frame, 40 frames. ``mark_frame`` marks frame 20, which has a bad FCS on line A only. Line A's copy must end with a bad ``VERDICT`` inside its range, and line B's copy must hold one message of unknown type and one with an unknown locator. ``UNKNOWN_TYPE`` and ``UNKNOWN_LOC`` of lines A and B must equal the scoreboard's counts over the good frames of each line.
+
 Cover points
 ============
 
@@ -558,7 +634,9 @@ The ``unit-spc`` bench is built with 256 symbols instead of 4,096, through the d
 Limits of the checks
 ====================
 
-The symbol state banks are not visible at the ports, so the final state is compared through the last final record of each symbol (fair value and applied point), or its last ``RESTORE`` record. Book fields and the tick are compared only through the fair values they produce. The gate windows are taken from the record stream with the skew allowance above, so a hedge fired within that allowance of a window's end is not caught. A restored symbol is not clean until the scan or a walk has applied what it logged, but that point is not visible at the ports. Its gate window therefore ends at the ``RESTORE`` record, except in ``dr05_snapshot_after_live`` and ``dr10_restore_in_gap``, where it ends at the record of the symbol's last message offered before the snapshot. ``INIT_STALE`` has no test in the list yet.
+The symbol state banks are not visible at the ports, so the final state is compared through the last final record of each symbol (fair value and applied point), or its last ``RESTORE`` record. Book fields and the tick are compared only through the fair values they produce. The gate windows are taken from the record stream with the skew allowance above, so a hedge fired within that allowance of a window's end is not caught. A restored symbol is not clean until the scan or a walk has applied what it logged, but that point is not visible at the ports. Its gate window therefore ends at the ``RESTORE`` record, except in ``dr05_snapshot_after_live`` and ``dr10_restore_in_gap``, where it ends at the record of the symbol's last message offered before the snapshot.
+
+The hedge value check has two limits. A ``COMMIT`` record bars older values only from hedges taken up to 24 cycles before it at the port. A record stall longer than that lets a hedge that follows the flip but leaves more than 24 cycles ahead of the ``COMMIT`` record carry an older value unnoticed. The first hedge of a symbol after a ``RESTORE`` record is not checked against the band around the restored value.
 
 Readings
 ========
