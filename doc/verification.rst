@@ -131,7 +131,7 @@ Registers at the end
    * - ``WINDOW``
      - zero, one in ``overflow_two_gaps``
 
-The line counters ``UNKNOWN_TYPE``, ``UNKNOWN_LOC``, ``MESSAGES`` and ``DROPPED`` are compared at the end only in tests that drive line A alone and have no gap. Elsewhere they are checked only where a test reads them itself, as ``unknown_in_bad_cut`` and ``window_trigger_frame`` do.
+The end-of-run checks of ``UNKNOWN_TYPE``, ``UNKNOWN_LOC``, ``MESSAGES`` and ``DROPPED`` therefore run only in tests that drive line A alone and have no gap. A test with gaps or line B checks these counters only where it reads them itself, as ``unknown_in_bad_cut`` and ``window_trigger_frame`` do.
 
 Tests
 =====
