@@ -65,6 +65,8 @@ Counter events are single-cycle pulses. ``*_line_evt`` vectors are indexed ``lin
    * - ``sfh_out``
      - block ``RECORDS``, ``HEDGES``, ``SUPPRESSED``, ``CORRECTIONS``
 
+``sfh_msx`` and ``sfh_sym`` count the messages of a cut-through frame (items of class ``PROV``) only after its ``FRAME_END`` marker shows a good verdict, and pulse the owed counts in cycles in which the line has nothing else to count. A bad cut-through frame adds nothing to ``MESSAGES``, ``UNKNOWN_TYPE`` or ``UNKNOWN_LOC``.
+
 Configuration registers live in ``sfh_out`` (``sfh_out_regs``) and reach the units as flop outputs named ``cfg_*``.
 
 Ingress to arbiter
@@ -238,7 +240,7 @@ Speculation controller to fair value
 
 ``sfh_fv`` forwards on symbol and physical bank, so two items of one symbol in consecutive cycles are exact. It passes one record item per input item (none for a suppressed ``APPLY``) to ``sfh_out`` in order, as ``rec_valid``, ``rec_kind``, ``rec_sym``, ``rec_seq``, ``rec_value`` (48) and ``rec_hedge`` (2).
 
-``fvi_op`` values 4 to 7 are not used. The ``fvi_*`` signals are driven from flops, because ``sfh_fv`` uses them for its bank read and forwarding compare in the same cycle.
+``fvi_op`` values 4 to 7 are not used. The ``fvi_*`` signals are driven from flops, because ``sfh_fv`` uses them for its bank read and forwarding compare in the same cycle. ``fvi_valid``, ``fvi_kind`` and ``fvi_sym`` also go to ``sfh_out`` (see `Direct signals`_).
 
 Host table writes to the exp tables (in ``sfh_fv``) and the band table (in ``sfh_out``) need a free slot. The owner raises ``host_slot_req`` for one cycle per write, and ``sfh_spc`` leaves one issue slot empty within 8 cycles of each request. The owner performs its write when the empty slot reaches its table's stage. An owner may use an earlier empty slot that reaches its table's stage, and the slot left for its request then passes unused.
 
@@ -269,6 +271,9 @@ Direct signals
    * - ``spc_taken``
      - spc to arb
      - Pulses: a ``FRAME_END`` (bit 0) or a lost report (bit 1) has been taken and shows on ``spc_commit`` and ``spc_walk_low``.
+   * - ``fvi_valid``, ``fvi_kind``, ``fvi_sym``
+     - spc to fv, out
+     - Items issued to ``sfh_fv``. The hedge gate watches them so that a pending decision waits for every earlier record of its symbol (output unit, section "Clean order").
    * - ``clean_query_sym``, ``clean_query_clean``
      - out to spc, spc to out
      - The state of one symbol, one cycle after the query, for the evaluation of pending hedges.
