@@ -268,36 +268,6 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - missed clock
      - The read stage chooses its context from flops alone, and the scan request only gates the other contexts after the choice. The read enables and addresses of the link store and of both banks come from that choice and from a scan readiness taken from flops, so ``out_accept`` reaches a bank's chip enable only through the live row write at the last gate. A read that is then stopped is made anyway and dropped by the read stage's valid bit. The range compares and the bank-conflict bit of a returned link form one term, and each context loads its last row read from its own next-slot register or the link store output through one 2:1 multiplexer.
      - ``make unit-spc`` (18 tests pass). At the top level (default build) ``replay_rate``, ``replay_rate_one_chain``, ``busy_symbol_walk``, ``walk_close_latency``, ``walk_finish_after_stall``, ``spc_hold_during_close``, ``dr08_walk_live``, ``walk_then_new_gap``, ``undo_after_scan_pop``, ``dr29_restore_in_close``, ``random_skew``, ``smoke``, ``random_a`` and ``snapshot_restore`` pass at their seeds in ``dv/tests.mk``, with the same replay rate (0.761 ``REPLAY`` records per cycle, limit 0.6) and the same walk finish (24 cycles, limit 116) as before. Out of context (``make syn-units-tagged``, the flow of ``make syn-units-default`` on this RTL) ``sfh_spc`` meets the clock by 76.1 ps after buffering and sizing with no failing endpoint (425,525 cells, 99 macros). No path from ``out_accept`` to a bank chip enable is among the ten worst, and the worst ``out_accept`` path ends at ``u_ahead/r_off_q`` (40 cells, 83.7 ps). The aim of 250 ps and 40 cells is not met. The worst path still runs from ``rrow_q`` of ``u_chase`` to ``crow_seq_q`` (56 cells), now through the 51-bit increment of the upper sequence bits, into which synthesis folded the higher-slot bit as the carry input. The ``SFH_NO_SPEC`` build was not timed.
-   * - DR-80
-     - A session that starts above 8,192 had the frame after its first frame dropped on line A, requested and filled, with hedging suppressed meanwhile, and the same happened at a session change to a higher number. The arbiter took its window limit from ``spc_commit``, which holds 0 or the last session's value until ``sfh_spc`` has taken the session's first frame.
-     - lost frames, hedging held off
-     - From the dispatch of a session's first frame the arbiter holds its window limit at that frame's first sequence number + 8,192 until ``sfh_spc`` has taken the frame (arbiter chapter, section "Session hold").
-     - ``session_start_high`` (default top level, seed 81) passes: the session starts at 435,245 with two line A frames back to back, with no gap request and ``DROPPED`` 0. ``session_change_no_gap`` (seed 36) and ``session_reset_in_gap`` (seed 35) pass. The test was not run here on the RTL before the fix.
-   * - DR-81
-     - The frame that triggers the window limit was dropped and its range requested again. The arbiter declared the oldest gap lost for it and decided it again a few cycles later, while ``spc_commit`` did not yet show the lost report, so the frame was over the limit and dropped.
-     - lost frames
-     - A frame over the limit waits while a lost report is declared but not issued, or issued and not yet shown on the base. ``sfh_spc`` tells the arbiter of every lost report once ``C`` no longer jumps because of it, that is once the scan the report started has ended, at once when a gap is still open or the scan has rows left (speculation controller chapter, section "Markers"). The frame is then decided against the base that results.
-     - ``window_trigger_frame`` (default top level, seed 82) passes: the frame from 8,961 to 9,281 passes 9,222, the gap 1,030 to 1,034 is the only ``LOST`` record and the only request, and line A ``DROPPED`` is 0. ``overflow_two_gaps`` (seed 34) and ``fifth_gap_dropped`` (seed 37) pass. The test was not run here on the RTL before the fix. In the ``SFH_NO_SPEC`` build it fails with line A ``DROPPED`` 1 and a request for the frame's range, because after the last gap is declared lost that build's scan runs to ``expected``, and the rows from its pointer up are protected (interface specification, section "Build without speculation"). Open for that build.
-   * - DR-82
-     - Within 8,192 of 2^64 every gap was declared lost about 32 cycles after its request, and every symbol became stale, because the gap limit (first + 8,192), the window limit (base + 8,192) and the snapshot limit wrapped to small values.
-     - lost frames, stale symbols
-     - Every limit sum in the arbiter is taken one bit wider and saturates at 2^64 - 1, so a limit past 2^64 can never be passed. The test for a snapshot frame late by rule 3 is made the same way.
-     - ``window_near_top`` (default top level, seed 83) passes: a session ending at 2^64 - 1 has its loss requested and filled with no ``LOST`` record. It passes in the ``SFH_NO_SPEC`` build as well, and so does ``session_start_high``. The test was not run here on the RTL before the fix.
-   * - DR-77
-     - Software sets ``CTRL.INIT_STALE`` together with ``ENABLE`` after ``STATUS.SWEEP_DONE``, and ``CTRL`` reads back 0x5. ``sfh_spc`` sampled ``cfg_init_stale`` only in the cycle the sweep ended, so every symbol stayed clean. From the first frame on, ``COMMITTED`` and ``PROVISIONAL`` records went out for every symbol and hedges could fire, in all three builds.
-     - wrong record
-     - ``sfh_spc`` samples ``cfg_init_stale`` in the cycle the first item after reset is loaded, and every symbol becomes stale in that cycle. The state read of that item sees the stale state through the next-state function.
-     - ``init_stale_after_sweep`` (seed 83) passes in the default, ``SFH_NO_SPEC`` and ``SFH_NO_LINEB`` builds: no record of a symbol before the snapshot restores it, 79 ``VERDICT`` records, 3 symbols restored and resumed. ``smoke`` passes in all three builds and ``reset_first_cycle`` in the default build.
-   * - DR-78
-     - With ``m_gap_tready`` low from reset, ``BWAIT`` 20, ``REQ_TIMEOUT`` 500 and ``RETRY_LIMIT`` 1, the first request of a gap is offered and held. ``sfh_arb_req`` started the life counter only at the acceptance of that request, so the gap was never declared lost and hedging stayed suppressed until the window limit ended it. The interface specification did not say from when the life counts while the first request is not accepted.
-     - missed bound
-     - The life counter is loaded when B-wait ends and again when the first request is accepted, and it runs while the entry is real. The interface specification (Gaps, Gap requests) counts the bound from the end of B-wait until the first request is accepted. ``f_sched_life`` and ``a_progress_life`` count the age the same way, and the scheduler harness leaves ``m_gap_tready`` free for every property but ``f_sched_due``.
-     - ``gap_sink_never_ready`` (seed 84) passes in all three builds, with the ``LOST`` record 1,046 cycles after the request was offered against the limit of 1,064. ``cover_life_limit``, ``split_gap_lower_silent`` and ``smoke`` pass in the default build. The ``sched`` prove, prove_timed and cover runs of ``make formal`` pass. A bmc of the scheduler harness on a copy of the previous ``sfh_arb_req`` fails at step 4 on ``f_inv_life``. At a load average of 35 the ``progress`` runs of ``make formal`` did not end within their guard of 600 s. Run alone with ``sby``, the ``progress`` bmc passes to depth 24 in 1,206 s of wall time. The ``progress`` cover reached its give-up, dropped, split and retry statements at the steps given in the formal proofs chapter before the guard, and not the freeze run.
-   * - DR-79
-     - Lines A and B carry the same frames, B 150 cycles behind. Line A's copy of a frame with one message of an unknown type and one with a locator not in the table has a bad FCS and goes cut-through. ``sfh_msx_ext`` and ``sfh_sym`` counted when the message passed, before the verdict, so line A counted ``UNKNOWN_TYPE`` 1 and ``UNKNOWN_LOC`` 1 and line B counted them again. ``MESSAGES`` counted the bad frame's messages on line A in the same way.
-     - wrong counter
-     - Items of class ``PROV`` are counted in frame registers and added to the line's counters only after a good verdict, one per cycle in which the line has nothing else to count. No message of a bad cut-through frame is counted in ``MESSAGES``, ``UNKNOWN_TYPE`` or ``UNKNOWN_LOC`` (interface specification, Drop rules and Counters).
-     - ``unknown_in_bad_cut`` (seed 85) passes in the default and ``SFH_NO_SPEC`` builds (line A 0 and 0, line B 1 and 1). ``bad_fcs_cut``, ``dr06_bad_locator``, ``locators_under_traffic`` and ``make unit-msx`` pass.
    * - DR-74
      - A pending decision was issued as soon as ``sfh_spc`` answered the clean query, while records that ``sfh_spc`` had issued for the symbol before it became clean were still in the fair-value pipeline or the decision queue, and the walk also took the gate slot ahead of them. After a lost gap and a snapshot (``hedge_restore_voided``) the restored symbols hedged with a voided ``SPECULATIVE`` value, or with their value from before the ``LOST`` record, about 10 cycles before their ``RESTORE`` records. With two gaps answered by one recovery frame (``hedge_fill_at_commit``) a symbol with a fill in the second gap hedged with its ``SPECULATIVE`` value before its fill, ``REPLAY`` and ``SYM_COMMIT`` records, and afterwards hedged back to an older value.
      - wrong hedge
@@ -313,3 +283,33 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - lost data
      - A fill of the middle of a gap with no free entry, or of an entry that already holds one, is delivered, and its rows are set in a map of 8,192 delivered bits (one per replay row). A gap open clears the rows of its range, so the map needs no clear at a session change. When a fill moves the first of an entry that holds delivered rows, the first moves to the next clear row in the same cycle, found through per-word "not full" flags, and the rows passed are cleared. The gap then closes as soon as the last missing message passes, so the resume target and the timeout bound are unchanged. A frame that covers a delivered row of such an entry keeps only the entry's first message, because the frame path has no per-message mask, so no message is delivered twice. Splitting with a free entry stays, so each part keeps its own requests. Requests still carry the first missing number and the count to the end. A lost entry reports its whole range, delivered rows included. Two cases are left open. A frame whose undelivered messages lie only beyond a delivered row of its gap is dropped and asked for again, so a host that regroups its answer can run out of retries. The map also trusts every open gap to lie within 8,192 numbers of the others, which a gap opened far beyond the oldest real gap breaks until the next frame beyond ``expected`` is decided (see the arbiter unit description, Delivered map).
      - ``fill_out_of_order`` (passes at seed 1, with one request, no retry and no ``LOST`` record). The bounded proofs of the arbiter did not reach their solvers within their guards at a load average of about 35, so they were not run to a result on this change.
+   * - DR-77
+     - Software sets ``CTRL.INIT_STALE`` together with ``ENABLE`` after ``STATUS.SWEEP_DONE``, and ``CTRL`` reads back 0x5. ``sfh_spc`` sampled ``cfg_init_stale`` only in the cycle the sweep ended, so every symbol stayed clean. From the first frame on, ``COMMITTED`` and ``PROVISIONAL`` records went out for every symbol and hedges could fire, in all three builds.
+     - wrong record
+     - ``sfh_spc`` samples ``cfg_init_stale`` in the cycle the first item after reset is loaded, and every symbol becomes stale in that cycle. The state read of that item sees the stale state through the next-state function.
+     - ``init_stale_after_sweep`` (seed 83) passes in the default, ``SFH_NO_SPEC`` and ``SFH_NO_LINEB`` builds: no record of a symbol before the snapshot restores it, 79 ``VERDICT`` records, 3 symbols restored and resumed. ``smoke`` passes in all three builds and ``reset_first_cycle`` in the default build.
+   * - DR-78
+     - With ``m_gap_tready`` low from reset, ``BWAIT`` 20, ``REQ_TIMEOUT`` 500 and ``RETRY_LIMIT`` 1, the first request of a gap is offered and held. ``sfh_arb_req`` started the life counter only at the acceptance of that request, so the gap was never declared lost and hedging stayed suppressed until the window limit ended it. The interface specification did not say from when the life counts while the first request is not accepted.
+     - missed bound
+     - The life counter is loaded when B-wait ends and again when the first request is accepted, and it runs while the entry is real. The interface specification (Gaps, Gap requests) counts the bound from the end of B-wait until the first request is accepted. ``f_sched_life`` and ``a_progress_life`` count the age the same way, and the scheduler harness leaves ``m_gap_tready`` free for every property but ``f_sched_due``.
+     - ``gap_sink_never_ready`` (seed 84) passes in all three builds, with the ``LOST`` record 1,046 cycles after the request was offered against the limit of 1,064. ``cover_life_limit``, ``split_gap_lower_silent`` and ``smoke`` pass in the default build. The ``sched`` prove, prove_timed and cover runs of ``make formal`` pass. A bmc of the scheduler harness on a copy of the previous ``sfh_arb_req`` fails at step 4 on ``f_inv_life``. At a load average of 35 the ``progress`` runs of ``make formal`` did not end within their guard of 600 s. Run alone with ``sby``, the ``progress`` bmc passes to depth 24 in 1,206 s of wall time. The ``progress`` cover reached its give-up, dropped, split and retry statements at the steps given in the formal proofs chapter before the guard, and not the freeze run.
+   * - DR-79
+     - Lines A and B carry the same frames, B 150 cycles behind. Line A's copy of a frame with one message of an unknown type and one with a locator not in the table has a bad FCS and goes cut-through. ``sfh_msx_ext`` and ``sfh_sym`` counted when the message passed, before the verdict, so line A counted ``UNKNOWN_TYPE`` 1 and ``UNKNOWN_LOC`` 1 and line B counted them again. ``MESSAGES`` counted the bad frame's messages on line A in the same way.
+     - wrong counter
+     - Items of class ``PROV`` are counted in frame registers and added to the line's counters only after a good verdict, one per cycle in which the line has nothing else to count. No message of a bad cut-through frame is counted in ``MESSAGES``, ``UNKNOWN_TYPE`` or ``UNKNOWN_LOC`` (interface specification, Drop rules and Counters).
+     - ``unknown_in_bad_cut`` (seed 85) passes in the default and ``SFH_NO_SPEC`` builds (line A 0 and 0, line B 1 and 1). ``bad_fcs_cut``, ``dr06_bad_locator``, ``locators_under_traffic`` and ``make unit-msx`` pass.
+   * - DR-80
+     - A session that starts above 8,192 had the frame after its first frame dropped on line A, requested and filled, with hedging suppressed meanwhile, and the same happened at a session change to a higher number. The arbiter took its window limit from ``spc_commit``, which holds 0 or the last session's value until ``sfh_spc`` has taken the session's first frame.
+     - lost frames, hedging held off
+     - From the dispatch of a session's first frame the arbiter holds its window limit at that frame's first sequence number + 8,192 until ``sfh_spc`` has taken the frame (arbiter chapter, section "Session hold").
+     - ``session_start_high`` (default top level, seed 81) passes: the session starts at 435,245 with two line A frames back to back, with no gap request and ``DROPPED`` 0. ``session_change_no_gap`` (seed 36) and ``session_reset_in_gap`` (seed 35) pass. The test was not run here on the RTL before the fix.
+   * - DR-81
+     - The frame that triggers the window limit was dropped and its range requested again. The arbiter declared the oldest gap lost for it and decided it again a few cycles later, while ``spc_commit`` did not yet show the lost report, so the frame was over the limit and dropped.
+     - lost frames
+     - A frame over the limit waits while a lost report is declared but not issued, or issued and not yet shown on the base. ``sfh_spc`` tells the arbiter of every lost report once ``C`` no longer jumps because of it, that is once the scan the report started has ended, at once when a gap is still open or the scan has rows left (speculation controller chapter, section "Markers"). The frame is then decided against the base that results.
+     - ``window_trigger_frame`` (default top level, seed 82) passes: the frame from 8,961 to 9,281 passes 9,222, the gap 1,030 to 1,034 is the only ``LOST`` record and the only request, and line A ``DROPPED`` is 0. ``overflow_two_gaps`` (seed 34) and ``fifth_gap_dropped`` (seed 37) pass. The test was not run here on the RTL before the fix. In the ``SFH_NO_SPEC`` build it fails with line A ``DROPPED`` 1 and a request for the frame's range, because after the last gap is declared lost that build's scan runs to ``expected``, and the rows from its pointer up are protected (interface specification, section "Build without speculation"). Open for that build.
+   * - DR-82
+     - Within 8,192 of 2^64 every gap was declared lost about 32 cycles after its request, and every symbol became stale, because the gap limit (first + 8,192), the window limit (base + 8,192) and the snapshot limit wrapped to small values.
+     - lost frames, stale symbols
+     - Every limit sum in the arbiter is taken one bit wider and saturates at 2^64 - 1, so a limit past 2^64 can never be passed. The test for a snapshot frame late by rule 3 is made the same way.
+     - ``window_near_top`` (default top level, seed 83) passes: a session ending at 2^64 - 1 has its loss requested and filled with no ``LOST`` record. It passes in the ``SFH_NO_SPEC`` build as well, and so does ``session_start_high``. The test was not run here on the RTL before the fix.
