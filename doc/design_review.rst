@@ -151,8 +151,8 @@ The plan was reviewed before design work by reviewers who had only the requireme
    * - DR-28
      - The specification says that a walking symbol hit by the window limit becomes stale, while the arbiter drops the frame past the lower of ``C`` and the lowest walk position plus 8,192, counts it, and recovers its range as a gap. The test of this case then found that a frame beyond ``expected`` opened its gap without the window check, so the gap moved ``expected`` past the window base plus 8,192 when it left B-wait. A walk that started after that counted its head back from ``expected`` and took the row 8,192 below for its own, and a fill of such a gap could overwrite a row that a walk had still to read.
      - specification error, data corruption
-     - The specification now gives the arbiter's behaviour (interface specification, section "Window limit and gap entries"). The window base is the lowest of ``C``, the scan pointer and the lowest row a lagging symbol has still to replay, and a good frame past the base plus 8,192 is dropped, counted in ``DROPPED`` and recovered as a gap, so the window limit makes no symbol stale. The ``STALE`` record kind and interrupt bit 6, which nothing produces since, are reserved. The test of this row found DR-61. A frame beyond ``expected`` is now checked against the window base without the snapshot hold before it opens its gap, and dropped and counted in ``DROPPED`` when it does not fit, unless the gap-table limit applies first (arbiter unit document, section Window limit). The bound checker of ``sfh_spc`` asserts that ``expected`` stays within 8,192 of the walk bound while walks are pending, and that every row a walk reads is the row its slot holds.
-     - ``dr28_walk_window`` (default top level, seed 47, passes) throttles the record stream to 30% from the ``COMMIT`` record on, so the walks of the busy symbol hold the window base while line A runs at full rate, and checks that a frame was dropped while a walk held the base. On the RTL without the fix of DR-61 it stops at the bound checker at cycle 59,033. With that fix and without the window check of a frame beyond ``expected``, committed records of symbols 2 to 6 carry fair values other than the model's from cycle 115,365, and sequence 20070 commits twice (a ``REPLAY`` record after its ``COMMITTED`` record). With both fixes every committed value equals the model's, and all 243 dropped line A frames are dropped while a walk holds the base. The venue now stops at 850 frames (137,473 cycles). At 1,000 frames, run before the snapshot hold was left out of that check (this test takes no hold), the line runs on under the throttle until the frames dropped under the walks, one gap from 18,774 to 24,080, are declared lost by the gap-table limit at cycle 117,578 before the recovery stream fills them. The model refuses that ``LOST`` record because every message was offered in a good frame.
+     - The specification now gives the arbiter's behaviour (interface specification, section "Window limit and gap entries"). The window base is the lowest of ``C``, the scan pointer and the lowest row a lagging symbol has still to replay, and a good frame past the base plus 8,192 is dropped, counted in ``DROPPED`` and recovered as a gap, so the window limit makes no symbol stale. The ``STALE`` record kind and interrupt bit 6, which nothing produces since, are reserved. The test of this row found DR-61. A frame beyond ``expected`` is now checked against the arbiter's full window limit before it opens its gap, with the session and snapshot holds, which end when ``sfh_spc`` has taken the held frame. When the frame does not fit, it waits at its head while the limit can still rise and is otherwise dropped and counted in ``DROPPED``, unless the gap-table limit applies first (arbiter unit document, section Window limit). The bound checker of ``sfh_spc`` asserts that ``expected`` stays within 8,192 of the walk bound while walks are pending, and that every row a walk reads is the row its slot holds.
+     - ``dr28_walk_window`` (default top level, seed 47, passes) throttles the record stream to 30% from the ``COMMIT`` record on, so the walks of the busy symbol hold the window base while line A runs at full rate, and checks that a frame was dropped while a walk held the base. On the RTL without the fix of DR-61 it stops at the bound checker at cycle 59,033. With that fix and without the window check of a frame beyond ``expected``, committed records of symbols 2 to 6 carry fair values other than the model's from cycle 115,365, and sequence 20070 commits twice (a ``REPLAY`` record after its ``COMMITTED`` record). With both fixes every committed value equals the model's, and all 243 dropped line A frames are dropped while a walk holds the base. The venue now stops at 850 frames (137,473 cycles). At 1,000 frames, run on the RTL whose check of a frame beyond ``expected`` still took the earlier snapshot hold, which only a committing frame released (this test takes no hold), the line runs on under the throttle until the frames dropped under the walks, one gap from 18,774 to 24,080, are declared lost by the gap-table limit at cycle 117,578 before the recovery stream fills them. The model refuses that ``LOST`` record because every message was offered in a good frame. That run is kept as ``dr28_walk_window_long`` (seed 47), a listed known failure for this reason, while ``dr28_walk_window`` runs 850 frames.
    * - DR-29
      - A snapshot that moves the scan pointer back while a walk is closing restarts that walk at its chain head and drops its hold, so with a long chain and a message of the symbol in every frame the walk-finish bound is missed. Only a bad ``VERDICT``, ``LOST`` or ``SESSION`` record lifts the bound.
      - missed bound
