@@ -587,7 +587,7 @@ Tests
      - DR-74. Four symbols, line A only, band zero, ``BWAIT`` 20, 120 frames. Frames 30 and 33 are dropped. The agent in script mode leaves the first gap unanswered and answers the second with one span frame that covers both gaps and the messages between them. For every symbol with a message in the second gap and ``SPECULATIVE`` records after it before the ``COMMIT`` record, no hedge after the first request may be taken more than 24 cycles before the later of two records: the last record that commits the fill and those messages, and the symbol's first ``SYM_COMMIT`` after the ``COMMIT`` record. Each such hedge must carry the committed value of a sequence number at or above the symbol's last ``SPECULATIVE`` record. At least one symbol must have a ``SPECULATIVE`` value replaced after the fill.
    * - ``hedge_flip_after_scan``
      - 82
-     - DR-75. Eight symbols, line A only, session starting at 1,000, 1 to 3 messages per frame, band zero, 65 frames. Frames 10 and 40 are dropped (``REQ_TIMEOUT`` 20,000, ``RETRY_LIMIT`` 2). After the feed has ended, the first gap is answered 4,500 cycles after its request and the second 6,000 cycles after its request, so the scan's ``COMMITTED`` records of a speculative symbol leave after its newer ``SPECULATIVE`` records and the second fill flips it. For every symbol in neither gap that reaches this case, each hedge from 24 cycles before the ``COMMIT`` record on must carry the committed value of the symbol's last message below the flip or of a later one. At least one symbol must reach the case, and every clean symbol must end with its last hedge at its committed value.
+     - DR-75. Eight symbols, line A only, session starting at 1,000, 1 to 3 messages per frame, band zero, 65 frames. Frames 10 and 40 are dropped (``REQ_TIMEOUT`` 20,000, ``RETRY_LIMIT`` 2). After the feed has ended, the first gap is answered 4,500 cycles after its request and the second 6,000 cycles after its request, so the scan's ``COMMITTED`` records of a speculative symbol leave after its newer ``SPECULATIVE`` records and the second fill flips it. For every symbol in neither gap that reaches this case, each hedge from 24 cycles before the ``COMMIT`` record on must carry the committed value of the symbol's last message below the ``COMMIT`` record's sequence number or of a later one. At least one symbol must reach the case, and every clean symbol must end with its last hedge at its committed value.
    * - ``init_stale_after_sweep``
      - 83
      - DR-77. Eight symbols, line A only, session starting at 1,000, four messages per frame, band zero, 80 frames. After the sweep ``CTRL`` is written with ``INIT_STALE`` and ``ENABLE`` and must read back as written. After 40 frames symbols 0 to 2 are restored as of ``EXPECTED`` less one. No record other than ``VERDICT`` may come for a symbol before its ``RESTORE`` record, and no hedge may be taken more than 24 cycles before it. A ``VERDICT`` record is required, and the three restored symbols must have records after the snapshot.
