@@ -272,12 +272,12 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - A pending decision was issued as soon as ``sfh_spc`` answered the clean query, while records that ``sfh_spc`` had issued for the symbol before it became clean were still in the fair-value pipeline or the decision queue, and the walk also took the gate slot ahead of them. After a lost gap and a snapshot (``hedge_restore_voided``) the restored symbols hedged with a voided ``SPECULATIVE`` value, or with their value from before the ``LOST`` record, about 10 cycles before their ``RESTORE`` records. With two gaps answered by one recovery frame (``hedge_fill_at_commit``) a symbol with a fill in the second gap hedged with its ``SPECULATIVE`` value before its fill, ``REPLAY`` and ``SYM_COMMIT`` records, and afterwards hedged back to an older value.
      - wrong hedge
      - The gate follows the items that ``sfh_spc`` issues to ``sfh_fv`` (``fvi_valid``, ``fvi_kind`` and ``fvi_sym``, wired from the top level). A picked symbol is issued from W2 only when none of its items of the last 19 cycles is on its way, no value record of it is pushed in that cycle, and its newest queued record, known from a 4,096-entry table of push counts, has left the decision queue. Otherwise its walk bit is set again while it is still pending. The interface specification (Hedge gate, Pending decisions) states that the gate opens only after the symbol's earlier records, and that the reference survives ``LOST`` and ``SESSION`` records and restores. The bound checker asserts the item-to-record latency and, from its own count of queued records per symbol, that no pending decision is issued ahead of one.
-     - ``hedge_restore_voided`` (seed 80) and ``hedge_fill_at_commit`` (seed 81) pass with the fix in the default top level, and every hedge of the runs matches the scoreboard's committed values. Their failure before the fix was not rerun on this change. With the fix ``fill_commit_latency`` (seed 22) measures 10 cycles from the last fill record to the first hedge, as before, and ``pending_hedge_load`` (seed 45) hedges the quiet symbol 15 cycles after the ``COMMIT`` record. ``hedge_waits_verdict``, ``busy_symbol_walk``, ``backpressure_replay``, ``fifth_gap_dropped``, ``snapshot_restore``, ``give_up_cleanly`` and ``lineb_loss`` pass at their seeds in ``dv/tests.mk``, and ``fifth_gap_dropped``, ``snapshot_restore`` and ``give_up_cleanly`` also in the ``SFH_NO_SPEC`` build.
+     - ``hedge_restore_voided`` (seed 80), whose snapshot arrives in frames of three records while the feed goes on, fails on the RTL before the fix at seeds 80, 81 and 82 (at seed 80 symbol 0 hedges at cycle 15,152 with a value it never committed) and passes with it at the same seeds. ``hedge_fill_at_commit`` (seed 2) fails before the fix (symbol 1 hedges at cycle 16,508 with its value of sequence 197, older than 232 made final by the ``COMMIT`` record) and passes with it. Every hedge of these runs matches the scoreboard's committed values. With the fix ``fill_commit_latency`` (seed 22) measures 10 cycles from the last fill record to the first hedge, as before, and ``pending_hedge_load`` (seed 45) hedges the quiet symbol 15 cycles after the ``COMMIT`` record. ``hedge_waits_verdict``, ``busy_symbol_walk``, ``backpressure_replay``, ``fifth_gap_dropped``, ``snapshot_restore``, ``give_up_cleanly`` and ``lineb_loss`` pass at their seeds in ``dv/tests.mk``, and ``fifth_gap_dropped``, ``snapshot_restore`` and ``give_up_cleanly`` also in the ``SFH_NO_SPEC`` build.
    * - DR-75
      - The gate wrote ``last`` from every value record in stream order. For a speculative symbol the scan sends ``COMMITTED`` records of older messages after the ``SPECULATIVE`` records of newer ones. With two gaps answered one after the other, the fill of the first gap scanned a symbol's messages from before its newer ``SPECULATIVE`` records, the fill of the second flipped it, and the flip evaluated it with the value of its last scanned message. The symbol was then left outside its band with no hedge.
      - wrong hedge
      - Each hysteresis entry keeps the low 16 bits of the sequence number of the record that wrote ``last``, and each symbol a flag that a ``SPECULATIVE`` record sets and the ``COMMIT`` record clears for all symbols. While the flag is set, a record older than the tag, compared as a serial number, leaves ``last`` alone. ``RESTORE`` and ``CORRECTION`` records write it regardless. The interface specification (Hedge gate) names the committed fair value as the value of a pending decision. The bound checker asserts that a record evaluated on arrival is never older than ``last``.
-     - ``hedge_flip_after_scan`` (seed 82, default top level) passes with the fix, with symbols 1, 3, 5 and 6 reaching the case, and its zero band makes every symbol end with its last hedge at its committed value. Its failure before the fix was not rerun on this change. The neighbours of DR-74 pass with this fix in place.
+     - ``hedge_flip_after_scan`` (seed 82, default top level) passes with the fix, with symbols 1, 3, 5 and 6 reaching the case, and its zero band makes every symbol end with its last hedge at its committed value. Before the fix it fails (symbol 1 hedges at cycle 22,239 with 0x3816bb30, its scan value of sequence 1,088, where the flip committed sequence 1,131, and ends outside its band with no further hedge). The neighbours of DR-74 pass with this fix in place.
    * - DR-76
      - A gap of about 150 messages is answered one message per recovery frame in random order. The first fills from its middle split it until the four entries are in use, and every later fill that would split a part again is dropped and counted in ``NO_ENTRY``. Each retry asks for the parts again and meets the same, so the gap is declared lost although every message was sent three times. Per-interval bookkeeping cannot describe the holes, which can reach half the gap.
      - lost data

@@ -581,7 +581,7 @@ Tests
      - Stimulus and checks beyond the invariants
    * - ``hedge_restore_voided``
      - 80
-     - DR-74. Eight symbols, line A only, session starting at 100, 1 to 4 messages per frame, band zero, 80 frames. Frame 21 is dropped and never answered (``BWAIT`` 20, ``REQ_TIMEOUT`` 400, ``RETRY_LIMIT`` 0). After the ``LOST`` record and the end of the feed, all eight symbols are restored as of ``EXPECTED`` less one, so no restored symbol has a message to scan. A ``SPECULATIVE`` record voided by the ``LOST`` record and eight ``RESTORE`` records are required, and every hedge after the ``LOST`` record must carry its symbol's restored value or a committed value above its restore point.
+     - DR-74. Eight symbols, line A only, session starting at 100, 1 to 4 messages per frame, band zero, 200 frames. Frame 21 is dropped and never answered (``BWAIT`` 20, ``REQ_TIMEOUT`` 400, ``RETRY_LIMIT`` 0). 300 cycles after the ``LOST`` record, while the feed goes on, all eight symbols are restored as of ``EXPECTED`` less one in snapshot frames of three records. A ``SPECULATIVE`` record voided by the ``LOST`` record and eight ``RESTORE`` records are required, and every hedge after the ``LOST`` record must carry its symbol's restored value or a committed value above its restore point.
    * - ``hedge_fill_at_commit``
      - 2
      - DR-74. Four symbols, line A only, band zero, ``BWAIT`` 20, 120 frames. Frames 30 and 33 are dropped. The agent in script mode leaves the first gap unanswered and answers the second with one span frame that covers both gaps and the messages between them. For every symbol with a message in the second gap and ``SPECULATIVE`` records after it before the ``COMMIT`` record, no hedge after the first request may be taken more than 24 cycles before the later of two records: the last record that commits the fill and those messages, and the symbol's first ``SYM_COMMIT`` after the ``COMMIT`` record. Each such hedge must carry the committed value of a sequence number at or above the symbol's last ``SPECULATIVE`` record. At least one symbol must have a ``SPECULATIVE`` value replaced after the fill.

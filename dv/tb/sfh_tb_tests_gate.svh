@@ -97,16 +97,16 @@
     gate_log_on = 1'b1;
     bring_up();
     start_traffic();
-    sfh_dpi_venue_set_limit(80);
+    sfh_dpi_venue_set_limit(200);
     wait_for("LOST record", COUNT_LOST, 1, 30000);
-    wait_quiet(500);
+    repeat (300) @(posedge clk);
 
-    // the snapshot is as of the last message of the feed, so no restored symbol has a message to scan
+    // the snapshot arrives in frames of three records while the feed goes on, as a host sends it
     apb_read(SFH_REG_EXPECTED_LO, lo);
     apb_read(SFH_REG_EXPECTED_HI, hi);
     as_of = {hi, lo} - 1;
-    if (sfh_dpi_venue_build_snapshot(0, 8, as_of, 8) < 0) fail("venue cannot build the snapshot");
-    finish_run(80);
+    snapshot(0, 8, as_of, 3);
+    finish_run(200);
     gate_dump();
 
     lost_cycle = first_record_cycle(SFH_RK_LOST, 0);

@@ -70,6 +70,8 @@ Each figure was measured on this repository by the make target named beside it. 
 | Pending hedge after a fill, full-rate live traffic on other symbols | within the bound of the pending walk (4,224 cycles) | 15 cycles after the `COMMIT` record | `make test` (`pending_hedge_load`) |
 | Hedge suppression per gap, 1% independent loss per line, line B lagging | at most lag + 32 cycles | worst 366 at lag 338 (limit 370); 129, 279 and 419 at lags 100, 250 and 390 | `make test` (`lineb_loss`, `lineb_lag_sweep`) |
 | Gap closed or declared lost after its first request | within timeout x (retries + 1) + 64 cycles | worst margin 26 cycles under the limit of 6,064; in a split gap the silent lower part is declared lost after 8,044 cycles and the upper part closes after 2,356 (limit 8,064) | `make test` (`timeout_retry`, `split_gap_lower_silent`) |
+| Gap with a request sink that never asserts `m_gap_tready` | declared lost within timeout x (retries + 1) + 64 cycles of the end of its B-wait | `LOST` record 1,046 cycles after the request was offered, limit 1,064 | `make test` (`gap_sink_never_ready`) |
+| Gap of 152 messages answered in full with one message per recovery frame, in random order, all four gap entries in use | closes with no `LOST` record | closed after 1 request and 0 retries, 77 fill frames out of order, `NO_ENTRY` 0 | `make test` (`fill_out_of_order`) |
 | B-wait hold of the largest `BWAIT` with minimum-size frames on line A at line rate, line B idle | no frame dropped for FIFO overflow | `BWAIT` 1,024, request 1,042 cycles after the frame that revealed the gap, 76 line A frames held, `FIFO_OVF` 0 | `make test` (`bwait_hold_min_frames`) |
 | Fair value against a double-precision model, 10^6 updates per symbol, 32 symbols, two time constants | within 2^-8 price units | worst 5.1e-4 price units with the venue's ordinary idle steps, 2.7e-4 with idle steps of up to 2^33 ns (C model; the RTL equals the C model bit for bit in `unit-fv`) | `make accuracy` (`accuracy`, `accuracy_long_idle`) |
 | Decay after a quiet spell, one symbol quiet for more than 2^32 ticks next to one quiet for just under 2^30 | full decay from 2^30 ticks on, as the model | symbols quiet for 4,296,015,876 and 1,071,644,675 ticks, records equal to the model | `make test` (`tick_wrap`) |
@@ -77,12 +79,12 @@ Each figure was measured on this repository by the make target named beside it. 
 | Speculation pipeline model with the walk chase and the read-ahead check, two configurations | no error, under 5 minutes each | 234,827 states in 10 s and 5,045,618 states in 145 s (loaded machine) | `make model` |
 | Arbiter ordering, nothing lost, nothing duplicated | proved at small sizes | bounded proofs at depths 20, 18 and 18 (3-bit sequence numbers, three or two sessions, the design's four gap entries, a delivered map of 16 rows) passed in 75, 137 and 95 s at a load average of 6 to 9 | `make formal` (`order`, `lost`, `dup`) |
 | Gap closed or declared lost after its first request, formal | within timeout x (retries + 1) + 64 cycles | timeout x (retries + 1) + 25: the request scheduler by k-induction at timeout 1 to 7 and 0 to 3 retries (passes on this RTL), and the gap table keeps to the scheduler's contract in a bounded proof of depth 24 | `make formal` (`sched`, `progress`) |
-| Setup slack after buffering and sizing, units out of context at the slow corner | at least 0 ps at 2,560 ps | `sfh_ing` +580.5, recovery `sfh_ing` +356.3, `sfh_arb` +537.4, `sfh_sym` +880.4, `sfh_msx` +627.5, `sfh_fv` +870.9, `sfh_out` +491.6, `sfh_spc` +33.7 ps (RTL of commit f7d8517, before the read-stage change of DR-73) | `make syn-units-default` |
-| Setup slack of `sfh_spc` with the read stage chosen from flops and early bank enables (DR-73), out of context after buffering and sizing, slow corner, no wire delay | at least 0 ps at 2,560 ps (aim 250 ps and 40 cells) | +76.1 ps, no failing endpoint; 425,525 cells, 112,710 um2, 99 macros; worst path `u_chase` row register to `u_walk/crow_seq_q`, 56 cells; no path from `out_accept` to a bank chip enable among the ten worst | `make syn-units-default` (run on this RTL as `make syn-units-tagged`) |
-| Setup slack of the `SFH_NO_LINEB` block stitched from the units' buffered netlists (RTL of commit f7d8517), then buffered and sized as a whole, slow corner, no wire delay | at least 0 ps at 2,560 ps | +16.3 ps, no failing endpoint, no slew or capacitance violation; 948,578 cells, 317,075 um2, 587 macros; worst path inside `sfh_spc`, the chase row register to `crow_seq_q` (the path of DR-73), 59 cells; worst between units +495 ps (`paddr` to `pready` through `u_out`). Before the block-level buffering -1,574.5 ps with 2,278 failing endpoints, from nets between units that no unit run buffers | `make syn-top-no_lineb` |
-| Setup slack of the default block stitched from the units' buffered netlists (RTL of commit f7d8517), then buffered and sized as a whole, slow corner, no wire delay | at least 0 ps at 2,560 ps | +16.3 ps, no failing endpoint, no slew or capacitance violation; 973,714 cells, 326,065 um2, 609 macros; worst path inside `sfh_spc`, the chase row register to `crow_seq_q` (the path of DR-73), 59 cells; worst between units +495 ps (`paddr` to `pready` through `u_out`). Before the block-level buffering -1,574.5 ps with 2,278 failing endpoints, from nets between units that no unit run buffers | `make syn-top-default` |
+| Setup slack after buffering and sizing, units out of context at the slow corner, recovery checked after `repair_design`, input minimum 0 ps | at least 0 ps at 2,560 ps | `sfh_ing` +580.5, recovery `sfh_ing` +356.3, `sfh_arb` +537.4, `sfh_sym` +880.4, `sfh_msx` +627.5, `sfh_fv` +870.9, `sfh_out` +491.6, `sfh_spc` +52.2 ps (426,247 cells, 112,795 um2, 99 macros, worst path the chase row register to `crow_seq_q`, 57 cells); RTL of commit 6761d2f, before the repairs of DR-28 and DR-74 to DR-82 | `make syn-units-default` |
+| Setup slack of the `SFH_NO_LINEB` block stitched from the units' buffered netlists (RTL of commit f7d8517, earlier constraints: input minimum 128 ps, recovery not checked), then buffered and sized as a whole, slow corner, no wire delay | at least 0 ps at 2,560 ps | +16.3 ps, no failing endpoint, no slew or capacitance violation; 948,578 cells, 317,075 um2, 587 macros; worst path inside `sfh_spc`, the chase row register to `crow_seq_q` (the path of DR-73), 59 cells; worst between units +495 ps (`paddr` to `pready` through `u_out`). Before the block-level buffering -1,574.5 ps with 2,278 failing endpoints, from nets between units that no unit run buffers | `make syn-top-no_lineb` |
+| Setup slack of the default block stitched from the units' buffered netlists (RTL of commit f7d8517, earlier constraints: input minimum 128 ps, recovery not checked), then buffered and sized as a whole, slow corner, no wire delay | at least 0 ps at 2,560 ps | +16.3 ps, no failing endpoint, no slew or capacitance violation; 973,714 cells, 326,065 um2, 609 macros; worst path inside `sfh_spc`, the chase row register to `crow_seq_q` (the path of DR-73), 59 cells; worst between units +495 ps (`paddr` to `pready` through `u_out`). Before the block-level buffering -1,574.5 ps with 2,278 failing endpoints, from nets between units that no unit run buffers | `make syn-top-default` |
+| Hold slack of the default block stitched from the units' buffered netlists, fast corner, ideal clock, before the block repair, present constraints (RTL of commit 6761d2f) | at least 0 ps | -10.0 ps at 8 endpoints (total -74.2 ps), every one a block input port straight into a flop (`s_*_tuser`, `s_*_tlast`, `m_gap_tready` -4.3 ps); every other endpoint at least +2.1 ps, so no hold path between two units fails; as stitched, setup -1,574.5 ps at 2,278 endpoints as before | `make syn-top-default` |
 | Setup slack of `sfh_spc` in the `SFH_NO_SPEC` build, out of context after buffering and sizing | at least 0 ps at 2,560 ps | +190.8 ps on the RTL of commit f7d8517 (284,440 cells, 78,378 um2, 33 macros, depth 37), +190.7 ps with the change of DR-73 (`make syn-units-tagged`); neither has the `SFH_NO_SPEC` hunk of DR-61 | `make syn-units-no_spec` |
-| Layout of `sfh_ing` in the stock flow, estimated wires, before detailed routing | no negative setup (slow corner) or hold (fast corner) slack after routing, every net routed, no DRC violation | after global routing +106.8 ps setup and +16.9 ps hold (worst over both corners), 26,352 cells, 22 macros, 9,003 um2, 41.8% utilization; detailed routing stopped in its first optimization iteration with 7,459 violations after the first pass (see the known issues) | `make pnr-ing` |
+| Layout of `sfh_ing` in the stock flow, estimated wires, before detailed routing | no negative setup (slow corner) or hold (fast corner) slack after routing, every net routed, no DRC violation | after global routing +106.8 ps setup and +16.9 ps hold (worst over both corners), 26,352 cells, 22 macros, 9,003 um2, 41.8% utilization; detailed routing stopped in its first optimization iteration with 7,459 violations after the first pass (see the known issues); input minimum 128 ps, before the present constraints, not run again | `make pnr-ing` |
 | Line coverage per unit, branch arms counted (toggle coverage in brackets) | at least 90% of each unit's lines | `arb` 93.0% (96.6%), `ing` 94.9% (97.6%), `msx` 95.5% (96.8%), `sym` 93.2% (82.6%), `spc` 92.4% (92.3%), `fv` 92.3% (98.8%), `out` 98.2% (97.5%), `common` 100% (98.7%); 197 of 267 functional bins hit, 22 waived; from 11 default tests in a separate coverage build of the RTL of commit e86f704, not from `make coverage` (see the known issues) | coverage build of `make coverage`'s flags |
 | Unit-bench mutant rows (deliberate test bugs) | every row killed, proved equivalent or waived (at most two) | m09, m10, m11, m25 and m27 killed, m28 and m14 waived, m13 open | `make mutants-ci` |
 | Top-level mutant rows (deliberate test bugs), one schema bench | every row killed, proved equivalent or waived (at most two) | RTL of commit e86f704: 14 killed, m02 proved equivalent, m14 waived, m06, m08, m17, m20, m32, m33 and m34 open; not run on this RTL | `make mutants-top` |
