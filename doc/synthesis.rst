@@ -244,7 +244,7 @@ The ``default`` block holds 609 macros after the block repair (see `Results`_).
 Results
 =======
 
-The target for a release is every net routed, no violation from the detailed router, and no negative setup slack at the slow corner (``WC``) or hold slack at the fast corner (``BC``), with the 2,560 ps clock and the port budgets above. Figures without placement carry no wire delay, and a hold figure without placement is taken with the ideal clock. The rows of ``syn-units-default`` were made on the RTL of commit 6761d2f with the present constraints, so their slack includes recovery from ``repair_design`` on. That RTL has the read-stage change of DR-73 and the ``sfh_spc_mirror`` change of DR-61. The ``no_spec`` rows and the stitched blocks were made on the RTL of commit f7d8517 with the earlier constraints (input minimum 128 ps, recovery and removal not checked), and the row marked DR-73 is the ``no_spec`` ``sfh_spc`` with the read-stage change, timed by ``make syn-units-tagged`` on that RTL. ``sfh_ing`` was laid out on the RTL of commit f7d8517, ``sfh_arb`` on that of commit 71957f7, before its snapshot hold, both with an input minimum delay of 128 ps, which the present constraints lower to 0 ps. Setup and hold figures before detailed routing are the worst over both corners, from the flow's own metrics.
+The target for a release is every net routed, no violation from the detailed router, and no negative setup slack at the slow corner (``WC``) or hold slack at the fast corner (``BC``), with the 2,560 ps clock and the port budgets above. Figures without placement carry no wire delay, and a hold figure without placement is taken with the ideal clock. The rows of ``syn-units-default`` were made on the RTL of commit 6761d2f with the present constraints, so their slack includes recovery from ``repair_design`` on. That RTL has the read-stage change of DR-73 and the ``sfh_spc_mirror`` change of DR-61. The ``no_spec`` rows and the stitched blocks not marked with commit 6761d2f were made on the RTL of commit f7d8517 with the earlier constraints (input minimum 128 ps, recovery and removal not checked), and the row marked DR-73 is the ``no_spec`` ``sfh_spc`` with the read-stage change, timed by ``make syn-units-tagged`` on that RTL. ``sfh_ing`` was laid out on the RTL of commit f7d8517, ``sfh_arb`` on that of commit 71957f7, before its snapshot hold, both with an input minimum delay of 128 ps, which the present constraints lower to 0 ps. Setup and hold figures before detailed routing are the worst over both corners, from the flow's own metrics.
 
 .. list-table::
    :header-rows: 1
@@ -429,6 +429,15 @@ The target for a release is every net routed, no violation from the detailed rou
      - 935,144
      - 609
      - ``syn-top-default``
+   * - ``sfh_top`` stitched, RTL of commit 6761d2f
+     - ``default``
+     - Buffered as a whole
+     - 18.1
+     - -10.0
+     - 326,142.1
+     - 974,635
+     - 609
+     - ``syn-top-default``
    * - ``sfh_top`` stitched
      - ``default``
      - Buffered as a whole
@@ -473,6 +482,8 @@ Every unit meets the target after buffering and sizing without wires. The worst 
 
 With the present constraints, on the RTL of commit 6761d2f, the ``default`` block as stitched fails setup by 1,574.5 ps at 2,278 endpoints, again through nets between units that no unit run buffers (worst ``fvi_sym``). It fails hold at the fast corner by 10.0 ps at 8 endpoints (total -74.2 ps). Every one of them is reached from a block input port with at most one cell between: ``s_a_tuser``, ``s_a_tlast`` and the same inputs of line B and the recovery stream into the first stage of their ingress, and ``m_gap_tready`` into ``m_gap_tvalid`` of ``u_arb`` (-4.3 ps). The input minimum of 0 ps leaves nothing to cover the 10 ps hold time of those flops. Every other endpoint has at least 2.1 ps. The block repair does not repair hold, and in a unit layout the flow's hold repair adds the delay.
 
+After the block repair, which took 22.4 minutes at a peak of 6.3 GB, the same block meets setup by 18.1 ps with no failing endpoint and no slew or capacitance violation (974,635 cells, 326,142.1 um2). Hold is unchanged at -10.0 ps on the same eight port endpoints, because the repair does not touch hold. The worst hold path between two units has 30.8 ps (``u_fv/rec_valid`` to ``u_out/rec_valid_s1``), and ``fvi_valid`` from ``u_spc`` into ``u_fv`` has 35.7 ps. Recovery at the slow corner has 2,283.0 ps and removal at the fast corner 88.7 ps. The synchronized reset reaches the last asynchronously reset flop 284.4 ps after the clock at the slow corner and the first 105.9 ps after it at the fast corner. A unit's ``rst_n`` keeps the data budget of 768 ps maximum and 0 ps minimum, which encloses both figures, so the recovery and removal checks of a unit run are never less strict than the block's.
+
 On the RTL of commit f7d8517 with the earlier constraints, both stitched blocks met setup by 16.3 ps after the block repair, with no slew or capacitance violation. Their worst path is the chase path of ``u_spc`` (59 cells), and the worst path between units, from ``paddr`` through ``u_out`` to ``pready``, has 495.2 ps. As stitched, before the block repair, both failed by 1,574.5 ps at 2,278 endpoints through nets between units that no unit run buffers, the worst being ``fvi_sym``, which leaves one flop of ``u_spc`` and reaches its loads in ``u_fv``. The block repair closes all of them without an RTL change. It took 58.2 minutes at a peak of 5.2 GB for ``default`` and 49.8 minutes at 5.7 GB for ``no_lineb``.
 
 The flat synthesis of the whole ``default`` block was started twice on an earlier RTL and stopped both times inside the flow's Yosys step, after 47 and 21 minutes. The flow's ABC mapping runs one module at a time, and ``sfh_spc_state`` alone took about 20 minutes in an earlier run. ``make synth`` therefore runs the stitched block.
@@ -484,6 +495,6 @@ Not run
 * ``make pnr-spc``, ``make pnr-fv`` and ``make pnr-out`` (placement and timing with placement parasitics) were not run.
 * The block repair of ``make syn-top-no_spec`` was stopped at the end of this work, after the unit run of ``sfh_spc`` in ``no_spec``.
 * ``make synth`` and ``make pnr`` have not been run end to end.
-* The block repair of ``make syn-top-default`` with the present constraints was still running at the end of this work. Setup, hold, recovery and removal of the block after the repair, the hold paths between units after it, and so the units' ``rst_n`` input delay taken from the block's recovery figure, are not measured. The unit runs keep the data budget on ``rst_n``.
+* The units and the block were timed on the RTL of commit 6761d2f, before the repairs of DR-28 and DR-74 to DR-82, which add the delivered map of ``sfh_arb`` and the tag and stamp tables of the hedge gate in ``sfh_out``. Those units were not timed again.
 * ``make syn-top-no_lineb`` and ``make syn-units-no_spec`` were not run with the present constraints.
 * Placement and routing of the stitched block were not run, so the block has no hold figure with a clock tree. The block has about 970,000 cells, far beyond what this host routes.

@@ -82,7 +82,7 @@ Each figure was measured on this repository by the make target named beside it. 
 | Setup slack after buffering and sizing, units out of context at the slow corner, recovery checked after `repair_design`, input minimum 0 ps | at least 0 ps at 2,560 ps | `sfh_ing` +580.5, recovery `sfh_ing` +356.3, `sfh_arb` +537.4, `sfh_sym` +880.4, `sfh_msx` +627.5, `sfh_fv` +870.9, `sfh_out` +491.6, `sfh_spc` +52.2 ps (426,247 cells, 112,795 um2, 99 macros, worst path the chase row register to `crow_seq_q`, 57 cells); RTL of commit 6761d2f, before the repairs of DR-28 and DR-74 to DR-82 | `make syn-units-default` |
 | Setup slack of the `SFH_NO_LINEB` block stitched from the units' buffered netlists (RTL of commit f7d8517, earlier constraints: input minimum 128 ps, recovery not checked), then buffered and sized as a whole, slow corner, no wire delay | at least 0 ps at 2,560 ps | +16.3 ps, no failing endpoint, no slew or capacitance violation; 948,578 cells, 317,075 um2, 587 macros; worst path inside `sfh_spc`, the chase row register to `crow_seq_q` (the path of DR-73), 59 cells; worst between units +495 ps (`paddr` to `pready` through `u_out`). Before the block-level buffering -1,574.5 ps with 2,278 failing endpoints, from nets between units that no unit run buffers | `make syn-top-no_lineb` |
 | Setup slack of the default block stitched from the units' buffered netlists (RTL of commit f7d8517, earlier constraints: input minimum 128 ps, recovery not checked), then buffered and sized as a whole, slow corner, no wire delay | at least 0 ps at 2,560 ps | +16.3 ps, no failing endpoint, no slew or capacitance violation; 973,714 cells, 326,065 um2, 609 macros; worst path inside `sfh_spc`, the chase row register to `crow_seq_q` (the path of DR-73), 59 cells; worst between units +495 ps (`paddr` to `pready` through `u_out`). Before the block-level buffering -1,574.5 ps with 2,278 failing endpoints, from nets between units that no unit run buffers | `make syn-top-default` |
-| Hold slack of the default block stitched from the units' buffered netlists, fast corner, ideal clock, before the block repair, present constraints (RTL of commit 6761d2f) | at least 0 ps | -10.0 ps at 8 endpoints (total -74.2 ps), every one a block input port straight into a flop (`s_*_tuser`, `s_*_tlast`, `m_gap_tready` -4.3 ps); every other endpoint at least +2.1 ps, so no hold path between two units fails; as stitched, setup -1,574.5 ps at 2,278 endpoints as before | `make syn-top-default` |
+| Setup, hold, recovery and removal of the default block stitched from the units' buffered netlists, then buffered and sized as a whole, ideal clock, present constraints (RTL of commit 6761d2f) | at least 0 ps at 2,560 ps, setup and recovery at the slow corner, hold and removal at the fast corner | setup +18.1 ps, no failing endpoint, no slew or capacitance violation, 974,635 cells, 326,142 um2, 609 macros; hold -10.0 ps at 8 endpoints (total -74.2 ps), every one a block input port straight into a flop (`s_*_tuser`, `s_*_tlast`, `m_gap_tready` -4.3 ps), worst between two units +30.8 ps; recovery +2,283.0 ps, removal +88.7 ps | `make syn-top-default` |
 | Setup slack of `sfh_spc` in the `SFH_NO_SPEC` build, out of context after buffering and sizing | at least 0 ps at 2,560 ps | +190.8 ps on the RTL of commit f7d8517 (284,440 cells, 78,378 um2, 33 macros, depth 37), +190.7 ps with the change of DR-73 (`make syn-units-tagged`); neither has the `SFH_NO_SPEC` hunk of DR-61 | `make syn-units-no_spec` |
 | Layout of `sfh_ing` in the stock flow, estimated wires, before detailed routing | no negative setup (slow corner) or hold (fast corner) slack after routing, every net routed, no DRC violation | after global routing +106.8 ps setup and +16.9 ps hold (worst over both corners), 26,352 cells, 22 macros, 9,003 um2, 41.8% utilization; detailed routing stopped in its first optimization iteration with 7,459 violations after the first pass (see the known issues); input minimum 128 ps, before the present constraints, not run again | `make pnr-ing` |
 | Line coverage per unit, branch arms counted (toggle coverage in brackets) | at least 90% of each unit's lines | `arb` 93.0% (96.6%), `ing` 94.9% (97.6%), `msx` 95.5% (96.8%), `sym` 93.2% (82.6%), `spc` 92.4% (92.3%), `fv` 92.3% (98.8%), `out` 98.2% (97.5%), `common` 100% (98.7%); 197 of 267 functional bins hit, 22 waived; from 11 default tests in a separate coverage build of the RTL of commit e86f704, not from `make coverage` (see the known issues) | coverage build of `make coverage`'s flags |
@@ -98,7 +98,8 @@ Each line names what does not work or was not done, and why. Tests listed in `dv
 - DR-26 is open. While a walk closes, the held message of its symbol blocks every item behind it for up to 2n + 40 cycles, and a `FILL` message of a lagging symbol blocks them until its walk flips, with no bound when the walk trails its symbol. A line B fill behind either hold can be suppressed past the lag plus 32 cycles when the lag is shorter than the close, or at any lag behind a trailing walk. This was found by reasoning and no test shows it: `lineb_fill_behind_close` (seed 46, worst 419 cycles against 422) and `lineb_fill_close_short_lag` (seed 48, lags 20, 60 and 120) pass, and whether a fill waited behind a closing hold is not visible at the ports. Both tests charge a hole from the later of its reveal and the `COMMIT` of a requested gap below it, up to its last record that is not a `REPLAY` record, so holes applied only by the replay of an older gap are not measured against the lag (4 of 33 at seed 46). At seed 1 the test finds no hole behind a walk, and its worst hole is 3 cycles inside the limit at every seed run.
 - `dr28_walk_window_long` (DR-28) fails at seed 47. It is the 1,000-frame run of the window limit under walking symbols with the record stream throttled throughout, and `dr28_walk_window` is the same run cut to 850 frames, which passes. The data corruption it showed before (committed values of symbols 2 to 6 other than the model's, sequence 20070 committed twice) came from a frame beyond `expected` that opened its gap without the window check, and is mended. In the longer run the line A frames dropped while walks hold the window base form one gap (18,774 to 24,080), and the gap-table limit declares it lost before the recovery stream fills it, so a walking symbol is made stale after all, and the model refuses that `LOST` record.
 - DR-30 has no test that fails on the RTL before its fix. The arbiter now holds its window limit at `N + 8,193` from the dispatch of a snapshot frame until `sfh_spc` has taken that frame (`spc_taken`), and `dr30_ignored_snapshot_hold` passes. `dr30_restore_behind_stall` (seed 80) is listed: it reaches a line A decision while a restore is on its way at only one of its three restores (two on a copy without the hold), and on both versions committed state equals the model and no checker fires. During a hold, a frame beyond `expected` waits rather than opening a gap past the hold, but that this protects the rows of a rescan rests on reasoning.
-- Timing margin is thin, and the aim of 250 ps and 40 cells for `sfh_spc` is missed after two attempts. Out of context after buffering and sizing, with no wire delay, `sfh_spc` meets 2,560 ps by 76.1 ps (`make syn-units-tagged` on this RTL, the flow of `make syn-units-default`). Its worst path still runs from the row register of the chase link store to `crow_seq_q`, 56 cells, through the 51-bit increment of the upper sequence bits, into which synthesis folds the link store's higher-slot bit as the carry input (DR-73). Precomputing the increment for every value the upper bits can be loaded from would take the adder off the RAM output; it is not written. The stitched blocks were timed with the `sfh_spc` before this change (see `doc/synthesis.rst`).
+- Timing margin is thin, and the aim of 250 ps and 40 cells for `sfh_spc` is missed after two attempts. Out of context after buffering and sizing, with no wire delay and recovery checked, `sfh_spc` meets 2,560 ps by 52.2 ps (`make syn-units-default`, RTL of commit 6761d2f). Its worst path still runs from the row register of the chase link store to `crow_seq_q`, 57 cells, through the 51-bit increment of the upper sequence bits, into which synthesis folds the link store's higher-slot bit as the carry input (DR-73). Precomputing the increment for every value the upper bits can be loaded from would take the adder off the RAM output; it is not written. The units were not timed again after the repairs of this RTL (DR-28, DR-74 to DR-82), which add the 8,192-bit delivered map to `sfh_arb` and a 4,096-entry stamp table, 4,096 tag flags read in one cycle and wider entries to the hedge gate of `sfh_out`.
+- Hold of the stitched block at the fast corner, with the ideal clock, fails by 10.0 ps at 8 endpoints, before and after the block repair. Block inputs (`s_*_tuser`, `s_*_tlast`, `m_gap_tready`) go straight into a flop, and the 0 ps input minimum that makes the unit budgets compose leaves nothing to cover the flops' 10 ps hold time. The block repair does not repair hold and the block is not laid out. Hold between units is checked only with the ideal clock, so the difference in clock insertion delay between units laid out one by one is not budgeted.
 - `make pnr` has not passed, after two attempts at the layout. Detailed routing of `sfh_ing` did not finish in either: in the first it reached 787 violations in its second optimization iteration, in the second, on a machine running test builds and block synthesis, its first pass left 7,459 violations after about 85 minutes and the run was stopped in the first optimization iteration. `sfh_arb` reached 14,820 violations after the first pass of the first attempt and was not run again. `ing_r`, `sym` and `msx` were never run, `sfh_spc`, `sfh_fv` and `sfh_out` were never placed, and the netlist test from X was not run.
 - `sfh_spc_decide.v` is 604 lines, at the 600-line guide.
 - `spc_hold_during_close` (DR-41) makes the walk of the leading symbol reach the end of its rows below a real gap while post-gap frames append rows of it, and checks the flip at the gap. Whether the walk starts to close at a post-gap frame's end cannot be seen at the ports, so that part of the case is not shown to occur there. The unit testbench reaches it (`spc_dr41_closing_gap`).
