@@ -89,7 +89,7 @@ Each figure was measured on this repository by the make target named beside it. 
 | Unit-bench mutant rows (deliberate test bugs) | every row killed, proved equivalent or waived (at most two) | m09, m10, m11, m25 and m27 killed, m28 and m14 waived, m13 open | `make mutants-ci` |
 | Top-level mutant rows (deliberate test bugs), one schema bench | every row killed, proved equivalent or waived (at most two) | RTL of commit e86f704: 14 killed, m02 proved equivalent, m14 waived, m06, m08, m17, m20, m32, m33 and m34 open; not run on this RTL | `make mutants-top` |
 
-Not measured: detailed routing to its end of any unit, layout of `ing_r`, `sym`, `arb` (this time) and `msx`, placement of `sfh_spc`, `sfh_fv` and `sfh_out`, the stitched blocks with the `sfh_spc` of DR-73 and the `sfh_spc_mirror` fix of DR-61, the stitched `SFH_NO_SPEC` block after block-level buffering (stopped in its block repair at the end of this work), `make coverage` to its end, the top-level mutant rows on this RTL, and the netlist test from X. The `SFH_NO_LINEB` build changes only `sfh_top`, so its units are those of the default build.
+Not measured: detailed routing to its end of any unit, layout of `ing_r`, `sym`, `arb` and `msx`, placement of `sfh_spc`, `sfh_fv` and `sfh_out`, any unit or block timing of the RTL after the repairs of DR-28 and DR-74 to DR-82, the stitched `SFH_NO_LINEB` and `SFH_NO_SPEC` blocks and the `SFH_NO_SPEC` `sfh_spc` with the present constraints, `make coverage` to its end, the top-level mutant rows on this RTL, and the netlist test from X. The `SFH_NO_LINEB` build changes only `sfh_top`, so its units are those of the default build.
 
 ## Known issues
 
