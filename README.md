@@ -52,7 +52,7 @@ The test command is `make -j"$(nproc)" -O lint test elab mutants-ci && make form
 | `make syn-top-BUILD` | The block of one build stitched from the units' buffered netlists and timed as a whole (outside CI) |
 | `make pnr-UNIT`, `make pnr` | Layout of one unit, or all, in the stock OpenROAD flow: `ing`, `ing_r`, `arb`, `sym` and `msx` to detailed routing, `spc`, `fv` and `out` to placement; setup at the slow and hold at the fast corner, DRC, unrouted nets and the ten worst paths (outside CI) |
 
-The test builds carry no coverage instrumentation, and every generated C++ file of a testbench is its own compile unit, because the coverage builds doubled the generated code and a concatenated compile unit of the `SFH_NO_SPEC` testbench took over 80 minutes alone. `.ci/run` in this form was not timed as a whole (see the known issues).
+The test builds carry no coverage instrumentation, and every generated C++ file of a testbench is its own compile unit, because the coverage builds doubled the generated code and a concatenated compile unit of the `SFH_NO_SPEC` testbench took over 80 minutes alone. `.ci/run` took 18.0 minutes on a clean clone with a warm compiler cache (see the known issues).
 
 ## Measured results
 
@@ -111,7 +111,7 @@ Each line names what does not work or was not done, and why. Tests listed in `dv
 - The bounded proofs on the arbiter reach three or four frame decisions (depths 18 to 20). Several gaps open at once with retries, or a gap filled and then opened again, lie beyond them.
 - The mutant table has 30 rows. `make mutants-ci` passes in CI: m09, m10, m11, m25 and m27 are killed, m28 and m14 are waived (the two allowed; m14 changes a condition whose two terms always agree, which `make mutants-proofs` proves for `sfh_spc_decide`), and m13 is an open survivor (a reset value that is never read before it is loaded again, which `eqy` cannot prove). The top-level rows ran on one schema bench (`make mutants-top`) on the RTL of commit e86f704 only, before the RTL changes of DR-61, DR-70 and DR-73: 14 killed, m02 proved equivalent, and m06, m08, m17, m20, m32, m33 and m34 survive, each listed in `dv/mutants/known_survivors.txt` with the test or proof it needs and none written yet. `make mutants-top-check` finished only for m01, m02, m06, m07 and m08, because the proofs of `sfh_out_gate` ran for more than 20 minutes each.
 - Coverage is measured in part, and `make coverage` has not run to its end. Started on this RTL beside the other builds of this change, its three coverage testbenches had not finished compiling after 50 minutes and it was stopped. The figures of the measured-results table come from a separate coverage build of the default testbench (the flags of `make coverage`, C++ at -O0) with 11 tests on the RTL of commit e86f704, so the `SFH_NO_SPEC`, `SFH_NO_LINEB` and unit-bench runs are not in them. There 197 of 267 functional bins were hit, 22 are waived with a reason of the design in `dv/coverage/waivers.txt`, and 48 reachable bins are open, so `make coverage` fails until a run hits them. Still open with no test: `lagging_to_poisoned`, `lagging_to_stale`, `restoring_to_stale`, line A duplicate and retired drops, line B dropped and unknown-locator drops, line R duplicate drops. A test that stops at an assertion writes no coverage data.
-- `.ci/run` in its final form was not timed. The last landed version passed CI in 937 s (without the proofs). A run of this change on a clean clone with an empty compiler cache, with the proofs still in the same make and a machine also running block synthesis and other test builds at a load average of 20 to 30, took 4,313 s: the three testbenches took about 49 minutes to build, every test list, the record comparison, the unit benches, the accuracy runs and `mutants-ci` passed, and only the proofs failed, past their guards. `make formal` alone then passed in 305 s, and `.ci/run` now runs it after the rest.
+- `.ci/run` was timed on a clean clone of this change with an empty `HOME`, on a machine that also ran one unit synthesis: 18.0 minutes, the proofs 136 s of it. The compiler cache was warm from earlier builds of the same RTL, so with an empty cache the three testbench builds take longer (about 49 minutes at a load average of 20 to 30 in an earlier run).
 - The speculation protocol model's earlier `CLOSE_MAX` results were measured before the read-ahead stage was added and were not run again.
 - `window_trigger_frame` fails in the `SFH_NO_SPEC` build (seed 82). After the last gap is declared lost, the scan of that build runs to `expected` and the rows from its pointer up stay protected, so the frame that triggered the window limit is dropped (line A `DROPPED` 1) and its range requested again. It passes in the default and single-line builds.
 - A frame over the window limit, or beyond `expected` and over it, waits at the head of its FIFO while the limit can still rise (a session or snapshot hold, or a lost report on its way to `sfh_spc`). The picker keeps choosing it, so the other lines' frames wait as long, which a stalled record stream lengthens. If a dispatched frame never reached the `FRAME_END` decision of `sfh_spc`, a hold would never end. The checkers assert that the in-flight counts never underflow or overflow, but not that every hold ends.
