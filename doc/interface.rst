@@ -309,7 +309,7 @@ Window limit and gap entries
 
 The replay buffer holds 8,192 rows, one per sequence number modulo 8,192. When a good frame would move ``expected`` past ``C + 8192``, where ``C`` is the commit point, the oldest open gap is declared lost until the frame fits.
 
-Rows that the scan or a walk has still to read are protected as well. The window base is the lowest of ``C``, the scan pointer and the lowest row that a lagging symbol has still to replay. A good frame that would still move ``expected`` past the window base plus 8,192 once the gaps above have been declared lost is dropped, counted in ``DROPPED``, and its range is recovered later as a gap. A walking symbol therefore never loses a row to the window limit and is never made stale by it.
+Rows that the scan or a walk has still to read are protected as well. The window base is the lowest of ``C``, the scan pointer and the lowest row that a lagging symbol has still to replay. A good frame that would still move ``expected`` past the window base plus 8,192 once the gaps above have been declared lost is dropped, counted in ``DROPPED``, and its range is recovered later as a gap. The rows that a walk has still to replay are therefore never overwritten. Under sustained overload, such as a record stream that stays throttled while line A runs at full rate, the range dropped under the walks is recovered as a gap. That gap, like any oldest gap, is declared lost when a good frame would move ``expected`` past ``C + 8192``, and every symbol, walking or not, is then stale until a snapshot restores it.
 
 The window base for a frame is the one that results once every frame, lost interval and snapshot record ahead of it has been applied. A frame whose fit depends on them waits in its FIFO until then, so the frame that triggers the window limit is delivered once the gaps have been declared lost if it then fits. Note that after the last gap has been declared lost, ``C`` moves to ``expected`` only when the scan has ended, so a frame can still be dropped while a scan runs. A window base plus 8,192 above 2^64 - 1 counts as 2^64 - 1, so the limit never wraps.
 

@@ -89,6 +89,8 @@ int sfh_dpi_frame_msg(int line, int index, unsigned long long *seq, int *action,
 
 int sfh_dpi_lost(unsigned long long first, unsigned long long length) { return sfh_model_lost(the_model(), first, length); }
 
+unsigned sfh_dpi_window_losses(void) { return sfh_model_window_losses(the_model()); }
+
 int sfh_dpi_session(unsigned long long session, unsigned long long expected_low48) { return sfh_model_session(the_model(), session, expected_low48); }
 
 int sfh_dpi_restore(int symbol, unsigned long long n, unsigned long long *value, int *fv_valid) {

@@ -105,6 +105,7 @@ struct sfh_model {
   lost_t reported[LOST_REGS];
   int n_reported;
   uint64_t offered_end;
+  uint32_t window_losses;
   uint64_t settled_end;
   int settled;
 
@@ -703,6 +704,7 @@ static void seq_reset(sfh_model_t *m) {
   m->newest_lost_last = 0;
   m->n_reported = 0;
   m->offered_end = 0;
+  m->window_losses = 0;
   m->settled = 0;
   free(m->restores);
   m->restores = NULL;
@@ -981,7 +983,7 @@ int sfh_model_expect(sfh_model_t *m, uint64_t seq, int *has_record, unsigned *sy
 
 int sfh_model_lost(sfh_model_t *m, uint64_t first, uint64_t length) {
   uint64_t last = first + length - 1, s;
-  int i;
+  int i, offered = 0;
 
   if (!m->session_valid) return SFH_M_ERR_NO_SESSION;
   if (length == 0 || last < first) return SFH_M_ERR_LOST_ORDER;
@@ -989,10 +991,8 @@ int sfh_model_lost(sfh_model_t *m, uint64_t first, uint64_t length) {
     if (!(last < m->lost[i].first || first > m->lost[i].last)) return SFH_M_ERR_LOST_ORDER;
   if (first < m->cursor) return SFH_M_ERR_LOST_APPLIED;
   if (m->strict_lost)
-    for (s = first; s <= last; s++) {
-      const hist_t *h = hist_find(m, m->session, s);
-      if (h) return SFH_M_ERR_LOST_OFFERED;
-    }
+    for (s = first; s <= last && !offered; s++) offered = hist_find(m, m->session, s) != NULL;
+
   /* every symbol turns stale from the commit point, the first number not yet delivered below the interval */
   for (s = m->cursor; s < first;) {
     const lost_t *l = lost_at(m, s);
@@ -1001,6 +1001,14 @@ int sfh_model_lost(sfh_model_t *m, uint64_t first, uint64_t length) {
     else break;
   }
   if (s > first) s = first;
+
+  /* In strict mode only the window limit can lose offered messages. It takes the oldest open gap,
+     so no number below the interval may be missing, and it needs a good frame that ended more than
+     8,192 past the interval's first number, which is at or above the commit point. */
+  if (offered) {
+    if (s < first || m->offered_end <= first || m->offered_end - first <= REPLAY_ROWS) return SFH_M_ERR_LOST_OFFERED;
+    m->window_losses++;
+  }
   if (m->n_stale_ev == MAX_LOST || m->n_lost == MAX_LOST) return SFH_M_ERR_RANGE;
   m->stale_ev[m->n_stale_ev].order = ++m->ev_order;
   m->stale_ev[m->n_stale_ev].pos = s;
@@ -1122,6 +1130,8 @@ uint64_t sfh_model_last_offered(const sfh_model_t *m, unsigned symbol) {
   const sym_t *y = &m->sym[symbol & 4095u];
   return y->n_seqs ? y->seqs[y->n_seqs - 1] : 0;
 }
+
+uint32_t sfh_model_window_losses(const sfh_model_t *m) { return m->window_losses; }
 
 /* The lines are idle and every frame offered has been passed on, so the late rule of the next
    snapshot is exact until another frame is offered. */

@@ -55,7 +55,7 @@ enum {
   SFH_M_OK = 0,
   SFH_M_PENDING = 1,          /* an earlier sequence number is not known yet */
   SFH_M_ERR_LOST_APPLIED = -1, /* lost interval covers messages already applied */
-  SFH_M_ERR_LOST_OFFERED = -2, /* lost interval covers a message offered in a good frame */
+  SFH_M_ERR_LOST_OFFERED = -2, /* lost interval covers a message offered in a good frame, and the window limit cannot explain it */
   SFH_M_ERR_LOST_ORDER = -3,   /* lost interval empty or overlapping an earlier one */
   SFH_M_ERR_NO_SESSION = -4,
   SFH_M_ERR_SESSION = -5,      /* session record for an unknown or current session */
@@ -180,6 +180,8 @@ int sfh_model_restore(sfh_model_t *m, unsigned symbol, uint64_t n, uint64_t *val
 void sfh_model_recovery_counts(const sfh_model_t *m, uint32_t *late_fills, uint32_t *late_snaps, uint32_t *restores_due, uint32_t *undecided);
 /* highest sequence number of a symbol's messages offered in the current session, zero if none */
 uint64_t sfh_model_last_offered(const sfh_model_t *m, unsigned symbol);
+/* lost intervals taken as window losses, because they cover messages offered in good frames */
+uint32_t sfh_model_window_losses(const sfh_model_t *m);
 /* every frame offered has been passed on, so the replay buffer limit of the next snapshot is exact */
 void sfh_model_settled(sfh_model_t *m);
 

@@ -545,6 +545,33 @@ static void test_restore_rules(void) {
   rig_free(r);
 }
 
+static void test_window_losses(void) {
+  rig_t *r = &rig;
+  uint64_t first;
+  int ok;
+
+  rig_new(r, 4, 24);
+  sfh_venue_plan(r->v, 10, SFH_V_PLAN_DROP, 0);
+  rig_run(r, 3000);
+  ok = r->holes == 1 && r->end > r->hole_end[0] + 8200;
+  check(ok, "window_rig", "line A must pass the dropped frame's end by more than 8,192");
+  if (!ok) {
+    rig_free(r);
+    return;
+  }
+  first = r->end - 8193;
+
+  check(sfh_model_lost(r->m, first, 40) == SFH_M_ERR_LOST_OFFERED && sfh_model_window_losses(r->m) == 0, "window_loss_above_open_gap_refused",
+        "an older gap is open, so offered messages above it cannot be lost to the window limit");
+  sfh_model_lost(r->m, r->hole_first[0], r->hole_end[0] - r->hole_first[0]);
+
+  check(sfh_model_lost(r->m, first + 1, 40) == SFH_M_ERR_LOST_OFFERED && sfh_model_window_losses(r->m) == 0, "window_loss_inside_limit_refused",
+        "no frame ends more than 8,192 past the interval's first number");
+  check(sfh_model_lost(r->m, first, 40) == SFH_M_OK && sfh_model_window_losses(r->m) == 1, "window_loss_past_limit_accepted",
+        "a frame ends 8,193 past the first number of the oldest gap");
+  rig_free(r);
+}
+
 int main(void) {
   test_recip();
   test_microprice();
@@ -555,6 +582,7 @@ int main(void) {
   test_accuracy();
   test_venue_frames();
   test_restore_rules();
+  test_window_losses();
   printf("%u passed, %u failed\n", passed, failed);
   return failed ? 1 : 0;
 }

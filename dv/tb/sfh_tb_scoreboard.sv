@@ -17,6 +17,7 @@ module sfh_tb_scoreboard (
     input logic         gap_tready
 );
   import sfh_dpi_pkg::*;
+  import "DPI-C" function int unsigned sfh_dpi_window_losses();
   `include "sfh_params.vh"
   `include "sfh_regs.vh"
 
@@ -194,6 +195,7 @@ module sfh_tb_scoreboard (
   bit                      restore_fv_valid   [int unsigned];
   longint unsigned         restore_cycles     [$];
   lost_t                   lost_log           [$];
+  int unsigned             window_losses;
   longint unsigned         shut_until         [int unsigned];
   longint unsigned         shut_from          [int unsigned];
 
@@ -273,6 +275,7 @@ module sfh_tb_scoreboard (
     restore_fv_valid.delete();
     restore_cycles.delete();
     lost_log.delete();
+    window_losses = 0;
     shut_until.delete();
     shut_from.delete();
     session_events.delete();
@@ -738,6 +741,7 @@ module sfh_tb_scoreboard (
 
   // every symbol turns stale, so no speculative record that is not final yet ever commits
   function automatic void lost_record(input longint unsigned first, input longint unsigned length);
+    int unsigned window_before = sfh_dpi_window_losses();
     int rc = sfh_dpi_lost(first, length);
     lost_t l;
     epoch_end.push_back(cycle);
@@ -747,6 +751,21 @@ module sfh_tb_scoreboard (
     lost_log.push_back(l);
     if (rc != SFH_M_OK)
       fail($sformatf("LOST %0d+%0d refused by the model (code %0d)", first, length, rc));
+
+    // the window limit takes the oldest open gap, and a requested gap below it may consist of
+    // dropped frames that the model saw offered
+    if (rc == SFH_M_OK && sfh_dpi_window_losses() != window_before) begin
+      window_losses++;
+      foreach (gaps[g])
+      if (gaps[g].valid && gaps[g].first + gaps[g].count <= first && !delivered(g))
+        fail($sformatf(
+             "LOST %0d+%0d taken by the window limit while gap %0d+%0d below it is open",
+             first,
+             length,
+             gaps[g].first,
+             gaps[g].count
+             ));
+    end
     foreach (spec_list[i]) begin
       longint unsigned s = spec_list[i];
       if (!entries.exists(s) || entries[s].status != ST_SPEC) continue;

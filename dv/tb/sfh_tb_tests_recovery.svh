@@ -531,7 +531,7 @@
     rec_ready_ppm = 1000000;
   endtask
 
-  task automatic dr28_walk_run(input int unsigned frames);
+  task automatic dr28_walk_run(input int unsigned frames, input bit overload);
     logic [31:0] value;
     venue_directed(8, 1'b0);
     knob("idle_ppm", 0);
@@ -557,22 +557,30 @@
       throttle_after_commit();
     join_none
     start_traffic();
-    finish_run(frames);
+    sfh_dpi_venue_set_limit(frames);
+    wait_quiet(2000);
+    if (overload) expect_window = u_sb.window_losses;
+    end_checks();
+
     read_line_counter(0, SFH_LC_DROPPED, value);
     $display("dr28: %0d line A frames dropped, %0d of them while a walk held the window base",
              value, walk_drops);
+    $display("dr28: %0d gaps lost to the window limit", u_sb.window_losses);
     if (walk_drops == 0) fail("no frame was dropped while a walk held the window base");
+    if (overload && u_sb.window_losses == 0)
+      fail("the record stream kept up and no gap was lost to the window limit");
     require_kind(SFH_RK_MSG_REPLAY, "REPLAY");
     require_kind(SFH_RK_SYM_COMMIT, "SYM_COMMIT");
   endtask
 
   task automatic test_dr28_walk_window();
-    dr28_walk_run(850);
+    dr28_walk_run(850, 1'b0);
   endtask
 
-  // the throttle held for the whole run, so the range dropped under the walks grows into one gap
+  // The throttle holds for the whole run, so the range dropped under the walks grows into one gap,
+  // which the window limit declares lost before the recovery stream fills it.
   task automatic test_dr28_walk_window_long();
-    dr28_walk_run(1000);
+    dr28_walk_run(1000, 1'b1);
   endtask
 
   `SFH_TOP_TEST(dr05_snapshot_after_live)
