@@ -119,7 +119,7 @@ Flow control
 
 The output register, stage 2 and the token register hold together while ``out_valid`` is high and ``out_ready`` is low. The walker issues no token during such a stall, but it still drops messages that are not kept and copies long windows. ``MESSAGES`` and ``UNKNOWN_TYPE`` are pulsed for the item's line in the cycle after the item is loaded, once per item.
 
-Items of class ``PROV`` belong to a cut-through frame and are not pulsed when they pass. They are counted in two frame registers, which the frame's ``FRAME_END`` marker clears. A good verdict first adds them to owed counts of the marker's line, and each owed count pulses its counter in every cycle in which the line has no item of its own to count. Only one cut-through frame is in flight, and each of its messages takes a cycle in which no other item of the line is counted, so an owed count never exceeds the messages of one frame.
+Items of class ``PROV`` belong to a cut-through frame and are not pulsed when they pass. They are counted in two frame registers, which the frame's ``FRAME_END`` marker clears. A good verdict first adds them to owed counts of the marker's line, and each owed count pulses its counter in every cycle in which the line has no item of its own to count. Only one cut-through frame is in flight, and each of its messages takes a cycle in which no other item of the line is counted, so an owed count never exceeds the messages of one frame. Each of the two counts is an instance of ``sfh_cut_through_count``, which holds the frame register and one owed count per line.
 
 Reset
 -----

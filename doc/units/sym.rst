@@ -55,7 +55,7 @@ Pipeline
      - output
      - item at the head of the output queue
 
-A hit fills the symbol field. A miss turns the action into ``NOOP``, sets flag ``UNKNOWN_LOC`` and pulses ``UNKNOWN_LOC`` of the item's line one cycle later. A miss of a ``PROV`` item is held until the ``FRAME_END`` marker of its cut-through frame, dropped after a bad verdict and paid out after a good one, as in the splitter (Message splitter (sfh_msx), Flow control). The stash symbol is selected in cycle 0, so a stash write in the following cycle cannot pair an old key match with a new symbol.
+A hit fills the symbol field. A miss turns the action into ``NOOP``, sets flag ``UNKNOWN_LOC`` and pulses ``UNKNOWN_LOC`` of the item's line one cycle later. A miss of a ``PROV`` item is held until the ``FRAME_END`` marker of its cut-through frame, dropped after a bad verdict and paid out after a good one by the same ``sfh_cut_through_count`` as in the splitter (Message splitter (sfh_msx), Flow control). The stash symbol is selected in cycle 0, so a stash write in the following cycle cannot pair an old key match with a new symbol.
 
 The stage after the banks never stalls. ``in_ready`` is high while the queue has a free place for every item in flight (queue count plus the item in ``_s1`` below 4), so an item that is taken always finds room, and one item per cycle flows when the output is ready. The latency is 2 cycles, within the budget of 3.
 

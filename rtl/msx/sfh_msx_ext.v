@@ -235,59 +235,41 @@ module sfh_msx_ext (
   wire held_s2 = class_s2 == SFH_CLASS_PROV;
   wire cut_end_s2 = take_s2 && marker_s2 &&
       mark_s2[SFH_MK_KIND_LSB+:SFH_MK_KIND_W] == SFH_MK_FRAME_END && mark_s2[SFH_MK_CUT_BIT];
-  wire cut_good_s2 = mark_s2[SFH_MK_GOOD_BIT];
-  wire [SFH_LINE_W-1:0] cut_line_s2 = mark_s2[SFH_MK_LINE_LSB+:SFH_LINE_W];
+  wire [SFH_NUM_LINES-1:0] message_pulse;
+  wire [SFH_NUM_LINES-1:0] unknown_pulse;
 
-  // A cut-through frame's messages are counted only after a good verdict. Its counts are held
-  // until then and paid out one per cycle in which the line has no message of its own to count.
-  localparam [SFH_COUNT_W-1:0] COUNT_ZERO = {SFH_COUNT_W{1'b0}};
-  localparam [SFH_COUNT_W-1:0] COUNT_ONE = {{(SFH_COUNT_W - 1) {1'b0}}, 1'b1};
+  sfh_cut_through_count u_message_count (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .count_valid  (message_s2),
+      .count_held   (held_s2),
+      .count_line   (line_s2),
+      .verdict_valid(cut_end_s2),
+      .verdict_good (mark_s2[SFH_MK_GOOD_BIT]),
+      .verdict_line (mark_s2[SFH_MK_LINE_LSB+:SFH_LINE_W]),
+      .line_pulse   (message_pulse)
+  );
 
-  reg [SFH_COUNT_W-1:0] held_messages_q;
-  reg [SFH_COUNT_W-1:0] held_unknown_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      held_messages_q <= COUNT_ZERO;
-      held_unknown_q  <= COUNT_ZERO;
-    end else if (cut_end_s2) begin
-      held_messages_q <= COUNT_ZERO;
-      held_unknown_q  <= COUNT_ZERO;
-    end else if (message_s2 && held_s2) begin
-      held_messages_q <= held_messages_q + COUNT_ONE;
-      held_unknown_q  <= held_unknown_q + (unknown ? COUNT_ONE : COUNT_ZERO);
-    end
-  end
+  sfh_cut_through_count u_unknown_count (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .count_valid  (message_s2 && unknown),
+      .count_held   (held_s2),
+      .count_line   (line_s2),
+      .verdict_valid(cut_end_s2),
+      .verdict_good (mark_s2[SFH_MK_GOOD_BIT]),
+      .verdict_line (mark_s2[SFH_MK_LINE_LSB+:SFH_LINE_W]),
+      .line_pulse   (unknown_pulse)
+  );
 
   wire [EVT_W-1:0] evt;
   genvar gl;
 
   generate
     for (gl = 0; gl < SFH_NUM_LINES; gl = gl + 1) begin : g_line
-      reg [SFH_COUNT_W-1:0] owed_messages_q;
-      reg [SFH_COUNT_W-1:0] owed_unknown_q;
-      wire here = line_s2 == gl[SFH_LINE_W-1:0];
-      wire direct_message = message_s2 && !held_s2 && here;
-      wire direct_unknown = direct_message && unknown;
-      wire paid_in = cut_end_s2 && cut_good_s2 && (cut_line_s2 == gl[SFH_LINE_W-1:0]);
-      wire pay_message = !direct_message && owed_messages_q != COUNT_ZERO;
-      wire pay_unknown = !direct_unknown && owed_unknown_q != COUNT_ZERO;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          owed_messages_q <= COUNT_ZERO;
-          owed_unknown_q  <= COUNT_ZERO;
-        end else begin
-          owed_messages_q <= owed_messages_q + (paid_in ? held_messages_q : COUNT_ZERO) -
-              (pay_message ? COUNT_ONE : COUNT_ZERO);
-          owed_unknown_q <= owed_unknown_q + (paid_in ? held_unknown_q : COUNT_ZERO) -
-              (pay_unknown ? COUNT_ONE : COUNT_ZERO);
-        end
-      end
-
       assign evt[gl*SFH_LINE_CNT+:SFH_LINE_CNT] =
-          ({{(SFH_LINE_CNT - 1) {1'b0}}, direct_message || pay_message} << SFH_LC_MESSAGES) |
-          ({{(SFH_LINE_CNT - 1) {1'b0}}, direct_unknown || pay_unknown} << SFH_LC_UNKNOWN_TYPE);
+          ({{(SFH_LINE_CNT - 1) {1'b0}}, message_pulse[gl]} << SFH_LC_MESSAGES) |
+          ({{(SFH_LINE_CNT - 1) {1'b0}}, unknown_pulse[gl]} << SFH_LC_UNKNOWN_TYPE);
     end
   endgenerate
 

@@ -292,52 +292,33 @@ module sfh_sym (
   assign in_ready  = !sweep_active && ((out_count + {{OUT_ADDR_W{1'b0}}, valid_s1}) < OUT_LIMIT);
 
   // unknown locator count
-  localparam [SFH_COUNT_W-1:0] COUNT_ZERO = {SFH_COUNT_W{1'b0}};
-  localparam [SFH_COUNT_W-1:0] COUNT_ONE = {{(SFH_COUNT_W - 1) {1'b0}}, 1'b1};
-
   wire [SFH_LINE_W-1:0] line_s1 = item_s1[SFH_ITEM_LINE_LSB+:SFH_LINE_W];
   wire marker_s1 = item_s1[SFH_ITEM_KIND_BIT];
   wire [SFH_MARKER_W-1:0] mark_s1 = item_s1[SFH_ITEM_MARKER_LSB+:SFH_MARKER_W];
   wire held_s1 = item_s1[SFH_ITEM_CLASS_LSB+:SFH_CLASS_W] == SFH_CLASS_PROV;
   wire cut_end_s1 = valid_s1 && marker_s1 &&
       mark_s1[SFH_MK_KIND_LSB+:SFH_MK_KIND_W] == SFH_MK_FRAME_END && mark_s1[SFH_MK_CUT_BIT];
+  wire [SFH_NUM_LINES-1:0] miss_pulse;
 
-  // misses of a cut-through frame are held until a good verdict, then paid out one per cycle in
-  // which the line has no miss of its own
-  reg [SFH_COUNT_W-1:0] held_misses_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      held_misses_q <= COUNT_ZERO;
-    end else if (cut_end_s1) begin
-      held_misses_q <= COUNT_ZERO;
-    end else if (valid_s1 && miss && held_s1) begin
-      held_misses_q <= held_misses_q + COUNT_ONE;
-    end
-  end
+  sfh_cut_through_count u_miss_count (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .count_valid  (valid_s1 && miss),
+      .count_held   (held_s1),
+      .count_line   (line_s1),
+      .verdict_valid(cut_end_s1),
+      .verdict_good (mark_s1[SFH_MK_GOOD_BIT]),
+      .verdict_line (mark_s1[SFH_MK_LINE_LSB+:SFH_LINE_W]),
+      .line_pulse   (miss_pulse)
+  );
 
   wire [EVT_W-1:0] evt;
   genvar gl;
 
   generate
     for (gl = 0; gl < SFH_NUM_LINES; gl = gl + 1) begin : g_line
-      reg [SFH_COUNT_W-1:0] owed_misses_q;
-      wire direct_miss = valid_s1 && miss && !held_s1 && (line_s1 == gl[SFH_LINE_W-1:0]);
-      wire paid_in = cut_end_s1 && mark_s1[SFH_MK_GOOD_BIT] &&
-          (mark_s1[SFH_MK_LINE_LSB+:SFH_LINE_W] == gl[SFH_LINE_W-1:0]);
-      wire pay_miss = !direct_miss && owed_misses_q != COUNT_ZERO;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          owed_misses_q <= COUNT_ZERO;
-        end else begin
-          owed_misses_q <= owed_misses_q + (paid_in ? held_misses_q : COUNT_ZERO) -
-              (pay_miss ? COUNT_ONE : COUNT_ZERO);
-        end
-      end
-
       assign evt[gl*SFH_LINE_CNT+:SFH_LINE_CNT] =
-          {{(SFH_LINE_CNT - 1) {1'b0}}, direct_miss || pay_miss} << SFH_LC_UNKNOWN_LOC;
+          {{(SFH_LINE_CNT - 1) {1'b0}}, miss_pulse[gl]} << SFH_LC_UNKNOWN_LOC;
     end
   endgenerate
 
