@@ -60,6 +60,11 @@ typedef struct {
 } gap_t;
 
 typedef struct {
+  uint64_t first;
+  uint64_t count;
+} range_t;
+
+typedef struct {
   uint64_t session;
   uint64_t start;
   uint64_t end;
@@ -146,6 +151,12 @@ static item_t *new_item(void) {
 
 static epoch_t *cur(void) { return &ep[epoch]; }
 
+static uint8_t *grow(uint8_t *p, size_t old_cap, size_t cap) {
+  p = (uint8_t *)realloc(p, cap);
+  memset(p + old_cap, 0, cap - old_cap);
+  return p;
+}
+
 static size_t ep_index(epoch_t *e, uint64_t seq) {
   size_t i = (size_t)(seq - e->start);
   if (seq < e->start) {
@@ -155,10 +166,8 @@ static size_t ep_index(epoch_t *e, uint64_t seq) {
   if (i >= e->cap) {
     size_t cap = e->cap ? e->cap : 4096;
     while (cap <= i) cap *= 2;
-    e->delivered = (uint8_t *)realloc(e->delivered, cap);
-    e->lost = (uint8_t *)realloc(e->lost, cap);
-    memset(e->delivered + e->cap, 0, cap - e->cap);
-    memset(e->lost + e->cap, 0, cap - e->cap);
+    e->delivered = grow(e->delivered, e->cap, cap);
+    e->lost = grow(e->lost, e->cap, cap);
     e->cap = cap;
   }
   return i;
@@ -338,12 +347,30 @@ static const unsigned *bad_targets;
 static unsigned n_bad_targets;
 static unsigned bad_retarget_pct;
 
+/* a source frame's messages and its good frame end */
+static void good_frame(const src_t *f, int cls, int line, int cut) {
+  unsigned i;
+  for (i = 0; i < f->n; i++) msg_item(&msgs[f->base + i], cls, 0, line, i == 0, i + 1 == f->n);
+  frame_end(1, cut, line, f->n, f->first + f->n);
+}
+
+/* a bad cut-through copy on line A, corrupted, or all no-ops with its first item tagged 3 */
+static void bad_frame(const src_t *f, int noop) {
+  unsigned i;
+  for (i = 0; i < f->n; i++) {
+    sfh_msg_t m = msgs[f->base + i];
+    if (noop) m.action = SFH_M_ACT_NOOP;
+    else corrupt_msg(&m, bad_targets, n_bad_targets, bad_retarget_pct);
+    msg_item(&m, CLASS_PROV, 0, LINE_A, i == 0, i + 1 == f->n);
+    if (noop && i == 0) items[n_items - 1].tag = 3;
+  }
+  frame_end(0, 1, LINE_A, f->n, f->first);
+}
+
 /* the next source frame, as a line frame reaches the message path */
 static void deliver(int mode, int bad) {
   const src_t *f;
   unsigned i;
-  uint64_t end;
-  int line;
 
   if (failed) return;
   if (next_src >= n_src) {
@@ -355,7 +382,6 @@ static void deliver(int mode, int bad) {
     fail("arbiter: frame of another session without a session change");
     return;
   }
-  end = f->first + f->n;
   if (f->first < expected) {
     fail("arbiter: frame at %llu below expected %llu", (unsigned long long)f->first, (unsigned long long)expected);
     return;
@@ -364,53 +390,30 @@ static void deliver(int mode, int bad) {
   for (i = 0; i < f->n; i++) mark_delivered(f->first + i);
 
   if (any_real()) {
-    for (i = 0; i < f->n; i++) msg_item(&msgs[f->base + i], CLASS_POST, 0, LINE_A, i == 0, i + 1 == f->n);
-    frame_end(1, 0, LINE_A, f->n, end);
-    expected = end;
-    return;
+    good_frame(f, CLASS_POST, LINE_A, 0);
+  } else if (mode == MODE_VERIFIED) {
+    good_frame(f, CLASS_LIVE, chance(50) ? LINE_A : LINE_R, 0);
+  } else if (bad) {
+    bad_frame(f, 0);
+    if (chance(50)) good_frame(f, CLASS_PROV, LINE_B, 1);
+    else good_frame(f, CLASS_LIVE, LINE_R, 0);
+  } else {
+    good_frame(f, CLASS_PROV, LINE_A, 1);
   }
-  if (mode == MODE_VERIFIED) {
-    line = chance(50) ? LINE_A : LINE_R;
-    for (i = 0; i < f->n; i++) msg_item(&msgs[f->base + i], CLASS_LIVE, 0, line, i == 0, i + 1 == f->n);
-    frame_end(1, 0, line, f->n, end);
-    expected = end;
-    return;
-  }
-  if (bad) {
-    for (i = 0; i < f->n; i++) {
-      sfh_msg_t m = msgs[f->base + i];
-      corrupt_msg(&m, bad_targets, n_bad_targets, bad_retarget_pct);
-      msg_item(&m, CLASS_PROV, 0, LINE_A, i == 0, i + 1 == f->n);
-    }
-    frame_end(0, 1, LINE_A, f->n, f->first);
-    if (chance(50)) {
-      for (i = 0; i < f->n; i++) msg_item(&msgs[f->base + i], CLASS_PROV, 0, LINE_B, i == 0, i + 1 == f->n);
-      frame_end(1, 1, LINE_B, f->n, end);
-    } else {
-      for (i = 0; i < f->n; i++) msg_item(&msgs[f->base + i], CLASS_LIVE, 0, LINE_R, i == 0, i + 1 == f->n);
-      frame_end(1, 0, LINE_R, f->n, end);
-    }
-    expected = end;
-    return;
-  }
-  for (i = 0; i < f->n; i++) msg_item(&msgs[f->base + i], CLASS_PROV, 0, LINE_A, i == 0, i + 1 == f->n);
-  frame_end(1, 1, LINE_A, f->n, end);
-  expected = end;
+  expected = f->first + f->n;
 }
 
 static void drop(unsigned k) { next_src += k; }
 
 /* one recovery frame over [a, b); only messages in open gaps are kept */
-static int fill(uint64_t a, uint64_t b, int *closed_last) {
+static int fill(uint64_t a, uint64_t b) {
   uint8_t keep[FILL_MAX];
   int gap_id[FILL_MAX];
   gap_t before[NUM_GAPS];
   unsigned i, n = (unsigned)(b - a), kept = 0, done = 0;
   int g;
-  size_t last_set = 0;
-  int any_set = 0;
+  size_t first_set;
 
-  if (closed_last) *closed_last = 0;
   if (failed || b <= a) return 0;
   if (n > FILL_MAX || b > expected) {
     fail("arbiter: fill [%llu, %llu) out of range", (unsigned long long)a, (unsigned long long)b);
@@ -468,54 +471,46 @@ static int fill(uint64_t a, uint64_t b, int *closed_last) {
   }
   frame_end(1, 0, LINE_R, kept, expected);
 
+  /* gap changes, the last one tagged 1 when no gap is left open */
+  first_set = n_items;
   for (g = 0; g < NUM_GAPS; g++) {
     if (before[g].state != GAP_REAL) continue;
-    if (gaps[g].state == GAP_FREE) any_set = 1, last_set = gap_set(g, GAP_FREE, before[g].first, 0);
-    else if (gaps[g].first != before[g].first || gaps[g].count != before[g].count) any_set = 1, last_set = gap_set(g, GAP_REAL, gaps[g].first, gaps[g].count);
+    if (gaps[g].state == GAP_FREE) gap_set(g, GAP_FREE, before[g].first, 0);
+    else if (gaps[g].first != before[g].first || gaps[g].count != before[g].count) gap_set(g, GAP_REAL, gaps[g].first, gaps[g].count);
   }
   for (g = 0; g < NUM_GAPS; g++)
-    if (before[g].state == GAP_FREE && gaps[g].state == GAP_REAL) any_set = 1, last_set = gap_set(g, GAP_REAL, gaps[g].first, gaps[g].count);
-  if (closed_last && open_gaps() == 0 && any_set) *closed_last = 1;
-  if (open_gaps() == 0 && any_set) items[last_set].tag = 1;
+    if (before[g].state == GAP_FREE && gaps[g].state == GAP_REAL) gap_set(g, GAP_REAL, gaps[g].first, gaps[g].count);
+  if (open_gaps() == 0 && n_items > first_set) items[n_items - 1].tag = 1;
   return (int)kept;
 }
 
 /* chunks of one gap range in a chosen order */
-static void fill_chunks(uint64_t first, uint64_t count, unsigned chunk_max, int order, unsigned skip_pct) {
-  uint64_t starts[4096], lens[4096];
+static void swap_chunks(range_t *chunks, unsigned i, unsigned j) {
+  range_t t = chunks[i];
+  chunks[i] = chunks[j];
+  chunks[j] = t;
+}
+
+static void fill_chunks(range_t r, unsigned chunk_max, int order, unsigned skip_pct) {
+  range_t chunks[4096];
   unsigned n = 0, i;
-  uint64_t s = first;
-  while (s < first + count && n < 4096) {
+  uint64_t s = r.first;
+  while (s < r.first + r.count && n < 4096) {
     uint64_t l = 1 + below(chunk_max);
-    if (s + l > first + count) l = first + count - s;
-    starts[n] = s;
-    lens[n] = l;
+    if (s + l > r.first + r.count) l = r.first + r.count - s;
+    chunks[n].first = s;
+    chunks[n].count = l;
     n++;
     s += l;
   }
   /* order 0 in order, 1 reverse, 2 shuffled */
   if (order == 1)
-    for (i = 0; i < n / 2; i++) {
-      uint64_t t = starts[i];
-      starts[i] = starts[n - 1 - i];
-      starts[n - 1 - i] = t;
-      t = lens[i];
-      lens[i] = lens[n - 1 - i];
-      lens[n - 1 - i] = t;
-    }
+    for (i = 0; i < n / 2; i++) swap_chunks(chunks, i, n - 1 - i);
   if (order == 2)
-    for (i = n; i > 1; i--) {
-      unsigned j = below(i);
-      uint64_t t = starts[i - 1];
-      starts[i - 1] = starts[j];
-      starts[j] = t;
-      t = lens[i - 1];
-      lens[i - 1] = lens[j];
-      lens[j] = t;
-    }
+    for (i = n; i > 1; i--) swap_chunks(chunks, i - 1, below(i));
   for (i = 0; i < n; i++) {
     if (skip_pct && chance(skip_pct)) continue;
-    fill(starts[i], starts[i] + lens[i], NULL);
+    fill(chunks[i].first, chunks[i].first + chunks[i].count);
   }
 }
 
@@ -525,7 +520,7 @@ static void fill_all(unsigned chunk_max) {
   while (!failed && (g = oldest_gap()) >= 0) {
     uint64_t l = 1 + below(chunk_max);
     if (l > gaps[g].count) l = gaps[g].count;
-    fill(gaps[g].first, gaps[g].first + l, NULL);
+    fill(gaps[g].first, gaps[g].first + l);
   }
 }
 
@@ -620,9 +615,10 @@ static void session_change(void) {
   expected = f->first;
 }
 
-/* symbols with a message in [a, b) */
+/* symbols with a message in [a, b), marked in a table of MAX_SYMS */
 static void symbols_in(uint64_t a, uint64_t b, uint8_t *mark) {
   uint64_t s;
+  memset(mark, 0, MAX_SYMS);
   for (s = a; s < b; s++) {
     const sfh_msg_t *m = msg_at(s);
     if (m->action != SFH_M_ACT_NOOP) mark[m->symbol] = 1;
@@ -682,17 +678,33 @@ static void live(unsigned k, unsigned verified_pct, unsigned bad_pct) {
   }
 }
 
-static uint64_t last_gap_first, last_gap_count;
-
 /* drop k frames and deliver the next one, so the gap opens real */
-static void gap(unsigned k) {
-  uint64_t first = expected;
+static range_t gap(unsigned k) {
+  range_t r;
+  r.first = expected;
+  r.count = 0;
   drop(k);
-  if (next_src < n_src) {
-    last_gap_first = first;
-    last_gap_count = src[next_src].first - first;
-  }
+  if (next_src < n_src) r.count = src[next_src].first - r.first;
   deliver(MODE_CUT, 0);
+  return r;
+}
+
+/* a gap of four frames after 20 live ones, left open for `behind` more */
+static range_t lead_gap(unsigned frames, unsigned behind) {
+  range_t r;
+  start(frames);
+  live(20, 0, 0);
+  r = gap(4);
+  live(behind, 0, 0);
+  return r;
+}
+
+/* the lead gap filled in reverse pairs with no idle cycles, then live items 3 idle cycles apart */
+static void paced_replay(unsigned frames, unsigned behind, unsigned after, unsigned verified_pct) {
+  pace = 0;
+  fill_chunks(lead_gap(frames, behind), 2, 1, 0);
+  pace = 3;
+  live(after, verified_pct, 0);
 }
 
 static void sc_cut_through(void) {
@@ -701,77 +713,60 @@ static void sc_cut_through(void) {
 }
 
 static void sc_gap_in_order(void) {
+  range_t g;
   start(400);
   live(40, 10, 0);
-  gap(3);
+  g = gap(3);
   live(60, 0, 0);
-  fill_chunks(last_gap_first, last_gap_count, 4, 0, 0);
+  fill_chunks(g, 4, 0, 0);
   live(40, 20, 5);
 }
 
 static void sc_gap_reverse_partial(void) {
-  uint64_t gf, gc;
+  range_t g;
   start(400);
   live(40, 10, 0);
-  gap(6);
-  gf = last_gap_first;
-  gc = last_gap_count;
+  g = gap(6);
   live(50, 0, 0);
-  fill(gf + gc / 2, gf + gc / 2 + 2, NULL);
-  fill_chunks(gf, gc, 3, 2, 50);
+  fill(g.first + g.count / 2, g.first + g.count / 2 + 2);
+  fill_chunks(g, 3, 2, 50);
   live(30, 0, 0);
-  fill_chunks(gf, gc, 5, 1, 0);
+  fill_chunks(g, 5, 1, 0);
   live(60, 20, 5);
 }
 
 static void sc_walk_live(void) {
-  uint64_t gf, gc;
-  start(900);
-  live(20, 0, 0);
-  gap(4);
-  gf = last_gap_first;
-  gc = last_gap_count;
-  live(300, 0, 0);
-  fill_chunks(gf, gc, 2, 1, 0);
+  fill_chunks(lead_gap(900, 300), 2, 1, 0);
   live(300, 30, 5);
 }
 
 static void sc_dr02(void) {
-  uint64_t g1f, g1c, g2f, g2c;
+  range_t g1, g2;
   uint8_t in_g2[MAX_SYMS], mid[MAX_SYMS], after[MAX_SYMS];
   unsigned s, shared = 0;
   start(400);
   live(20, 0, 0);
-  gap(3);
-  g1f = last_gap_first;
-  g1c = last_gap_count;
+  g1 = gap(3);
   live(25, 0, 0);
-  gap(3);
-  g2f = last_gap_first;
-  g2c = last_gap_count;
+  g2 = gap(3);
   live(30, 0, 0);
-  memset(in_g2, 0, sizeof in_g2);
-  memset(mid, 0, sizeof mid);
-  memset(after, 0, sizeof after);
-  symbols_in(g2f, g2f + g2c, in_g2);
-  symbols_in(g1f + g1c, g2f, mid);
-  symbols_in(g2f + g2c, expected, after);
+  symbols_in(g2.first, g2.first + g2.count, in_g2);
+  symbols_in(g1.first + g1.count, g2.first, mid);
+  symbols_in(g2.first + g2.count, expected, after);
   for (s = 0; s < MAX_SYMS; s++) shared += in_g2[s] && mid[s] && after[s];
   if (!shared) fail("scenario: no symbol in both post-gap intervals and the later fill");
-  fill_chunks(g2f, g2c, 4, 1, 0);
-  fill_chunks(g1f, g1c, 4, 0, 0);
+  fill_chunks(g2, 4, 1, 0);
+  fill_chunks(g1, 4, 0, 0);
   live(60, 20, 5);
 }
 
 static unsigned targets[MAX_SYMS];
 
-static void lagging_candidates(uint64_t gf, uint64_t gc) {
+static void lagging_candidates(range_t g) {
   uint8_t in_gap[MAX_SYMS], post[MAX_SYMS];
   unsigned s;
-  memset(in_gap, 0, sizeof in_gap);
-  memset(post, 0, sizeof post);
-  symbols_in(gf, gf + gc, in_gap);
-  symbols_in(gf + gc, expected, post);
+  symbols_in(g.first, g.first + g.count, in_gap);
+  symbols_in(g.first + g.count, expected, post);
   n_bad_targets = 0;
   for (s = 0; s < MAX_SYMS; s++)
     if (in_gap[s] && post[s]) targets[n_bad_targets++] = s;
@@ -779,18 +774,12 @@ static void lagging_candidates(uint64_t gf, uint64_t gc) {
 }
 
 static void sc_dr06(void) {
-  uint64_t gf, gc;
+  range_t g = lead_gap(900, 300);
   unsigned i;
-  start(900);
-  live(20, 0, 0);
-  gap(4);
-  gf = last_gap_first;
-  gc = last_gap_count;
-  live(300, 0, 0);
-  lagging_candidates(gf, gc);
+  lagging_candidates(g);
   if (!n_bad_targets) fail("scenario: no symbol both in the gap and after it");
   bad_retarget_pct = 70;
-  fill_chunks(gf, gc, 2, 1, 0);
+  fill_chunks(g, 2, 1, 0);
   for (i = 0; i < 40 && !failed; i++) {
     deliver(MODE_CUT, 1);
     live(2, 0, 0);
@@ -800,37 +789,29 @@ static void sc_dr06(void) {
 }
 
 static void sc_dr08(void) {
-  uint64_t gf, gc;
-  start(900);
-  live(20, 0, 0);
-  gap(4);
-  gf = last_gap_first;
-  gc = last_gap_count;
-  live(300, 0, 0);
-  fill_chunks(gf, gc, 2, 1, 0);
+  range_t g;
+  fill_chunks(lead_gap(900, 300), 2, 1, 0);
   hold_gap = 1;
-  gap(2);
-  gf = last_gap_first;
-  gc = last_gap_count;
+  g = gap(2);
   live(120, 0, 0);
-  fill_chunks(gf, gc, 3, 1, 0);
+  fill_chunks(g, 3, 1, 0);
   live(80, 20, 5);
 }
 
 static void sc_lost_gap(void) {
-  uint64_t gf, gc;
+  range_t g;
   start(400);
   live(40, 10, 5);
-  gap(3);
-  gf = last_gap_first;
-  gc = last_gap_count;
+  g = gap(3);
   live(60, 0, 0);
-  fill(gf + gc - 2, gf + gc, NULL);
+  fill(g.first + g.count - 2, g.first + g.count);
   lose_oldest();
   live(60, 20, 5);
 }
 
 static void sc_session(void) {
+  sfh_venue_session_at(venue, 60, 0x0000303030303032ull, 5000000);
+  sfh_venue_session_at(venue, 123, 0x0000303030303033ull, 77);
   start(300);
   live(60, 10, 10);
   session_change();
@@ -852,9 +833,12 @@ static void sc_random(void) {
     if (r < 35) live(1 + below(10), 25, 10);
     else if (r < 50 && open_gaps() < NUM_GAPS && expected - (oldest_gap() >= 0 ? gaps[oldest_gap()].first : expected) < 3000) gap(1 + below(3));
     else if (r < 75 && open_gaps()) {
+      range_t open;
       g = below(NUM_GAPS);
       while (gaps[g].state != GAP_REAL) g = (g + 1) % NUM_GAPS;
-      fill_chunks(gaps[g].first, gaps[g].count, 1 + below(6), (int)below(3), chance(50) ? 40 : 0);
+      open.first = gaps[g].first;
+      open.count = gaps[g].count;
+      fill_chunks(open, 1 + below(6), (int)below(3), chance(50) ? 40 : 0);
     } else if (r < 82 && open_gaps()) fill_all(1 + below(8));
     else live(1 + below(4), 50, 0);
     if (open_gaps() && oldest_gap() >= 0 && expected - gaps[oldest_gap()].first > 4000) fill_all(8);
@@ -863,88 +847,32 @@ static void sc_random(void) {
   live(20, 20, 5);
 }
 
-static void sc_replay_rate(void) {
-  uint64_t gf, gc;
-  start(900);
-  pace = 0;
-  live(20, 0, 0);
-  gap(4);
-  gf = last_gap_first;
-  gc = last_gap_count;
-  live(500, 0, 0);
-  fill_chunks(gf, gc, 2, 1, 0);
-  pace = 3;
-  live(350, 100, 0);
-}
+static void sc_replay_rate(void) { paced_replay(900, 500, 350, 100); }
 
 /* one symbol, so the fill leaves a single chain of about 2,000 rows */
-static void sc_replay_chain(void) {
-  uint64_t gf, gc;
-  start(1100);
-  pace = 0;
-  live(20, 0, 0);
-  gap(4);
-  gf = last_gap_first;
-  gc = last_gap_count;
-  live(480, 0, 0);
-  fill_chunks(gf, gc, 2, 1, 0);
-  pace = 3;
-  live(420, 100, 0);
-}
+static void sc_replay_chain(void) { paced_replay(1100, 480, 420, 100); }
 
 /* two symbols, each in nearly every frame, with cut-through frames at the line rate */
-static void sc_busy_finish(void) {
-  uint64_t gf, gc;
-  start(900);
-  pace = 0;
-  live(20, 0, 0);
-  gap(4);
-  gf = last_gap_first;
-  gc = last_gap_count;
-  live(300, 0, 0);
-  fill_chunks(gf, gc, 2, 1, 0);
-  pace = 3;
-  live(400, 0, 0);
-}
+static void sc_busy_finish(void) { paced_replay(900, 300, 400, 0); }
 
 /* two symbols with chains drained at the line rate, so an input item held for an empty slot or
    for out_accept has the other symbol's item waiting behind it */
-static void sc_held_input(void) {
-  uint64_t gf, gc;
-  start(700);
-  pace = 0;
-  live(20, 0, 0);
-  gap(4);
-  gf = last_gap_first;
-  gc = last_gap_count;
-  live(300, 0, 0);
-  fill_chunks(gf, gc, 2, 1, 0);
-  pace = 3;
-  live(200, 0, 0);
-}
+static void sc_held_input(void) { paced_replay(700, 300, 200, 0); }
 
 /* Two busy symbols walk far behind the input, and a second gap opens with one post-gap frame. The
    frame's end waits until every running walk has read all its rows below the gap (tag 4), so the
    walks close at that end, read the post-gap rows first and end at the new gap, while the next
    frame's first message of a closing symbol waits at the input. */
 static void sc_closing_gap(void) {
-  uint64_t gf, gc;
-  start(1000);
+  range_t g;
   pace = 0;
-  live(20, 0, 0);
-  gap(4);
-  gf = last_gap_first;
-  gc = last_gap_count;
-  live(300, 0, 0);
-  fill_chunks(gf, gc, 2, 1, 0);
+  fill_chunks(lead_gap(1000, 300), 2, 1, 0);
   live(30, 0, 0);
   hold_gap = 1;
-  gap(2);
+  g = gap(2);
   items[n_items - 1].tag = 4;
-  gf = last_gap_first;
-  gc = last_gap_count;
   live(200, 0, 0);
-  fill_chunks(gf, gc, 3, 1, 0);
+  fill_chunks(g, 3, 1, 0);
   pace = 3;
   live(100, 0, 0);
 }
@@ -953,7 +881,6 @@ static void sc_closing_gap(void) {
    copy from line B or the recovery stream. */
 static void deliver_noop_bad(void) {
   const src_t *f;
-  unsigned i;
   if (failed) return;
   if (next_src >= n_src || any_real()) {
     fail("arbiter: no cut-through frame possible at %llu", (unsigned long long)expected);
@@ -964,20 +891,14 @@ static void deliver_noop_bad(void) {
     fail("arbiter: frame at %llu is not expected %llu", (unsigned long long)f->first, (unsigned long long)expected);
     return;
   }
-  for (i = 0; i < f->n; i++) {
-    sfh_msg_t m = msgs[f->base + i];
-    m.action = SFH_M_ACT_NOOP;
-    msg_item(&m, CLASS_PROV, 0, LINE_A, i == 0, i + 1 == f->n);
-    if (i == 0) items[n_items - 1].tag = 3;
-  }
-  frame_end(0, 1, LINE_A, f->n, f->first);
+  bad_frame(f, 1);
   deliver(chance(50) ? MODE_VERIFIED : MODE_CUT, 0);
 }
 
 /* all-no-op bad frames with no gap, then each one right after the last gap has closed, slowly
    enough that the scan can end inside it */
 static void sc_noop_cut(void) {
-  uint64_t gf, gc;
+  range_t g;
   unsigned i;
   start(800);
   live(10, 0, 0);
@@ -986,11 +907,9 @@ static void sc_noop_cut(void) {
     live(1 + below(3), 20, 10);
   }
   for (i = 0; i < 8 && !failed; i++) {
-    gap(1 + below(3));
-    gf = last_gap_first;
-    gc = last_gap_count;
+    g = gap(1 + below(3));
     live(10 + below(30), 0, 0);
-    fill_chunks(gf, gc, 4, (int)below(3), 0);
+    fill_chunks(g, 4, (int)below(3), 0);
     pace = 6;
     deliver_noop_bad();
     pace = -1;
@@ -1001,37 +920,49 @@ static void sc_noop_cut(void) {
 
 /* DPI */
 
+static const struct {
+  const char *name;
+  unsigned symbols;
+  void (*run)(void);
+} scenarios[] = {
+    {"cut_through", 64, sc_cut_through},
+    {"gap_in_order", 64, sc_gap_in_order},
+    {"gap_reverse_partial", 32, sc_gap_reverse_partial},
+    {"walk_live", 8, sc_walk_live},
+    {"dr02_reverse_fill", 16, sc_dr02},
+    {"dr06_bad_append", 16, sc_dr06},
+    {"dr08_gap_in_walk", 16, sc_dr08},
+    {"lost_gap", 64, sc_lost_gap},
+    {"session_change", 64, sc_session},
+    {"replay_rate", 32, sc_replay_rate},
+    {"replay_chain", 1, sc_replay_chain},
+    {"busy_finish", 2, sc_busy_finish},
+    {"dr41_held_input", 2, sc_held_input},
+    {"dr41_closing_gap", 2, sc_closing_gap},
+    {"noop_cut_bad", 16, sc_noop_cut},
+};
+
 int spc_arb_build(const char *test, unsigned seed) {
   unsigned s;
   int rc;
   pace = -1;
   rng = 0x5EED0000ull ^ ((uint64_t)seed << 20) ^ seed;
-  if (!strcmp(test, "cut_through")) setup(seed, 64, 8), sc_cut_through();
-  else if (!strcmp(test, "gap_in_order")) setup(seed, 64, 8), sc_gap_in_order();
-  else if (!strcmp(test, "gap_reverse_partial")) setup(seed, 32, 8), sc_gap_reverse_partial();
-  else if (!strcmp(test, "walk_live")) setup(seed, 8, 8), sc_walk_live();
-  else if (!strcmp(test, "dr02_reverse_fill")) setup(seed, 16, 8), sc_dr02();
-  else if (!strcmp(test, "dr06_bad_append")) setup(seed, 16, 8), sc_dr06();
-  else if (!strcmp(test, "dr08_gap_in_walk")) setup(seed, 16, 8), sc_dr08();
-  else if (!strcmp(test, "lost_gap")) setup(seed, 64, 8), sc_lost_gap();
-  else if (!strcmp(test, "session_change")) {
-    setup(seed, 64, 8);
-    sfh_venue_session_at(venue, 60, 0x0000303030303032ull, 5000000);
-    sfh_venue_session_at(venue, 123, 0x0000303030303033ull, 77);
-    sc_session();
-  } else if (!strcmp(test, "random")) {
+  if (!strcmp(test, "random")) {
     static const unsigned sym_choice[4] = {8, 32, 200, 4096};
     rng ^= 0x1234;
     s = sym_choice[below(4)];
     setup(seed, s, 1 + below(12));
     sc_random();
-  } else if (!strcmp(test, "replay_rate")) setup(seed, 32, 8), sc_replay_rate();
-  else if (!strcmp(test, "replay_chain")) setup(seed, 1, 8), sc_replay_chain();
-  else if (!strcmp(test, "busy_finish")) setup(seed, 2, 8), sc_busy_finish();
-  else if (!strcmp(test, "dr41_held_input")) setup(seed, 2, 8), sc_held_input();
-  else if (!strcmp(test, "dr41_closing_gap")) setup(seed, 2, 8), sc_closing_gap();
-  else if (!strcmp(test, "noop_cut_bad")) setup(seed, 16, 8), sc_noop_cut();
-  else fail("unknown test %s", test);
+  } else {
+    for (s = 0; s < sizeof scenarios / sizeof scenarios[0]; s++)
+      if (!strcmp(test, scenarios[s].name)) break;
+    if (s < sizeof scenarios / sizeof scenarios[0]) {
+      setup(seed, scenarios[s].symbols, 8);
+      scenarios[s].run();
+    } else {
+      fail("unknown test %s", test);
+    }
+  }
   if (!failed) finish_epoch();
   if (!failed) {
     for (s = 0; s < MAX_SYMS; s++) sfh_model_symbol(model, s, &final_st[s], &final_stale[s]);
