@@ -834,11 +834,17 @@ static void sc_random(void) {
     else if (r < 50 && open_gaps() < NUM_GAPS && expected - (oldest_gap() >= 0 ? gaps[oldest_gap()].first : expected) < 3000) gap(1 + below(3));
     else if (r < 75 && open_gaps()) {
       range_t open;
+      unsigned skip, order, chunk_max;
       g = below(NUM_GAPS);
       while (gaps[g].state != GAP_REAL) g = (g + 1) % NUM_GAPS;
       open.first = gaps[g].first;
       open.count = gaps[g].count;
-      fill_chunks(open, 1 + below(6), (int)below(3), chance(50) ? 40 : 0);
+      /* drawn one by one in the order gcc evaluated them as call arguments, so a seed gives the
+         same stimulus under any compiler */
+      skip = chance(50) ? 40 : 0;
+      order = below(3);
+      chunk_max = 1 + below(6);
+      fill_chunks(open, chunk_max, (int)order, skip);
     } else if (r < 82 && open_gaps()) fill_all(1 + below(8));
     else live(1 + below(4), 50, 0);
     if (open_gaps() && oldest_gap() >= 0 && expected - gaps[oldest_gap()].first > 4000) fill_all(8);
