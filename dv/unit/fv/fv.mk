@@ -19,6 +19,8 @@ unit-fv:
 			|| { echo "FAIL unit_fv: $$src does not compile"; exit 1; }; \
 	done
 	@rm -f $(UNIT_FV_BUILD)/lib/libsfh_dv.a && ar rcs $(UNIT_FV_BUILD)/lib/libsfh_dv.a $(UNIT_FV_BUILD)/lib/*.o
+	@# the archive reaches the link through -LDFLAGS, which the generated makefile does not track
+	@rm -f $(UNIT_FV_BUILD)/obj/tb_sfh_fv
 	@verilator $(UNIT_FV_FLAGS) $(UNIT_FV_VFLAGS) -LDFLAGS "$(CURDIR)/$(UNIT_FV_BUILD)/lib/libsfh_dv.a -lm" \
 		--Mdir $(UNIT_FV_BUILD)/obj -o tb_sfh_fv \
 		dv/tb/sfh_dpi_pkg.sv -f rtl/common/common.f -f rtl/fv/fv.f dv/unit/fv/tb_sfh_fv.sv \

@@ -28,6 +28,8 @@ unit-spc:
 			|| { echo "FAIL unit_spc: $$src does not compile"; exit 1; }; \
 	done
 	@rm -f $(UNIT_SPC_BUILD)/lib/libsfh_spc_dv.a && ar rcs $(UNIT_SPC_BUILD)/lib/libsfh_spc_dv.a $(UNIT_SPC_BUILD)/lib/*.o
+	@# the archive reaches the link through -LDFLAGS, which the generated makefile does not track
+	@rm -f $(UNIT_SPC_BUILD)/obj/tb_sfh_spc
 	@verilator $(UNIT_SPC_FLAGS) $(UNIT_SPC_SIZES) $(UNIT_SPC_VFLAGS) -LDFLAGS "$(CURDIR)/$(UNIT_SPC_BUILD)/lib/libsfh_spc_dv.a -lm" \
 		--Mdir $(UNIT_SPC_BUILD)/obj -o tb_sfh_spc \
 		-f rtl/common/common.f -f rtl/spc/spc.f -f rtl/fv/fv.f $(UNIT_SPC_CHECKERS) $(UNIT_SPC_SV) \

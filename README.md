@@ -123,5 +123,4 @@ Each line names what does not work or was not done, and why. Tests listed in `dv
 - The scoreboard's gap-life invariant adds the cycles a request waited on `m_gap_tready` to its limit, so only `gap_sink_never_ready` checks a sink that never accepts, and the end-of-run checks of `UNKNOWN_TYPE`, `UNKNOWN_LOC`, `MESSAGES` and `DROPPED` run only in line A tests without gaps. The hedge check looks back 24 cycles from a `COMMIT` record, so a long record stall lets an older hedge through, and the first hedge after a restore is not checked against the band.
 - B-wait expiry and the closing of a held gap are acted on between frames only, so B-wait can end up to one frame late.
 - `locator_full_load` takes about 280 s of processor time in a coverage build (511 s of wall time against its 600 s guard on a loaded machine), so it can run past the guard when the machine is busy.
-- `make unit-spc` and `make unit-fv` pass their C archive to the link through `-LDFLAGS`, so the generated makefile does not treat it as a prerequisite. After a change to the C files alone, an existing bench binary is not linked again and runs the old stimulus. A clean build directory, as in CI, is not affected, and removing the bench binary (`build/unit_spc/obj/tb_sfh_spc`, `build/unit_fv/obj/tb_sfh_fv`) before a run forces the link.
 - `sfh_ing` sizes some group-filter buses from expressions of `SFH_NUM_GROUPS` rather than named widths, and the formal harness ports keep literal widths.
