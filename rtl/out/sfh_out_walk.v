@@ -84,6 +84,13 @@ module sfh_out_walk (
     end
   endfunction
 
+  function [GROUP_W-1:0] bit_hot;
+    input [GROUP_BITS-1:0] index;
+    begin
+      bit_hot = {{(GROUP_W - 1) {1'b0}}, 1'b1} << index;
+    end
+  endfunction
+
   // pick from the loaded word, one bit per cycle
   wire word_any = |word_q;
   wire [GROUP_BITS-1:0] word_bit = first_set(word_q);
@@ -93,15 +100,33 @@ module sfh_out_walk (
   wire pick = walk_enable && word_any && (gate_idle || share_due);
   wire word_done = !word_any || (word_last && pick);
 
+  // Symbols are decoded into a group and a bit within it, and every 4,096-bit vector is built group
+  // by group with constant indices. With the vectors indexed by symbol number, the flow's ABC step
+  // did not finish this module in over ten minutes.
+  wire [GROUP_BITS-1:0] set_group = set_sym_q[SFH_SYM_W-1:GROUP_BITS];
+  wire [GROUP_BITS-1:0] clear_group = clear_sym_q[SFH_SYM_W-1:GROUP_BITS];
+  wire [GROUP_BITS-1:0] retry_group = retry_sym[SFH_SYM_W-1:GROUP_BITS];
+  wire [GROUP_BITS-1:0] lookup_group = lookup_sym[SFH_SYM_W-1:GROUP_BITS];
+  wire [NUM_GROUPS-1:0] set_group_hot = {NUM_GROUPS{set_valid_q}} & group_bit(set_group);
+  wire [NUM_GROUPS-1:0] clear_group_hot = {NUM_GROUPS{clear_valid_q}} & group_bit(clear_group);
+  wire [NUM_GROUPS-1:0] retry_group_hot = {NUM_GROUPS{retry_valid}} & group_bit(retry_group);
+  wire [NUM_GROUPS-1:0] fresh_group_hot = {NUM_GROUPS{word_fresh_q}} & group_bit(word_group_q);
+  wire [GROUP_W-1:0] set_bit_hot = bit_hot(set_sym_q[GROUP_BITS-1:0]);
+  wire [GROUP_W-1:0] clear_bit_hot = bit_hot(clear_sym_q[GROUP_BITS-1:0]);
+  wire [GROUP_W-1:0] retry_bit_hot = bit_hot(retry_sym[GROUP_BITS-1:0]);
+  wire [NUM_GROUPS-1:0] next_group_hot = group_bit(next_group_q);
+  wire [NUM_GROUPS-1:0] lookup_group_hot = group_bit(lookup_group);
+  wire [GROUP_W-1:0] lookup_bit_hot = bit_hot(lookup_sym[GROUP_BITS-1:0]);
+
   // load the chosen group when the word runs out
   wire load = next_valid_q && word_done;
-  wire [GROUP_W-1:0] load_word = todo_q[next_group_q*GROUP_W+:GROUP_W];
+  reg [GROUP_W-1:0] load_word;
+  reg [GROUP_W-1:0] lookup_word;
 
   // round-robin group choice after the last chosen group, from registered summaries; the group
   // loaded in the previous cycle still shows its bits until its clear lands
-  wire [NUM_GROUPS-1:0] held_mask = next_valid_q ? group_bit(next_group_q) : {NUM_GROUPS{1'b0}};
-  wire [NUM_GROUPS-1:0] clearing_mask = word_fresh_q ? group_bit(word_group_q) : {NUM_GROUPS{1'b0}};
-  wire [NUM_GROUPS-1:0] eligible = group_any_q & ~held_mask & ~clearing_mask;
+  wire [NUM_GROUPS-1:0] held_mask = next_valid_q ? next_group_hot : {NUM_GROUPS{1'b0}};
+  wire [NUM_GROUPS-1:0] eligible = group_any_q & ~held_mask & ~fresh_group_hot;
   wire [NUM_GROUPS-1:0] above_mask = ~({NUM_GROUPS{1'b1}} >> ~next_group_q);
   wire [NUM_GROUPS-1:0] eligible_above = eligible & above_mask;
   wire [GROUP_BITS-1:0] first_above = first_set(eligible_above);
@@ -109,15 +134,27 @@ module sfh_out_walk (
   wire [GROUP_BITS-1:0] choose_group = (|eligible_above) ? first_above : first_any;
   wire choose = (!next_valid_q || load) && (|eligible);
 
-  // set and clear land one cycle after they are made; a set and a clear of one symbol in one
-  // cycle leave it pending
+  // Sets and clears land one cycle after they are made, and a set and a clear of one symbol in one
+  // cycle leave it pending. The loaded bits leave the walk bits one cycle after the load, taken from
+  // the word register. A retried symbol returns to the walk only while it is still pending.
+  reg [GROUP_W-1:0] pending_group;
+  reg [GROUP_W-1:0] todo_group;
+  integer g;
   always @(*) begin
-    pending_next = pending_q;
-    if (clear_valid_q) begin
-      pending_next[clear_sym_q] = 1'b0;
-    end
-    if (set_valid_q) begin
-      pending_next[set_sym_q] = 1'b1;
+    load_word   = {GROUP_W{1'b0}};
+    lookup_word = {GROUP_W{1'b0}};
+    for (g = 0; g < NUM_GROUPS; g = g + 1) begin
+      pending_group = (pending_q[g*GROUP_W+:GROUP_W] &
+          ~({GROUP_W{clear_group_hot[g]}} & clear_bit_hot)) |
+          ({GROUP_W{set_group_hot[g]}} & set_bit_hot);
+      todo_group = todo_q[g*GROUP_W+:GROUP_W] & ~({GROUP_W{fresh_group_hot[g]}} & word_q);
+      todo_group = todo_group | ({GROUP_W{refresh}} & pending_group) |
+          ({GROUP_W{retry_group_hot[g]}} & retry_bit_hot & pending_group);
+      pending_next[g*GROUP_W+:GROUP_W] = pending_group;
+      todo_next[g*GROUP_W+:GROUP_W] = todo_group;
+      group_any_next[g] = |todo_group;
+      load_word = load_word | ({GROUP_W{next_group_hot[g]}} & todo_q[g*GROUP_W+:GROUP_W]);
+      lookup_word = lookup_word | ({GROUP_W{lookup_group_hot[g]}} & pending_q[g*GROUP_W+:GROUP_W]);
     end
   end
 
@@ -126,26 +163,8 @@ module sfh_out_walk (
   wire lookup_clear = clear_valid && (clear_sym == lookup_sym);
   wire lookup_set_q = set_valid_q && (set_sym_q == lookup_sym);
   wire lookup_clear_q = clear_valid_q && (clear_sym_q == lookup_sym);
-  wire lookup_stored = lookup_set_q || (!lookup_clear_q && pending_q[lookup_sym]);
+  wire lookup_stored = lookup_set_q || (!lookup_clear_q && (|(lookup_word & lookup_bit_hot)));
   wire lookup_next = lookup_set || (!lookup_clear && lookup_stored);
-
-  // the loaded bits leave the walk bits one cycle after the load, taken from the word register
-  integer g;
-  always @(*) begin
-    todo_next = todo_q;
-    if (word_fresh_q) begin
-      todo_next[word_group_q*GROUP_W+:GROUP_W] = todo_q[word_group_q*GROUP_W+:GROUP_W] & ~word_q;
-    end
-    if (refresh) begin
-      todo_next = todo_next | pending_next;
-    end
-    if (retry_valid && pending_next[retry_sym]) begin
-      todo_next[retry_sym] = 1'b1;
-    end
-    for (g = 0; g < NUM_GROUPS; g = g + 1) begin
-      group_any_next[g] = |todo_next[g*GROUP_W+:GROUP_W];
-    end
-  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
