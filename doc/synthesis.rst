@@ -213,10 +213,13 @@ The wrappers do not rely on a macro holding its output. A fakeram output changes
      - over 4,096 bits
      - 6 x ``fakeregfile_128x64`` (2 rows, 3 columns)
    * - ``u_out`` hysteresis table
-     - 4,096 x 129
+     - 4,096 x 145
      - 96 x ``fakeregfile_128x64``
+   * - ``u_out`` stamp table
+     - 4,096 x 16
+     - 8 x ``fakeregfile_128x64``, four words per row
    * - ``u_out`` decision queue
-     - 1,024 x 65
+     - 1,024 x 83
      - 16 x ``fakeregfile_128x64``
    * - ``u_out`` record queue
      - 64 x 128
@@ -237,14 +240,14 @@ The wrappers do not rely on a macro holding its output. A fakeram output changes
      - 512 x 180
      - 6 x ``fakeram_256x64`` each
 
-The ``default`` block holds 609 macros after the block repair (see `Results`_).
+The ``default`` block stitched from the units of the RTL of commit 6761d2f holds 609 macros after the block repair (see `Results`_). The stamp table adds 8 macros to ``u_out``.
 
 ``syn/asap7/sim/run_ram_check.sh`` (``make syn-ram-check``) simulates both wrappers in Icarus against the generic ones for twelve sizes, covering every branch (flops, single and multiple rows and columns, folded words, a depth that is not a power of two, each register-file type). The first ``DEPTH`` cycles write every word, and 6,000 random cycles follow, with same-address reads and writes forced on a quarter of the register-file reads. The read data of every cycle must match, at least 4,000 cycles must return defined data, and the macro type and count must equal the expected ones in the script. The macro models are written by ``syn/asap7/sim/gen_macro_models.py`` from the platform's macro list, because the platform's own Verilog views have a different pin list and write by OR. The models drive X wherever the macro output is not defined. Three deliberate test bugs applied to copies of the wrappers (no output hold, wrong write-lane mask, hold select on writes) each made the check fail. ``make syn-ram-check`` passes on the RTL of commit 439b0ac.
 
 Results
 =======
 
-The target for a release is every net routed, no violation from the detailed router, and no negative setup slack at the slow corner (``WC``) or hold slack at the fast corner (``BC``), with the 2,560 ps clock and the port budgets above. Figures without placement carry no wire delay, and a hold figure without placement is taken with the ideal clock. The rows of ``syn-units-default`` were made on the RTL of commit 6761d2f with the present constraints, so their slack includes recovery from ``repair_design`` on. That RTL has the read-stage change of DR-73 and the ``sfh_spc_mirror`` change of DR-61. The ``no_spec`` rows and the stitched blocks not marked with commit 6761d2f were made on the RTL of commit f7d8517 with the earlier constraints (input minimum 128 ps, recovery and removal not checked), and the row marked DR-73 is the ``no_spec`` ``sfh_spc`` with the read-stage change, timed by ``make syn-units-tagged`` on that RTL. ``sfh_ing`` was laid out on the RTL of commit f7d8517, ``sfh_arb`` on that of commit 71957f7, before its snapshot hold, both with an input minimum delay of 128 ps, which the present constraints lower to 0 ps. Setup and hold figures before detailed routing are the worst over both corners, from the flow's own metrics.
+The target for a release is every net routed, no violation from the detailed router, and no negative setup slack at the slow corner (``WC``) or hold slack at the fast corner (``BC``), with the 2,560 ps clock and the port budgets above. Figures without placement carry no wire delay, and a hold figure without placement is taken with the ideal clock. The rows of ``syn-units-default`` were made with the present constraints, so their slack includes recovery from ``repair_design`` on. Every unit but ``sfh_arb`` and ``sfh_out`` was timed on the RTL of commit 11e4654, which has the repairs of DR-28 and DR-74 to DR-82. ``sfh_out`` was timed on that RTL with the pending walk built group by group (commit 8897c20, see `Synthesis`_). The ``sfh_arb`` row comes from the RTL of commit 6761d2f, which has the read-stage change of DR-73 and the ``sfh_spc_mirror`` change of DR-61 but not the delivered map of DR-28. The ``no_spec`` rows and the stitched blocks not marked with commit 6761d2f were made on the RTL of commit f7d8517 with the earlier constraints (input minimum 128 ps, recovery and removal not checked), and the row marked DR-73 is the ``no_spec`` ``sfh_spc`` with the read-stage change, timed by ``make syn-units-tagged`` on that RTL. ``sfh_ing`` was laid out on the RTL of commit f7d8517, ``sfh_arb`` on that of commit 71957f7, before its snapshot hold, both with an input minimum delay of 128 ps, which the present constraints lower to 0 ps. Setup and hold figures before detailed routing are the worst over both corners, from the flow's own metrics.
 
 .. list-table::
    :header-rows: 1
@@ -348,7 +351,7 @@ The target for a release is every net routed, no violation from the detailed rou
      - 36,389
      - 8
      - ``syn-units-default``
-   * - ``sfh_arb``
+   * - ``sfh_arb``, RTL of commit 6761d2f
      - ``default``
      - Buffered
      - 537.4
@@ -360,28 +363,28 @@ The target for a release is every net routed, no violation from the detailed rou
    * - ``sfh_sym``
      - ``default``
      - Buffered
-     - 880.4
+     - 880.6
      -
-     - 14,895.2
-     - 44,984
+     - 15,054.0
+     - 46,304
      - 12
      - ``syn-units-default``
    * - ``sfh_msx``
      - ``default``
      - Buffered
-     - 627.5
+     - 609.6
      -
-     - 10,393.9
-     - 92,476
+     - 10,795.5
+     - 95,523
      - 0
      - ``syn-units-default``
    * - ``sfh_spc``
      - ``default``
      - Buffered
-     - 52.2
+     - 9.2
      -
-     - 112,795.2
-     - 426,247
+     - 112,799.9
+     - 426,236
      - 99
      - ``syn-units-default``
    * - ``sfh_spc``
@@ -411,14 +414,14 @@ The target for a release is every net routed, no violation from the detailed rou
      - 117,124
      - 332
      - ``syn-units-default``
-   * - ``sfh_out``
+   * - ``sfh_out``, RTL of commit 8897c20
      - ``default``
      - Buffered
-     - 491.6
+     - 554.4
      -
-     - 46,953.5
-     - 118,785
-     - 114
+     - 52,667.2
+     - 142,023
+     - 122
      - ``syn-units-default``
    * - ``sfh_top`` stitched, RTL of commit 6761d2f
      - ``default``
@@ -478,7 +481,9 @@ Synthesis
 
 Every unit meets the target after buffering and sizing without wires. The worst path of most units starts at an input port, where the 768 ps input budget applies, and several of those inputs are configuration registers of ``u_out``.
 
-``sfh_spc`` has the least margin. Its worst path runs from the read register of the chase link store (``u_replay/u_walk/u_chase/rrow_q``) to ``crow_seq_q`` of ``u_walk``, 57 cells with 52.2 ps, because synthesis folds the link store's higher-slot bit into a 51-bit increment of the upper sequence bits as its carry input. The aim of 250 ps and 40 cells is not met. In ``no_spec`` the unit met by 190.8 ps at 37 cells on the RTL of commit f7d8517.
+``sfh_spc`` has the least margin. On the RTL of commit 11e4654 its worst path runs from the read register of the chase link store (``u_replay/u_walk/u_chase/rrow_q``) through the increment of ``u_walk`` to ``p1_seq_q`` of ``u_replay``, 59 cells with 9.2 ps, and the paths to ``crow_seq_q`` of ``u_walk`` follow with 11.2 ps at 58 cells. Synthesis folds the link store's higher-slot bit into a 51-bit increment of the upper sequence bits as its carry input, and on the worst path the increment is a chain of 24 cells of ``u_walk`` with 18 buffers between them. On the RTL of commit 6761d2f the worst path ended at ``crow_seq_q`` with 52.2 ps at 57 cells. The aim of 250 ps and 40 cells is not met. In ``no_spec`` the unit met by 190.8 ps at 37 cells on the RTL of commit f7d8517.
+
+The flow's ABC step did not finish ``sfh_out_walk`` of the RTL of commit 11e4654. An earlier unit run was stopped after ABC had run for about 17 minutes on it, and the walk synthesized as a design of its own was stopped after 10 minutes of ABC at full use of one core. That walk indexed its 4,096 pending and walk bits by symbol number to set and clear a pending bit, to clear a loaded group, to load a group and to read the pending bit of a retried symbol. Commit 8897c20 decodes each symbol into a group and a bit and builds every vector group by group with constant indices, and the walk behaves as before. With it, ``make syn-units-default`` took 16.0 minutes for the flow's synthesis of ``sfh_out`` on a loaded host and 4.2 minutes for buffering and timing. The unit's worst path runs from ``paddr`` to the read data register of ``u_regs``, 35 cells with 554.4 ps.
 
 With the present constraints, on the RTL of commit 6761d2f, the ``default`` block as stitched fails setup by 1,574.5 ps at 2,278 endpoints, again through nets between units that no unit run buffers (worst ``fvi_sym``). It fails hold at the fast corner by 10.0 ps at 8 endpoints (total -74.2 ps). Every one of them is reached from a block input port with at most one cell between: ``s_a_tuser``, ``s_a_tlast`` and the same inputs of line B and the recovery stream into the first stage of their ingress, and ``m_gap_tready`` into ``m_gap_tvalid`` of ``u_arb`` (-4.3 ps). The input minimum of 0 ps leaves nothing to cover the 10 ps hold time of those flops. Every other endpoint has at least 2.1 ps. The block repair does not repair hold, and in a unit layout the flow's hold repair adds the delay.
 
@@ -495,6 +500,8 @@ Not run
 * ``make pnr-spc``, ``make pnr-fv`` and ``make pnr-out`` (placement and timing with placement parasitics) were not run.
 * The block repair of ``make syn-top-no_spec`` was stopped at the end of this work, after the unit run of ``sfh_spc`` in ``no_spec``.
 * ``make synth`` and ``make pnr`` have not been run end to end.
-* The units and the block were timed on the RTL of commit 6761d2f, before the repairs of DR-28 and DR-74 to DR-82, which add the delivered map of ``sfh_arb`` and the tag and stamp tables of the hedge gate in ``sfh_out``. Those units were not timed again.
+* The stitched blocks were built from the units of the RTL of commit 6761d2f, before the repairs of DR-28 and DR-74 to DR-82, and were not built again.
+* ``sfh_arb`` was left out of the unit run on the RTL of commit 11e4654, so the unit with the delivered map of DR-28 has no timing figure.
+* ``sfh_out`` of the RTL of commit 11e4654 itself has no timing figure, because the flow's ABC step did not finish its pending walk (see `Synthesis`_).
 * ``make syn-top-no_lineb`` and ``make syn-units-no_spec`` were not run with the present constraints.
 * Placement and routing of the stitched block were not run, so the block has no hold figure with a clock tree. The block has about 970,000 cells, far beyond what this host routes.
