@@ -178,7 +178,7 @@ Pending walk
 
 A walk sets the walk bit of every pending symbol. It is started by a ``COMMIT``, ``SYM_COMMIT`` or ``RESTORE`` entry at G2, when ``gap_active`` has stayed low for 32 cycles, when ``spc_walks_pending`` falls, and one cycle after a decision is suppressed while ``spc_walks_pending`` and ``gap_active`` are low. The last two start a walk for symbols that become clean at the end of a scan without a record, and for suppressed decisions of the scan that reach G2 after it has ended. Walk bits are picked while ``CTRL.HEDGE_EN`` is set, the gap has been closed for 32 cycles and the sweep is over.
 
-The 4,096 walk bits form 64 groups of 64. The pick is spread over registered steps so that no logic works on more than one group of 64 bits, or on the 64 group summaries, in one cycle. The only wide structures are the 64-way group read of the load step and the 4,096-way pending-bit and tag-flag reads of G1. Every group read, and every update of the pending and walk bits, is built group by group from a one-hot group select and a one-hot bit select, because a vector indexed by the symbol number made the synthesis tool's logic optimization run for hours.
+The 4,096 walk bits form 64 groups of 64. The pick is spread over registered steps so that no logic works on more than one group of 64 bits, or on the 64 group summaries, in one cycle. The only wide structures are the 64-way group read of the load step and the 4,096-way pending-bit and tag-flag reads of G1. Every group read, and every update of the pending and walk bits, is built group by group from a one-hot group select and a one-hot bit select, because with a vector indexed by the symbol number the logic optimization of the synthesis flow (ABC) did not finish in 17 minutes.
 
 .. list-table::
    :header-rows: 1
