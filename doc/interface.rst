@@ -311,7 +311,7 @@ The replay buffer holds 8,192 rows, one per sequence number modulo 8,192. When a
 
 Rows that the scan or a walk has still to read are protected as well. The window base is the lowest of ``C``, the scan pointer and the lowest row that a lagging symbol has still to replay. A good frame that would still move ``expected`` past the window base plus 8,192 once the gaps above have been declared lost is dropped, counted in ``DROPPED``, and its range is recovered later as a gap. A walking symbol therefore never loses a row to the window limit and is never made stale by it.
 
-The window base for a frame is the one that results once every frame, lost interval and snapshot record ahead of it has been applied. A frame whose fit depends on them waits in its FIFO until then, so the frame that triggers the window limit is delivered once the gaps have been declared lost if it then fits. Note that after the last gap has been declared lost, ``C`` moves to ``expected`` only when the scan has ended, so a frame can still be dropped while a scan runs. A window base plus 8,192 above 2^64 - 1 counts as 2^64 - 1, so the limit never wraps.
+The window base for a frame is the one that results once every frame, lost interval and snapshot record ahead of it has been applied. A frame whose fit depends on them waits in its FIFO until then, so the frame that triggers the window limit is delivered once the gaps have been declared lost if it then fits. After the last gap has been declared lost every symbol is stale and no row is left for the scan, so ``C`` and the scan pointer move to ``expected`` once the frame being passed on has ended, in every build. A window base plus 8,192 above 2^64 - 1 counts as 2^64 - 1, so the limit never wraps.
 
 A frame that would open a fifth gap is dropped and counted in the block counter ``NO_ENTRY``. The highest sequence number of such a frame is remembered, hedging stays suppressed until ``expected`` passes it, and its range is opened as a gap as soon as an entry is free.
 

@@ -237,7 +237,7 @@ The limit in force is the lowest of these:
 * ``sess_lim_q`` while a session hold is on, and the limit from ``sfh_spc`` otherwise,
 * ``snap_lim_q`` while a snapshot hold is on.
 
-A frame over the limit waits while a session or snapshot hold is on, while ``lost_fly_q`` is not zero, or while a gap entry is lost and its report has not been issued. The waits are bounded by the message path, because every item they wait for has already been issued.
+A frame over the limit waits while a session or snapshot hold is on, while ``lost_fly_q`` is not zero, or while a gap entry is lost and its report has not been issued. The waits are bounded by the message path, because every item they wait for has already been issued. A lost report shows on the base once the scan it started has ended, or at once while that scan has rows to read. After the last gap has been declared lost every symbol is stale and the scan has nothing to read, so in every build it ends once the frame on the message path has ended, and the base moves to ``expected``. The frame that triggered the window limit is then decided against that base.
 
 Session hold
 ------------

@@ -189,7 +189,7 @@ Markers
 Scan
 ----
 
-The scan reads one row per cycle from the scan pointer while the pointer is below the scan limit, which is the start of the oldest open gap, or the scan end ``T`` after the last gap has closed. ``T`` is raised to one past every fill row that is stored rather than applied, and to ``expected`` at every restore. The scan pointer is passed to ``sfh_spc_replay`` as its ``commit`` input, and the read pointer there runs ahead of it by the rows in the candidate queue.
+The scan reads one row per cycle from the scan pointer while the pointer is below the scan limit, which is the start of the oldest open gap, or the scan end ``T`` after the last gap has closed. ``T`` is raised to one past every fill row that is stored rather than applied, and to ``expected`` at every restore. A lost interval sets it to ``C``, because every symbol is then stale and no stored row is read again, so the scan that the loss starts ends at once. The scan pointer is passed to ``sfh_spc_replay`` as its ``commit`` input, and the read pointer there runs ahead of it by the rows in the candidate queue.
 
 While the scan pointer equals ``C``, a scan row of a speculative, poisoned or restoring symbol is issued as an ``APPLY`` on the committed bank (kind ``COMMITTED``, hedge class 3), the chain head is popped when the row is linked, and both pointers advance. A scan row below ``C`` is issued only for a restoring symbol, and only the scan pointer advances. Other rows are skipped without using a fair-value slot. A scan candidate whose sequence number is no longer the scan pointer is dropped.
 
@@ -287,15 +287,17 @@ With ``SFH_NO_SPEC`` defined the controller keeps the replay buffer, the scan, t
    * - source, context and slot fields of a candidate
      - removed, every candidate is a scan row and its slot is the low part of its sequence number
    * - scan end ``T``
-     - not used, the scan limit after the last gap is ``expected``
+     - ``expected`` while a poisoned or restoring symbol has rows logged for the scan (``rows_due_q``), and the scan pointer otherwise
 
 The state table changes as follows. ``POST`` for a clean symbol writes the row and makes the symbol poisoned. ``PROV``, ``LIVE`` and ``POST`` for a poisoned or restoring symbol only write the row. The flip at the last gap finds no speculative symbol, but its ``COMMIT`` record still goes out. At the end of the scan every poisoned or restoring symbol becomes clean.
 
-The scan may end only between frames, because rows that a poisoned symbol logged in a frame still in progress lie above the mirror of ``expected`` and would otherwise never be applied. ``frame_open_q`` is set by the first message item of a frame and cleared by its ``FRAME_END``. To bound the end under steady traffic, the next frame's first message is held in the input register while the scan is running with no gap open, no frame is open and the scan pointer is within ``SFH_SCAN_HOLD`` (16) of ``expected``. The distance is registered, so it is one cycle old. In the cycle after ``expected`` or the scan pointer jumps (``FRAME_END``, ``SESSION``, a lost gap, a restore or the end of a scan) it is not trusted and the item is held for that cycle. While the item is held every slot goes to the scan, which reads one row per cycle, so the scan reaches ``expected`` and ends within 24 decision cycles. The bound checker asserts this bound, counting only cycles in which the decision stage may issue.
+The scan may end only between frames, because rows that a poisoned symbol logged in a frame still in progress lie above the mirror of ``expected`` and would otherwise never be applied. ``frame_open_q`` is set by the first message item of a frame and cleared by its ``FRAME_END``. To bound the end under steady traffic, the next frame's first message is held in the input register while the scan is running with no gap open, no frame is open and the scan pointer is within ``SFH_SCAN_HOLD`` (16) of ``T``. The distance is registered, so it is one cycle old. In the cycle after ``T`` or the scan pointer jumps (``FRAME_END``, ``SESSION``, a lost gap, a restore, the setting of ``rows_due_q`` or the end of a scan) it is not trusted and the item is held for that cycle. While the item is held every slot goes to the scan, which reads one row per cycle, so the scan reaches ``T`` and ends within 24 decision cycles. The bound checker asserts this bound, counting only cycles in which the decision stage may issue.
+
+``rows_due_q`` is set by every state write that makes a symbol poisoned or restoring, and cleared by a lost interval, ``SESSION`` and the end of the scan, after which no symbol is poisoned or restoring. While it is clear the scan has nothing to apply, so a scan started by a lost gap ends as soon as no frame is open, and ``C`` moves to ``expected``. Otherwise the scan pointer, which is the window base of this build, would stay at the end of the lost interval while the scan read rows of stale symbols up to ``expected``, and the frame that triggered the window limit would be dropped against it. The bound checker asserts that no symbol is poisoned or restoring while ``rows_due_q`` is clear.
 
 ``spc_walks_pending`` is ``scanning_q`` in this build, and ``spc_walk_low`` is the scan pointer.
 
-The read-ahead stage is the same in this build, including the wait of one cycle after a correction burst, which the input copy of the state bits needs. Because ``T`` is ``expected``, the end of the scan waits one cycle after ``FRAME_END`` and ``SESSION`` instead of after a raise of ``T``.
+The read-ahead stage is the same in this build, including the wait of one cycle after a correction burst, which the input copy of the state bits needs. Because ``T`` follows ``expected`` and ``rows_due_q``, the end of the scan waits one cycle after ``FRAME_END``, ``GAP_SET``, ``SESSION`` and the setting of ``rows_due_q`` instead of after a raise of ``T``.
 
 Modules
 -------

@@ -652,4 +652,33 @@ module sfh_arb_chk (
     sfh_arb.u_seq.snap_wait_q <= sfh_arb.u_seq.fly_q && sfh_arb.u_seq.sess_wait_q <= sfh_arb.u_seq.fly_q)
   else $error("sfh_arb: a hold waits for more frames than are in flight");
 
+  // a frame is dropped for the window only against a base that has caught up
+  // Lost reports are counted here from their issue to the controller's pulse on spc_taken, a cycle
+  // ahead of the arbiter's own count, so a drop inside that margin also fires.
+  logic [3:0] lost_way_q;
+  logic lost_declared;
+  wire window_drop = sfh_arb.d_dropped && !sfh_arb.d_no_entry && !sfh_arb.d_late &&
+      sfh_arb.u_sel.sel_sess_cur;
+  wire window_hold = sfh_arb.u_seq.sess_wait_q != '0 || sfh_arb.u_seq.snap_wait_q != '0;
+
+  always_comb begin
+    lost_declared = 1'b0;
+    for (int g = 0; g < SFH_NUM_GAPS; g++)
+      if (gap_state[g*SFH_GAP_STATE_W+:SFH_GAP_STATE_W] == SFH_GAP_LOST) lost_declared = 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lost_way_q <= '0;
+    end else begin
+      lost_way_q <= lost_way_q + 4'(report_take && report_state == SFH_GAP_LOST) -
+          4'(sfh_arb.spc_taken[SFH_TAKEN_LOST]);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    window_drop |-> !window_hold && !lost_declared && lost_way_q == '0)
+  else $error("sfh_arb: frame dropped for the window with a hold %b, a lost entry %b or %0d lost reports on their way",
+              window_hold, lost_declared, lost_way_q);
+
 endmodule

@@ -59,7 +59,7 @@ bind sfh_spc sfh_spc_chk u_chk (
     .scan_hold        (scan_hold),
     .flop_cv          ({SFH_NUM_SYMBOLS{1'b0}}),
     .narrow_replay    ({u_decide.rp_at_scan, any_gap && rp_seq >= oldest_q}),
-    .wide_scan        ({scan_q != commit_q, scan_q != commit_q || scan_q < expected_q}),
+    .wide_scan        ({scan_q != commit_q, scan_q != commit_q || scan_q < scan_to_q}),
 `endif
     .issue_open       (d_go && !frame_busy),
     .ahead_l_valid    (frame_busy ? b_valid : s1_valid && !burst_tail_q),

@@ -413,6 +413,19 @@ module sfh_spc_chk (
   assert property (@(posedge clk) disable iff (!rst_n) !spec_any && !append)
   else $error("sfh_spc: speculative symbol or chain append without speculation");
 
+  // no symbol waits for the scan while no rows are due
+  logic rows_held;
+
+  always_comb begin
+    rows_held = 1'b0;
+    for (int sym = 0; sym < SFH_NUM_SYMBOLS; sym++)
+      if (flop_st[sym*SFH_SST_W+:SFH_SST_W] inside {SFH_SST_POISONED, SFH_SST_RESTORING})
+        rows_held = 1'b1;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) rows_held |-> sfh_spc.u_mirror.rows_due_q)
+  else $error("sfh_spc: a symbol is poisoned or restoring while no rows are due for the scan");
+
   // an input item held for the end of the scan waits a bounded number of decision cycles
   localparam int SCAN_HOLD_LIMIT = 24;
   int hold_cycles;

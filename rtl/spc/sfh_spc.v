@@ -223,6 +223,8 @@ module sfh_spc (
       .lag_any     (lag_any)
   );
 
+  wire rows_due_set = st_we && (st_new == SFH_SST_POISONED || st_new == SFH_SST_RESTORING);
+
   wire pick_valid;
   wire [SFH_SYM_W-1:0] pick_sym;
 
@@ -543,6 +545,7 @@ module sfh_spc (
       .scan_back        (scan_back),
       .restore          (restore),
       .row_we           (row_we),
+      .rows_due_set     (rows_due_set),
       .message_take     (l_take && !s1_marker),
       .message_wait     (s1_valid && !s1_marker),
       .lag_any          (lag_any),

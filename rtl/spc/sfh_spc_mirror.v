@@ -27,6 +27,7 @@ module sfh_spc_mirror (
     scan_back,
     restore,
     row_we,
+    rows_due_set,
     message_take,
     message_wait,
     lag_any,
@@ -70,7 +71,7 @@ module sfh_spc_mirror (
   input wire [SFH_FV_W-1:0] mk_low;
   input wire cut_set, cut_first, frame_end, gap_set, session, lost_mark, make_stale, commit_lost,
       commit_inc, commit_end, scan_inc, scan_to_fill, scan_end, scan_behind, scan_back, restore,
-      row_we, message_take, message_wait, lag_any, ctx_busy;
+      row_we, rows_due_set, message_take, message_wait, lag_any, ctx_busy;
   input wire [SFH_SEQ_W-1:0] ctx_low;
   output reg [SFH_SEQ_W-1:0] expected_q;
   output reg [SFH_NUM_GAPS-1:0] gap_open_q;
@@ -184,7 +185,7 @@ module sfh_spc_mirror (
 `ifndef SFH_NO_SPEC
       t_moved_q <= scan_to_fill || restore;
 `else
-      t_moved_q <= frame_end || gap_set || session;
+      t_moved_q <= frame_end || gap_set || session || rows_due_set;
 `endif
       raise_q <= row_we && session_based_q;
       first_q <= row_we && !session_based_q;
@@ -337,6 +338,11 @@ module sfh_spc_mirror (
       if (restore && expected_q > scan_to_r) begin
         scan_to_r <= expected_q;
       end
+
+      // every symbol is stale after a loss, so no stored row is read again
+      if (lost_mark) begin
+        scan_to_r <= commit_q;
+      end
       if (session) begin
         scan_to_r <= {{(SFH_SEQ_W - SFH_FV_W) {1'b0}}, mk_low};
         cut_active_q <= 1'b0;
@@ -358,10 +364,25 @@ module sfh_spc_mirror (
       ctx_low : walk_low_q;
   assign spc_walk_low = (scan_q < walk_low) ? scan_q : walk_low;
 
-  wire unused_item = &{1'b0, message_take, message_wait};
+  wire unused_item = &{1'b0, message_take, message_wait, rows_due_set};
 `else
-  // the scan limit after the last gap is expected, and nothing is linked or walked
-  assign scan_to_q = expected_q;
+  // scan limit after the last gap
+  // The scan runs to expected only while a poisoned or restoring symbol has rows logged for it. A
+  // lost gap or a session leaves every symbol stale, so its scan ends at once and C reaches
+  // expected, rather than holding the window base at the scan pointer over rows nothing will read.
+  reg rows_due_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rows_due_q <= 1'b0;
+    end else if (rows_due_set) begin
+      rows_due_q <= 1'b1;
+    end else if (make_stale || scan_end) begin
+      rows_due_q <= 1'b0;
+    end
+  end
+
+  assign scan_to_q = rows_due_q ? expected_q : scan_q;
   assign bad_first_q = {SFH_SLOT_W{1'b0}};
   assign bad_count_q = {SFH_COUNT_W{1'b0}};
   assign spc_walk_low = scan_q;
@@ -374,7 +395,7 @@ module sfh_spc_mirror (
   reg frame_open_q;
   reg near_q;
   reg near_fresh_q;
-  wire [SFH_SEQ_W-1:0] scan_distance = expected_q - scan_q;
+  wire [SFH_SEQ_W-1:0] scan_distance = scan_to_q - scan_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -388,7 +409,7 @@ module sfh_spc_mirror (
         frame_open_q <= 1'b1;
       end
       near_q <= scan_distance <= SCAN_HOLD;
-      near_fresh_q <= !(frame_end || session || make_stale || restore || commit_end);
+      near_fresh_q <= !(frame_end || session || make_stale || restore || commit_end || rows_due_set);
     end
   end
 
@@ -396,7 +417,7 @@ module sfh_spc_mirror (
   assign scan_hold = message_wait && scanning_q && !any_gap && !frame_open_q &&
       (near_q || !near_fresh_q);
 
-  wire unused_walk = &{1'b0, cut_set, scan_to_fill, scan_end, lag_any, ctx_busy, ctx_low};
+  wire unused_walk = &{1'b0, cut_set, scan_to_fill, lag_any, ctx_busy, ctx_low};
 `endif
 
 endmodule
