@@ -276,7 +276,7 @@ S1 holds one 64-bit compare or subtract per result, followed by a few gates. S2 
 Checks
 ======
 
-The bound checker ``sfh_arb_chk`` asserts the ``frm_*`` and ``m_gap_*`` handshakes, the ingress port rules (pop and read only with a valid head, one read at a time), that the output queue never overflows, word byte counts and marker kinds. It checks that a frame starts with ``frm_first`` only after the previous frame's ``FRAME_END``, that every frame is closed by a ``frm_last`` word before its ``FRAME_END`` unless that marker is a bad cut-through verdict, and that a cut-through frame ends only after every word written has been read. It also asserts that at most one cut-through frame is in flight, that keep intervals are disjoint and ascending, that ``expected`` moves back only on a bad verdict or a session change, that every real entry lies below ``expected``, that the session changes only at a verified frame, and that a cut-through frame changes no gap entry except to report it lost. Each ordering property is also written as a clocked ``assert property`` of one expression. The stability of a head descriptor is an assumption on the ingress.
+The bound checker ``sfh_arb_chk`` asserts the ``frm_*`` and ``m_gap_*`` handshakes, the ingress port rules (pop and read only with a valid head, one read at a time), that the output queue never overflows, word byte counts and marker kinds. It checks that a frame starts with ``frm_first`` only after the previous frame's ``FRAME_END``, that every frame is closed by a ``frm_last`` word before its ``FRAME_END`` unless that marker is a bad cut-through verdict, and that a cut-through frame ends only after every word written has been read. It also asserts that at most one cut-through frame is in flight, that keep intervals are disjoint and ascending, that ``expected`` moves back only on a bad verdict or a session change, that every real entry lies below ``expected``, that the session changes only at a verified frame, and that a cut-through frame changes no gap entry except to report it lost. Each ordering property is also written as a clocked ``assert property`` of one expression. It asserts that a frame is dropped for the window only while no session or snapshot hold is on, no gap entry is lost and no lost report is on its way to ``sfh_spc``, counted from the issue of the report to its pulse on ``spc_taken``. The stability of a head descriptor is an assumption on the ingress.
 
 Two checks cover the request scheduler. ``a_progress_life`` asserts that a real entry is closed or given up within ``REQ_TIMEOUT`` x (``RETRY_LIMIT`` + 1) + 17 cycles of the end of its B-wait, or of its gap's first accepted request once there is one, extended by the cycles a fill frame of the entry has been in flight, with the age of a split parent carried over to its upper part. ``REQ_TIMEOUT`` is the highest value the register held since the age last started, because a write does not change a timeout or life already loaded. ``a_request_fair`` asserts that while an entry has a request due, at most three requests of other entries are loaded before its own.
 

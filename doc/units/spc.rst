@@ -293,7 +293,7 @@ The state table changes as follows. ``POST`` for a clean symbol writes the row a
 
 The scan may end only between frames, because rows that a poisoned symbol logged in a frame still in progress lie above the mirror of ``expected`` and would otherwise never be applied. ``frame_open_q`` is set by the first message item of a frame and cleared by its ``FRAME_END``. To bound the end under steady traffic, the next frame's first message is held in the input register while the scan is running with no gap open, no frame is open and the scan pointer is within ``SFH_SCAN_HOLD`` (16) of ``T``. The distance is registered, so it is one cycle old. In the cycle after ``T`` or the scan pointer jumps (``FRAME_END``, ``SESSION``, a lost gap, a restore, the setting of ``rows_due_q`` or the end of a scan) it is not trusted and the item is held for that cycle. While the item is held every slot goes to the scan, which reads one row per cycle, so the scan reaches ``T`` and ends within 24 decision cycles. The bound checker asserts this bound, counting only cycles in which the decision stage may issue.
 
-``rows_due_q`` is set by every state write that makes a symbol poisoned or restoring, and cleared by a lost interval, ``SESSION`` and the end of the scan, after which no symbol is poisoned or restoring. While it is clear the scan has nothing to apply, so a scan started by a lost gap ends as soon as no frame is open, and ``C`` moves to ``expected``. Otherwise the scan pointer, which is the window base of this build, would stay at the end of the lost interval while the scan read rows of stale symbols up to ``expected``, and the frame that triggered the window limit would be dropped against it. The bound checker asserts that no symbol is poisoned or restoring while ``rows_due_q`` is clear.
+``rows_due_q`` is set by every state write that makes a symbol poisoned or restoring, and cleared by a lost interval, ``SESSION`` and the end of the scan, after which no symbol is poisoned or restoring. While it is clear the scan has nothing to apply, so a scan started by a lost gap ends as soon as no frame is open, and ``C`` moves to ``expected``. Otherwise the scan pointer, which is the window base of this build, would stay at the end of the lost interval while the scan read rows of stale symbols up to ``expected``, and the frame that triggered the window limit would be dropped against it. The bound checker asserts that ``rows_due_q`` is set exactly while some symbol is poisoned or restoring.
 
 ``spc_walks_pending`` is ``scanning_q`` in this build, and ``spc_walk_low`` is the scan pointer.
 
