@@ -413,7 +413,7 @@ module sfh_spc_chk (
   assert property (@(posedge clk) disable iff (!rst_n) !spec_any && !append)
   else $error("sfh_spc: speculative symbol or chain append without speculation");
 
-  // no symbol waits for the scan while no rows are due
+  // rows due for the scan exactly while a symbol is poisoned or restoring
   logic rows_held;
 
   always_comb begin
@@ -425,6 +425,10 @@ module sfh_spc_chk (
 
   assert property (@(posedge clk) disable iff (!rst_n) rows_held |-> sfh_spc.u_mirror.rows_due_q)
   else $error("sfh_spc: a symbol is poisoned or restoring while no rows are due for the scan");
+
+  // the scan holds the window base only for rows a poisoned or restoring symbol still needs
+  assert property (@(posedge clk) disable iff (!rst_n) sfh_spc.u_mirror.rows_due_q |-> rows_held)
+  else $error("sfh_spc: rows are due for the scan with no symbol poisoned or restoring");
 
   // an input item held for the end of the scan waits a bounded number of decision cycles
   localparam int SCAN_HOLD_LIMIT = 24;
