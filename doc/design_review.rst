@@ -152,7 +152,7 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - The specification says that a walking symbol hit by the window limit becomes stale, while the arbiter drops the frame past the lower of ``C`` and the lowest walk position plus 8,192, counts it, and recovers its range as a gap. The test of this case then found that a frame beyond ``expected`` opened its gap without the window check, so the gap moved ``expected`` past the window base plus 8,192 when it left B-wait. A walk that started after that counted its head back from ``expected`` and took the row 8,192 below for its own, and a fill of such a gap could overwrite a row that a walk had still to read.
      - specification error, data corruption
      - The specification now gives the arbiter's behaviour (interface specification, section "Window limit and gap entries"). The window base is the lowest of ``C``, the scan pointer and the lowest row a lagging symbol has still to replay, and a good frame past the base plus 8,192 is dropped, counted in ``DROPPED`` and recovered as a gap, so the window limit makes no symbol stale. The ``STALE`` record kind and interrupt bit 6, which nothing produces since, are reserved. The test of this row found DR-61. A frame beyond ``expected`` is now checked against the arbiter's full window limit before it opens its gap, with the session and snapshot holds, which end when ``sfh_spc`` has taken the held frame. When the frame does not fit, it waits at its head while the limit can still rise and is otherwise dropped and counted in ``DROPPED``, unless the gap-table limit applies first (arbiter unit document, section Window limit). The bound checker of ``sfh_spc`` asserts that ``expected`` stays within 8,192 of the walk bound while walks are pending, and that every row a walk reads is the row its slot holds.
-     - ``dr28_walk_window`` (default top level, seed 47, passes) throttles the record stream to 30% from the ``COMMIT`` record on, so the walks of the busy symbol hold the window base while line A runs at full rate, and checks that a frame was dropped while a walk held the base. On the RTL without the fix of DR-61 it stops at the bound checker at cycle 59,033. With that fix and without the window check of a frame beyond ``expected``, committed records of symbols 2 to 6 carry fair values other than the model's from cycle 115,365, and sequence 20070 commits twice (a ``REPLAY`` record after its ``COMMITTED`` record). With both fixes every committed value equals the model's, and all 243 dropped line A frames are dropped while a walk holds the base. The venue now stops at 850 frames (137,473 cycles). At 1,000 frames, run on the RTL whose check of a frame beyond ``expected`` still took the earlier snapshot hold, which only a committing frame released (this test takes no hold), the line runs on under the throttle until the frames dropped under the walks, one gap from 18,774 to 24,080, are declared lost by the gap-table limit at cycle 117,578 before the recovery stream fills them. The model refuses that ``LOST`` record because every message was offered in a good frame. That run is kept as ``dr28_walk_window_long`` (seed 47), a listed known failure for this reason, while ``dr28_walk_window`` runs 850 frames.
+     - ``dr28_walk_window`` (default top level, seed 47, passes) throttles the record stream to 30% from the ``COMMIT`` record on, so the walks of the busy symbol hold the window base while line A runs at full rate, and checks that a frame was dropped while a walk held the base. On the RTL without the fix of DR-61 it stops at the bound checker at cycle 59,033. With that fix and without the window check of a frame beyond ``expected``, committed records of symbols 2 to 6 carry fair values other than the model's from cycle 115,365, and sequence 20070 commits twice (a ``REPLAY`` record after its ``COMMITTED`` record). With both fixes every committed value equals the model's, and all 243 dropped line A frames are dropped while a walk holds the base. The venue now stops at 850 frames (137,473 cycles). At 1,000 frames, run on the RTL whose check of a frame beyond ``expected`` still took the earlier snapshot hold, which only a committing frame released (this test takes no hold), the line runs on under the throttle until the frames dropped under the walks, one gap from 18,774 to 24,080, are declared lost by the gap-table limit at cycle 117,578 before the recovery stream fills them. The model refuses that ``LOST`` record because every message was offered in a good frame. That run is kept as ``dr28_walk_window_long`` (seed 47). The window limit, not the gap-table limit, declares that gap lost (``WINDOW`` reads 1), because the frame from 26,950 to 26,983 would move ``expected`` past ``C + 8192`` before the recovery stream answers at cycle 119,017. This is the replay buffer overflowing under sustained overload, which the interface specification (section "Window limit and gap entries") now states, and every symbol, the walking one included, is then stale until restored. The model takes a lost interval of offered messages as a window loss only for the oldest gap and after a good frame that ended more than 8,192 past its first number, and the test passes with one such loss, while ``dr28_walk_window`` runs 850 frames with none.
    * - DR-29
      - A snapshot that moves the scan pointer back while a walk is closing restarts that walk at its chain head and drops its hold, so with a long chain and a message of the symbol in every frame the walk-finish bound is missed. Only a bad ``VERDICT``, ``LOST`` or ``SESSION`` record lifts the bound.
      - missed bound
@@ -307,7 +307,7 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - The frame that triggers the window limit was dropped and its range requested again. The arbiter declared the oldest gap lost for it and decided it again a few cycles later, while ``spc_commit`` did not yet show the lost report, so the frame was over the limit and dropped.
      - lost frames
      - A frame over the limit waits while a lost report is declared but not issued, or issued and not yet shown on the base. ``sfh_spc`` tells the arbiter of every lost report once ``C`` no longer jumps because of it, that is once the scan the report started has ended, at once when a gap is still open or the scan has rows left (speculation controller chapter, section "Markers"). The frame is then decided against the base that results.
-     - ``window_trigger_frame`` (default top level, seed 82) passes: the frame from 8,961 to 9,281 passes 9,222, the gap 1,030 to 1,034 is the only ``LOST`` record and the only request, and line A ``DROPPED`` is 0. ``overflow_two_gaps`` (seed 34) and ``fifth_gap_dropped`` (seed 37) pass. The test was not run here on the RTL before the fix. In the ``SFH_NO_SPEC`` build it fails with line A ``DROPPED`` 1 and a request for the frame's range, because after the last gap is declared lost that build's scan runs to ``expected``, and the rows from its pointer up are protected (interface specification, section "Build without speculation"). Open for that build.
+     - ``window_trigger_frame`` (default top level, seed 82) passes: the frame from 8,961 to 9,281 passes 9,222, the gap 1,030 to 1,034 is the only ``LOST`` record and the only request, and line A ``DROPPED`` is 0. ``overflow_two_gaps`` (seed 34) and ``fifth_gap_dropped`` (seed 37) pass. The test was not run here on the RTL before the fix. It passes in the ``SFH_NO_SPEC`` and ``SFH_NO_LINEB`` builds as well (32,707 cycles, line A ``DROPPED`` 0, one request). In the ``SFH_NO_SPEC`` build the scan after the loss used to run to ``expected`` over rows of stale symbols, and the loss was told at once because the scan had rows left, so the frame was decided against 1,035 + 8,192 and dropped. The scan end of that build now follows ``expected`` only while a symbol is poisoned or restoring (speculation controller chapter, section "Build without speculation"), and a lost interval sets the scan end to ``C`` in the default build. The bound checkers assert that flag against the symbol states, and that a frame is dropped for the window only with no hold, no lost entry and no lost report on its way.
    * - DR-82
      - Within 8,192 of 2^64 every gap was declared lost about 32 cycles after its request, and every symbol became stale, because the gap limit (first + 8,192), the window limit (base + 8,192) and the snapshot limit wrapped to small values.
      - lost frames, stale symbols

@@ -255,7 +255,7 @@ The seeds are those of the test list in ``dv/tests.mk``. ``make test-top`` build
      - DR-30. 16 symbols, line A only at full rate, 8 to 16 messages per frame, frame 10 dropped and never answered, ``REQ_TIMEOUT`` 2,000 and ``RETRY_LIMIT`` 1. After the ``LOST`` record later gaps are answered whole and ``REQ_TIMEOUT`` is raised to 40,000. Three times, ``m_rec_tready`` drops to 2% of cycles while eight line A frames back the message path up, and once ``EXPECTED`` equals the venue's next number, four symbols are restored as of 8,191, 8,190 and 8,000 below it. Line A then resumes at full rate and the record stream at full rate once the restore is decided. At least one line A frame must be decided between the dispatch of each snapshot frame and its restore, and 12 ``RESTORE`` records are required. Listed as a known failure.
    * - ``dr28_walk_window_long``
      - 47
-     - DR-28. Eight symbols, line A only at full rate, 20 to 40 messages per frame, symbol 0 taking 90% of them, no unknown messages, frame 10 dropped and answered after 12,000 cycles, ``REQ_TIMEOUT`` 60,000 and ``RETRY_LIMIT`` 2. From the ``COMMIT`` record on, ``m_rec_tready`` is high 30% of cycles until the venue is idle, so the walks of symbol 0 hold the window base. FIFO overflow is allowed. A line A frame must be dropped while a walk holds the base, and ``REPLAY`` and ``SYM_COMMIT`` records are required. The run lasts 1,000 frames, where ``dr28_walk_window`` stops at 850. Listed as a known failure.
+     - DR-28. Eight symbols, line A only at full rate, 20 to 40 messages per frame, symbol 0 taking 90% of them, no unknown messages, frame 10 dropped and answered after 12,000 cycles, ``REQ_TIMEOUT`` 60,000 and ``RETRY_LIMIT`` 2. From the ``COMMIT`` record on, ``m_rec_tready`` is high 30% of cycles until the venue is idle, so the walks of symbol 0 hold the window base. FIFO overflow is allowed. A line A frame must be dropped while a walk holds the base, and ``REPLAY`` and ``SYM_COMMIT`` records are required. The run lasts 1,000 frames, where ``dr28_walk_window`` stops at 850. At least one gap must be lost to the window limit, and ``WINDOW`` must equal the number of ``LOST`` records that the model took as window losses.
    * - ``walk_then_new_gap``
      - 39
      - DR-23. Four symbols, lines A and B, line B lagging 200 cycles, up to 24 messages per frame, no heartbeats, default ``BWAIT`` (470). Frame 10 is dropped on both lines and answered after 12,000 cycles, so the fill leaves long chains. At the first ``REPLAY`` record the next frame built is dropped on both lines. Its gap request must follow the first beat of the line A frame that reveals it within ``BWAIT`` + 64 cycles, at least 1,000 ``REPLAY`` records are required, a walk must still run when the request goes out, and no line FIFO may overflow.

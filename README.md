@@ -96,7 +96,7 @@ Not measured: detailed routing to its end of any unit, layout of `ing_r`, `sym`,
 Each line names what does not work or was not done, and why. Tests listed in `dv/tests/known_failures.txt` stay in the suite and do not fail CI, and mutant rows listed in `dv/mutants/known_survivors.txt` are open survivors.
 
 - DR-26 is open. While a walk closes, the held message of its symbol blocks every item behind it for up to 2n + 40 cycles, and a `FILL` message of a lagging symbol blocks them until its walk flips, with no bound when the walk trails its symbol. A line B fill behind either hold can be suppressed past the lag plus 32 cycles when the lag is shorter than the close, or at any lag behind a trailing walk. This was found by reasoning and no test shows it: `lineb_fill_behind_close` (seed 46, worst 419 cycles against 422) and `lineb_fill_close_short_lag` (seed 48, lags 20, 60 and 120) pass, and whether a fill waited behind a closing hold is not visible at the ports. Both tests charge a hole from the later of its reveal and the `COMMIT` of a requested gap below it, up to its last record that is not a `REPLAY` record, so holes applied only by the replay of an older gap are not measured against the lag (4 of 33 at seed 46). At seed 1 the test finds no hole behind a walk, and its worst hole is 3 cycles inside the limit at every seed run.
-- `dr28_walk_window_long` (DR-28) fails at seed 47. It is the 1,000-frame run of the window limit under walking symbols with the record stream throttled throughout, and `dr28_walk_window` is the same run cut to 850 frames, which passes. The data corruption it showed before (committed values of symbols 2 to 6 other than the model's, sequence 20070 committed twice) came from a frame beyond `expected` that opened its gap without the window check, and is mended. In the longer run the line A frames dropped while walks hold the window base form one gap (18,774 to 24,080), and the gap-table limit declares it lost before the recovery stream fills it, so a walking symbol is made stale after all, and the model refuses that `LOST` record.
+- The model takes a lost interval of messages that were offered in good frames as a window loss only for the oldest gap and only after a good frame that ended more than 8,192 past the interval's first number, because `C` is not visible at the ports. A legal window loss with `C` below that number (after a fill of the gap's bottom, or a second gap lost for one frame while the scan runs) would be refused, a false failure rather than a missed fault. `dr28_walk_window_long` (seed 47) passes with one window loss of the range dropped under walks (18,774 to 24,080).
 - DR-30 has no test that fails on the RTL before its fix. The arbiter now holds its window limit at `N + 8,193` from the dispatch of a snapshot frame until `sfh_spc` has taken that frame (`spc_taken`), and `dr30_ignored_snapshot_hold` passes. `dr30_restore_behind_stall` (seed 80) is listed: it reaches a line A decision while a restore is on its way at only one of its three restores (two on a copy without the hold), and on both versions committed state equals the model and no checker fires. During a hold, a frame beyond `expected` waits rather than opening a gap past the hold, but that this protects the rows of a rescan rests on reasoning.
 - Timing margin is thin, and the aim of 250 ps and 40 cells for `sfh_spc` is missed after two attempts. Out of context after buffering and sizing, with no wire delay and recovery checked, `sfh_spc` meets 2,560 ps by 52.2 ps (`make syn-units-default`, RTL of commit 6761d2f). Its worst path still runs from the row register of the chase link store to `crow_seq_q`, 57 cells, through the 51-bit increment of the upper sequence bits, into which synthesis folds the link store's higher-slot bit as the carry input (DR-73). Precomputing the increment for every value the upper bits can be loaded from would take the adder off the RAM output; it is not written. The units were not timed again after the repairs of this RTL (DR-28, DR-74 to DR-82), which add the 8,192-bit delivered map to `sfh_arb` and a 4,096-entry stamp table, 4,096 tag flags read in one cycle and wider entries to the hedge gate of `sfh_out`.
 - Hold of the stitched block at the fast corner, with the ideal clock, fails by 10.0 ps at 8 endpoints, before and after the block repair. Block inputs (`s_*_tuser`, `s_*_tlast`, `m_gap_tready`) go straight into a flop, and the 0 ps input minimum that makes the unit budgets compose leaves nothing to cover the flops' 10 ps hold time. The block repair does not repair hold and the block is not laid out. Hold between units is checked only with the ideal clock, so the difference in clock insertion delay between units laid out one by one is not budgeted.
@@ -113,7 +113,6 @@ Each line names what does not work or was not done, and why. Tests listed in `dv
 - Coverage is measured in part, and `make coverage` has not run to its end. Started on this RTL beside the other builds of this change, its three coverage testbenches had not finished compiling after 50 minutes and it was stopped. The figures of the measured-results table come from a separate coverage build of the default testbench (the flags of `make coverage`, C++ at -O0) with 11 tests on the RTL of commit e86f704, so the `SFH_NO_SPEC`, `SFH_NO_LINEB` and unit-bench runs are not in them. There 197 of 267 functional bins were hit, 22 are waived with a reason of the design in `dv/coverage/waivers.txt`, and 48 reachable bins are open, so `make coverage` fails until a run hits them. Still open with no test: `lagging_to_poisoned`, `lagging_to_stale`, `restoring_to_stale`, line A duplicate and retired drops, line B dropped and unknown-locator drops, line R duplicate drops. A test that stops at an assertion writes no coverage data.
 - `.ci/run` was timed on a clean clone of this change with an empty `HOME`, on a machine that also ran one unit synthesis: 18.0 minutes, the proofs 136 s of it. The compiler cache was warm from earlier builds of the same RTL, so with an empty cache the three testbench builds take longer (about 49 minutes at a load average of 20 to 30 in an earlier run).
 - The speculation protocol model's earlier `CLOSE_MAX` results were measured before the read-ahead stage was added and were not run again.
-- `window_trigger_frame` fails in the `SFH_NO_SPEC` build (seed 82). After the last gap is declared lost, the scan of that build runs to `expected` and the rows from its pointer up stay protected, so the frame that triggered the window limit is dropped (line A `DROPPED` 1) and its range requested again. It passes in the default and single-line builds.
 - A frame over the window limit, or beyond `expected` and over it, waits at the head of its FIFO while the limit can still rise (a session or snapshot hold, or a lost report on its way to `sfh_spc`). The picker keeps choosing it, so the other lines' frames wait as long, which a stalled record stream lengthens. If a dispatched frame never reached the `FRAME_END` decision of `sfh_spc`, a hold would never end. The checkers assert that the in-flight counts never underflow or overflow, but not that every hold ends.
 - A range dropped by the window limit is opened as a gap only by a later frame beyond it, so with no later line A or B frame (or heartbeat) it is never requested. A frame over both the gap-table limit and the window still opens its gap first, and its B-wait fills can pass the window before the oldest gap is declared lost. These were found by reasoning and no test shows them.
 - A fill of the middle of a gap with no free gap entry is delivered and recorded in the delivered map, but the frame path has no per-message mask, so a later fill of that gap that repeats a delivered message delivers only the gap's first missing message, if it holds it, and nothing else of that gap (counted in `DUPLICATE`, or in `DROPPED` and `NO_ENTRY`). A host that answers every retry with frames that straddle delivered messages can therefore still have the gap declared lost. `fill_out_of_order` answers with one message per frame and passes.
