@@ -68,8 +68,10 @@ TOP_TESTS_RECOVERY := \
   dr30_restore_near_window:46 \
   dr30_ignored_snapshot_hold:49 \
   dr30_restore_behind_stall:80 \
+  dr30_restore_reach:80 \
   dr28_walk_window:47 \
-  dr28_walk_window_long:47
+  dr28_walk_window_long:47 \
+  noop_frame_bad_fcs:50
 
 # load tests: busy symbols, long chains, FIFO holds and request scheduling
 TOP_TESTS_LOAD := \
@@ -181,6 +183,7 @@ TOP_TESTS_no_spec := \
   snapshot_before_loss:43 \
   fill_below_snapshot:44 \
   give_up_cleanly:45 \
+  noop_frame_bad_fcs:50 \
   corruption_campaign:40 \
   undo_after_scan_pop:41 \
   locators_under_traffic:42 \
@@ -216,6 +219,7 @@ TOP_TESTS_no_lineb := \
   retrans_mid_snapshot:42 \
   snapshot_before_loss:43 \
   fill_below_snapshot:44 \
+  noop_frame_bad_fcs:50 \
   undo_after_scan_pop:41 \
   locators_under_traffic:42 \
   backpressure_replay:44 \

@@ -575,6 +575,345 @@
     dr28_walk_run(1000);
   endtask
 
+  // DR-30: line A frames decided behind each restoring snapshot frame, at all three restores.
+  // The stimulus can be varied with plusargs of the same names: the frames and record rate of
+  // the back-up, the message count of the frames after the snapshot, a full hold of the records
+  // from the dispatch (freeze), line A resumed before the snapshot (early), and leading records
+  // of symbols 12 to 15, which are restored first and then ignored (pad).
+  int unsigned reach_backup = 8;
+  int unsigned reach_backup_ppm = 20000;
+  int unsigned reach_after_msgs = 1;
+  int unsigned reach_freeze = 0;
+  int unsigned reach_freeze_max = 400;
+  int unsigned reach_early = 0;
+  int unsigned reach_per_frame = 4;
+  int unsigned reach_pad = 0;
+
+  task automatic reach_options();
+    void'($value$plusargs("reach_backup=%d", reach_backup));
+    void'($value$plusargs("reach_backup_ppm=%d", reach_backup_ppm));
+    void'($value$plusargs("reach_after_msgs=%d", reach_after_msgs));
+    void'($value$plusargs("reach_freeze=%d", reach_freeze));
+    void'($value$plusargs("reach_freeze_max=%d", reach_freeze_max));
+    void'($value$plusargs("reach_early=%d", reach_early));
+    void'($value$plusargs("reach_per_frame=%d", reach_per_frame));
+    void'($value$plusargs("reach_pad=%d", reach_pad));
+  endtask
+
+  // Frames of one message fit below N + 8193 even at the restore 8,191 below expected, where the
+  // snapshot hold keeps longer ones waiting. Line A resumed before the snapshot frame is passed on
+  // can move H past N + 8193 first and make the records late, so it resumes at the dispatch.
+  task automatic test_dr30_restore_reach();
+    int unsigned offsets[3] = '{8191, 8190, 8000};
+    int unsigned reached = 0;
+    logic [31:0] lo, hi;
+    longint unsigned expected_now, limit, deadline, held_until;
+    longint unsigned dispatched_at, decided_at, other_at;
+    int unsigned behind, other;
+    reach_options();
+    venue_directed(16, 1'b0);
+    plan(10, PLAN_DROP, 0);
+    expect_tail = 1'b1;
+    check_late_counts = 1'b1;
+    knob("idle_ppm", 0);
+    knob("heartbeat_ppm", 0);
+    knob("min_msgs", 8);
+    knob("max_msgs", 16);
+    u_agent.mode = AG_NEVER;
+    extra_addr = '{SFH_REG_REQ_TIMEOUT, SFH_REG_RETRY_LIMIT};
+    extra_data = '{2000, 1};
+    bring_up();
+    start_traffic();
+    sfh_dpi_venue_set_limit(40);
+    wait_for("LOST record", COUNT_LOST, 1, 30000);
+
+    u_agent.mode = AG_FULL;
+    apb_write(SFH_REG_REQ_TIMEOUT, 40000);
+    u_sb.req_timeout = 40000;
+    knob("resume", 1);
+    limit = 1100;
+    sfh_dpi_venue_set_limit(limit);
+
+    // symbols 12 to 15 are restored first, so that their records can lead a later snapshot frame
+    if (reach_pad != 0) begin
+      wait_quiet(500);
+      sfh_dpi_settled();
+      shut_restoring(12, 4);
+      snapshot(12, 4, sfh_dpi_venue_next_seq() - 1, 4);
+      knob("resume", 1);
+      limit = sfh_dpi_venue_frames() + 40;
+      sfh_dpi_venue_set_limit(limit);
+    end
+
+    foreach (offsets[k]) begin
+      wait_quiet(500);
+
+      // the message path backs up behind a slow record stream
+      knob("min_msgs", 8);
+      knob("max_msgs", 16);
+      rec_ready_ppm = reach_backup_ppm;
+      knob("resume", 1);
+      limit = sfh_dpi_venue_frames() + reach_backup;
+      sfh_dpi_venue_set_limit(limit);
+      deadline = cycle + 100000;
+      while ((!sfh_dpi_venue_idle() || u_dut.a_hd_valid || !u_dut.u_arb.idle) && cycle < deadline)
+        @(posedge clk);
+      if (cycle >= deadline) fail("line A did not drain into the message path");
+      apb_read(SFH_REG_EXPECTED_LO, lo);
+      apb_read(SFH_REG_EXPECTED_HI, hi);
+      expected_now = {hi, lo};
+      if (expected_now != sfh_dpi_venue_next_seq())
+        fail($sformatf("EXPECTED %0d with the records held back, the venue ends at %0d",
+                       expected_now, sfh_dpi_venue_next_seq()));
+
+      $display("dr30 reach: restore of sym %0d+4 as of %0d, %0d below EXPECTED", 4 * k,
+               expected_now - offsets[k], offsets[k]);
+      sfh_dpi_settled();
+      shut_restoring(4 * k, 4);
+      knob("min_msgs", reach_after_msgs);
+      knob("max_msgs", reach_after_msgs);
+      snapshot((4 * k + 16 - reach_pad) % 16, 4 + reach_pad, expected_now - offsets[k], reach_per_frame);
+      if (reach_early != 0) begin
+        knob("resume", 1);
+        limit = sfh_dpi_venue_frames() + 300;
+        sfh_dpi_venue_set_limit(limit);
+      end
+      deadline = cycle + 100000;
+      while (!(u_dut.u_arb.d_dispatch && u_dut.u_arb.d_snap) && cycle < deadline) @(posedge clk);
+      if (cycle >= deadline) fail("the snapshot frame was not dispatched");
+      dispatched_at = cycle;
+      if (reach_freeze != 0) rec_ready_ppm = 0;
+      held_until = cycle + reach_freeze_max;
+
+      // line A at full rate, and the records flow again after a line A decision
+      if (reach_early == 0) begin
+        knob("resume", 1);
+        limit = sfh_dpi_venue_frames() + 300;
+        sfh_dpi_venue_set_limit(limit);
+      end
+      behind = 0;
+      other = 0;
+      decided_at = 0;
+      other_at = 0;
+      deadline = cycle + 100000;
+      while (!u_dut.u_spc.restore && cycle < deadline) begin
+        if (u_dut.u_arb.decide && u_dut.u_arb.sel_line == SFH_LINE_A) begin
+          if (behind == 0) decided_at = cycle;
+          behind++;
+        end
+        if (u_dut.u_arb.decide && u_dut.u_arb.sel_line != SFH_LINE_A && other == 0) other_at = cycle;
+        if (u_dut.u_arb.decide && u_dut.u_arb.sel_line != SFH_LINE_A) other++;
+        if (behind != 0 || cycle >= held_until) rec_ready_ppm = reach_backup_ppm;
+        @(posedge clk);
+      end
+      if (cycle >= deadline) fail("the restore was not decided");
+      rec_ready_ppm = 1000000;
+      $display("dr30 reach: snapshot frame dispatched at %0d, restore at %0d, %0d line A decisions from %0d, %0d others from %0d",
+               dispatched_at, cycle, behind, decided_at, other, other_at);
+      if (behind != 0) reached++;
+      else fail($sformatf("no line A frame was decided while the restore %0d below EXPECTED was on its way",
+                          offsets[k]));
+      knob("min_msgs", 8);
+      knob("max_msgs", 16);
+    end
+    finish_run(limit);
+    $display("dr30 reach: %0d of 3 restores reached", reached);
+    require_restores(reach_pad != 0 ? 16 : 12);
+  endtask
+
+  // DR-50: frames of no-ops only whose line A copy has a bad FCS
+  localparam int unsigned NOOP_LAG = 150;
+  localparam int unsigned NOOP_BWAIT = 600;
+  localparam int unsigned NOOP_BUSY_WINDOW = 64;
+
+  typedef struct {
+    longint unsigned first;
+    longint unsigned count;
+    bit cut;
+    bit after_fill;
+    string where;
+  } noop_t;
+
+  typedef struct {
+    longint unsigned cycle;
+    int unsigned kind;
+    longint unsigned seq;
+    longint unsigned value;
+  } noop_rec_t;
+
+  noop_t noops[$];
+  noop_rec_t noop_recs[$];
+  bit noop_watch = 1'b0;
+
+  always @(posedge clk)
+    if (noop_watch && monitors_on && m_rec_tvalid && m_rec_tready)
+      noop_recs.push_back('{cycle, m_rec_tdata[SFH_REC_KIND_LSB+:SFH_RK_W],
+                            m_rec_tdata[SFH_REC_SEQ_LSB+:SFH_SEQ_W], m_rec_tdata[SFH_REC_FV_LSB+:64]});
+
+  task automatic run_frames(input int unsigned n);
+    longint unsigned target = sfh_dpi_venue_frames() + n;
+    knob("resume", 1);
+    sfh_dpi_venue_set_limit(target);
+    while (sfh_dpi_venue_frames() < target) @(posedge clk);
+  endtask
+
+  // the next frame holds unknown types and unknown locators only, and the lines stop after it
+  task automatic noop_frame(input string where, input bit cut, input bit after_fill);
+    noop_t n;
+    longint unsigned f = sfh_dpi_venue_frames();
+    n.first = sfh_dpi_venue_next_seq();
+    n.cut = cut;
+    n.after_fill = after_fill;
+    n.where = where;
+    sfh_dpi_venue_plan(f, PLAN_CORRUPT_A, CORRUPT_FCS);
+    knob("unknown_type_ppm", 500000);
+    knob("unknown_loc_ppm", 1000000);
+    run_frames(1);
+    knob("unknown_type_ppm", 0);
+    knob("unknown_loc_ppm", 0);
+    n.count = sfh_dpi_venue_next_seq() - n.first;
+    noops.push_back(n);
+    $display("noop_frame_bad_fcs: %s, frame %0d holds %0d+%0d", where, f, n.first, n.count);
+  endtask
+
+  function automatic longint unsigned noop_first_beat(input longint unsigned first);
+    foreach (u_sb.bad_frames[i])
+      if (u_sb.bad_frames[i].line == 0 && u_sb.bad_frames[i].first == first)
+        return u_sb.bad_frames[i].first_beat;
+    return 0;
+  endfunction
+
+  function automatic bit line_b_delivered(input longint unsigned first);
+    foreach (u_sb.frames[i])
+      if (u_sb.frames[i].line == 1 && u_sb.frames[i].verdict == 0 && u_sb.frames[i].first == first)
+        return 1'b1;
+    return 1'b0;
+  endfunction
+
+  task automatic test_noop_frame_bad_fcs();
+    logic [31:0] value;
+    longint unsigned noop_msgs = 0, lost_first;
+    int unsigned commits, requests, b_line;
+    bit line_b = 1'b1;
+`ifdef SFH_NO_LINEB
+    line_b = 1'b0;
+`endif
+    b_line = line_b ? 1 : 2;
+    venue_directed(16, line_b);
+    knob("lag_b", NOOP_LAG);
+    knob("heartbeat_ppm", 0);
+    knob("unknown_type_ppm", 0);
+    knob("unknown_loc_ppm", 0);
+    knob("min_msgs", 4);
+    knob("max_msgs", 16);
+    expect_tail = 1'b1;
+    u_agent.mode = AG_FULL;
+    u_agent.delay_min = 1500;
+    u_agent.delay_max = 1500;
+    extra_addr = '{SFH_REG_BWAIT, SFH_REG_REQ_TIMEOUT, SFH_REG_RETRY_LIMIT};
+    extra_data = '{NOOP_BWAIT, 20000, 2};
+    noop_watch = 1'b1;
+    bring_up();
+    sfh_dpi_venue_set_limit(0);
+    start_traffic();
+
+    // no gap open, and the second of two in a row lies beyond the first one's rollback
+    run_frames(20);
+    wait_quiet(500);
+    noop_frame("no gap", 1'b1, 1'b0);
+    run_frames(12);
+    wait_quiet(500);
+    noop_frame("no gap, first of two", 1'b1, 1'b0);
+    noop_frame("second of two", 1'b0, 1'b0);
+    run_frames(12);
+    wait_quiet(500);
+
+    // right after the recovery stream closes the last gap, while the scan or a walk runs
+    sfh_dpi_venue_plan(sfh_dpi_venue_frames(), PLAN_DROP, 0);
+    commits = u_sb.commit_cycles.size();
+    requests = u_sb.n_requests;
+    knob("resume", 1);
+    sfh_dpi_venue_set_limit(sfh_dpi_venue_frames() + 200);
+    wait_for("gap request", COUNT_REQUESTS, requests + 1, 20000);
+    repeat (800) @(posedge clk);
+    sfh_dpi_venue_set_limit(sfh_dpi_venue_frames());
+    while (u_sb.commit_cycles.size() == commits) @(posedge clk);
+    noop_frame("after the recovery fill", 1'b1, 1'b1);
+    run_frames(12);
+    wait_quiet(500);
+
+    if (line_b) begin
+      // right after line B closes a gap in B-wait
+      sfh_dpi_venue_plan(sfh_dpi_venue_frames(), PLAN_B_ONLY, 0);
+      lost_first = sfh_dpi_venue_next_seq();
+      run_frames(2);
+      while (!line_b_delivered(lost_first)) @(posedge clk);
+      noop_frame("after line B closed the gap", 1'b1, 1'b0);
+      run_frames(12);
+      wait_quiet(500);
+
+      // held behind a gap in B-wait, then drained once line B fills it
+      sfh_dpi_venue_plan(sfh_dpi_venue_frames(), PLAN_B_ONLY, 0);
+      run_frames(2);
+      noop_frame("held behind a gap in B-wait", 1'b0, 1'b0);
+      run_frames(12);
+      wait_quiet(500);
+
+      // the line A loss right behind a bad cut-through frame opens a gap over both
+      noop_frame("cut-through, then a line A loss", 1'b1, 1'b0);
+      sfh_dpi_venue_plan(sfh_dpi_venue_frames(), PLAN_B_ONLY, 0);
+      run_frames(12);
+    end
+    finish_run(sfh_dpi_venue_frames());
+    noop_watch = 1'b0;
+
+    // every no-op frame against its records
+    foreach (noops[i]) begin
+      longint unsigned beat = noop_first_beat(noops[i].first);
+      int unsigned verdicts = 0, busy = 0, in_frame = 0;
+      noop_msgs += noops[i].count;
+      foreach (noop_recs[r]) begin
+        if (noop_recs[r].kind <= SFH_RK_MSG_REPLAY && noop_recs[r].seq >= noops[i].first &&
+            noop_recs[r].seq < noops[i].first + noops[i].count)
+          in_frame++;
+        if (noop_recs[r].kind == SFH_RK_VERDICT && noop_recs[r].seq == noops[i].first &&
+            !noop_recs[r].value[47] && noop_recs[r].value[15:0] == 16'(noops[i].count))
+          verdicts++;
+        if (beat != 0 && noop_recs[r].cycle > beat && noop_recs[r].cycle <= beat + NOOP_BUSY_WINDOW &&
+            (noop_recs[r].kind == SFH_RK_MSG_REPLAY || noop_recs[r].kind == SFH_RK_SYM_COMMIT ||
+             (noop_recs[r].kind == SFH_RK_MSG_COMMITTED && noop_recs[r].seq < noops[i].first)))
+          busy++;
+      end
+      $display("noop_frame_bad_fcs: %s, %0d+%0d, first beat at %0d, %0d bad VERDICT, %0d scan or walk records in the %0d cycles after it",
+               noops[i].where, noops[i].first, noops[i].count, beat, verdicts, busy, NOOP_BUSY_WINDOW);
+      if (beat == 0) fail($sformatf("line A's copy of %0d+%0d did not end with a bad FCS", noops[i].first, noops[i].count));
+      if (in_frame != 0)
+        fail($sformatf("%0d message records inside the no-op frame %0d+%0d", in_frame, noops[i].first,
+                       noops[i].count));
+      if (noops[i].cut && verdicts != 1)
+        fail($sformatf("%0d bad VERDICT records for the cut-through no-op frame %0d+%0d (%s)", verdicts,
+                       noops[i].first, noops[i].count, noops[i].where));
+      if (noops[i].after_fill && busy == 0)
+        fail($sformatf("no scan or walk record in the %0d cycles after the first beat of %0d+%0d",
+                       NOOP_BUSY_WINDOW, noops[i].first, noops[i].count));
+    end
+
+    // counters of the interface specification for the bad copies and the good ones
+    if (u_sb.kind_count[SFH_RK_LOST] != 0)
+      fail($sformatf("%0d LOST records with every gap answered", u_sb.kind_count[SFH_RK_LOST]));
+    check_counter_value("line A BAD_FCS", 1'b0, 0, SFH_LC_BAD_FCS, noops.size());
+    check_counter_value("line A UNKNOWN_TYPE", 1'b0, 0, SFH_LC_UNKNOWN_TYPE, 0);
+    check_counter_value("line A UNKNOWN_LOC", 1'b0, 0, SFH_LC_UNKNOWN_LOC, 0);
+    check_counter_value("line A MESSAGES", 1'b0, 0, SFH_LC_MESSAGES, u_sb.line_messages[0]);
+    check_counter_value("good copies UNKNOWN_TYPE", 1'b0, b_line, SFH_LC_UNKNOWN_TYPE,
+                        u_sb.line_unknown_type[b_line]);
+    check_counter_value("good copies UNKNOWN_LOC", 1'b0, b_line, SFH_LC_UNKNOWN_LOC,
+                        u_sb.line_unknown_loc[b_line]);
+    if (u_sb.line_unknown_type[b_line] + u_sb.line_unknown_loc[b_line] != noop_msgs)
+      fail($sformatf("the model counts %0d no-ops on line %0d, the no-op frames hold %0d",
+                     u_sb.line_unknown_type[b_line] + u_sb.line_unknown_loc[b_line], b_line, noop_msgs));
+  endtask
+
   `SFH_TOP_TEST(dr05_snapshot_after_live)
   `SFH_TOP_TEST(dr10_restore_in_gap)
   `SFH_TOP_TEST(retrans_mid_snapshot)
@@ -586,3 +925,5 @@
   `SFH_TOP_TEST(dr30_restore_behind_stall)
   `SFH_TOP_TEST(dr28_walk_window)
   `SFH_TOP_TEST(dr28_walk_window_long)
+  `SFH_TOP_TEST(dr30_restore_reach)
+  `SFH_TOP_TEST(noop_frame_bad_fcs)
