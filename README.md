@@ -97,13 +97,13 @@ Each line names what does not work or was not done, and why. Tests listed in `dv
 
 - DR-26 is open. While a walk closes, the held message of its symbol blocks every item behind it for up to 2n + 40 cycles, and a `FILL` message of a lagging symbol blocks them until its walk flips, with no bound when the walk trails its symbol. A line B fill behind either hold can be suppressed past the lag plus 32 cycles when the lag is shorter than the close, or at any lag behind a trailing walk. This was found by reasoning and no test shows it: `lineb_fill_behind_close` (seed 46, worst 419 cycles against 422) and `lineb_fill_close_short_lag` (seed 48, lags 20, 60 and 120) pass, and whether a fill waited behind a closing hold is not visible at the ports. Both tests charge a hole from the later of its reveal and the `COMMIT` of a requested gap below it, up to its last record that is not a `REPLAY` record, so holes applied only by the replay of an older gap are not measured against the lag (4 of 33 at seed 46). At seed 1 the test finds no hole behind a walk, and its worst hole is 3 cycles inside the limit at every seed run.
 - The model takes a lost interval of messages that were offered in good frames as a window loss only for the oldest gap and only after a good frame that ended more than 8,192 past the interval's first number, because `C` is not visible at the ports. A legal window loss with `C` below that number (after a fill of the gap's bottom, or a second gap lost for one frame while the scan runs) would be refused, a false failure rather than a missed fault. `dr28_walk_window_long` (seed 47) passes with one window loss of the range dropped under walks (18,774 to 24,080).
-- DR-30 has no test that fails on the RTL before its fix. The arbiter now holds its window limit at `N + 8,193` from the dispatch of a snapshot frame until `sfh_spc` has taken that frame (`spc_taken`), and `dr30_ignored_snapshot_hold` passes. `dr30_restore_behind_stall` (seed 80) is listed: it reaches a line A decision while a restore is on its way at only one of its three restores (two on a copy without the hold), and on both versions committed state equals the model and no checker fires. During a hold, a frame beyond `expected` waits rather than opening a gap past the hold, but that this protects the rows of a rescan rests on reasoning.
+- DR-30 has no test that fails on the RTL before its fix. The arbiter holds its window limit at `N + 8,193` from the dispatch of a snapshot frame until `sfh_spc` has taken that frame (`spc_taken`), and `dr30_ignored_snapshot_hold` passes. `dr30_restore_behind_stall` and `dr30_restore_reach` (seed 80) are listed. Both require a line A decision while each of three restores (8,191, 8,190 and 8,000 below `expected`) is on its way. `dr30_restore_reach` reaches the second and third, but the first restore follows the dispatch of its snapshot frame by 12 cycles, before any line A frame is decided, because every symbol is still stale and the record path is empty. Committed state equals the model and no checker fires in either. Their reach check counts the cycles in which a waiting frame is decided rather than frames. During a hold, a frame beyond `expected` waits rather than opening a gap past the hold, but that this protects the rows of a rescan rests on reasoning.
 - Timing margin is thin, and the aim of 250 ps and 40 cells for `sfh_spc` is missed after two attempts. Out of context after buffering and sizing, with no wire delay and recovery checked, `sfh_spc` meets 2,560 ps by 52.2 ps (`make syn-units-default`, RTL of commit 6761d2f). Its worst path still runs from the row register of the chase link store to `crow_seq_q`, 57 cells, through the 51-bit increment of the upper sequence bits, into which synthesis folds the link store's higher-slot bit as the carry input (DR-73). Precomputing the increment for every value the upper bits can be loaded from would take the adder off the RAM output; it is not written. The units were not timed again after the repairs of this RTL (DR-28, DR-74 to DR-82), which add the 8,192-bit delivered map to `sfh_arb` and a 4,096-entry stamp table, 4,096 tag flags read in one cycle and wider entries to the hedge gate of `sfh_out`.
 - Hold of the stitched block at the fast corner, with the ideal clock, fails by 10.0 ps at 8 endpoints, before and after the block repair. Block inputs (`s_*_tuser`, `s_*_tlast`, `m_gap_tready`) go straight into a flop, and the 0 ps input minimum that makes the unit budgets compose leaves nothing to cover the flops' 10 ps hold time. The block repair does not repair hold and the block is not laid out. Hold between units is checked only with the ideal clock, so the difference in clock insertion delay between units laid out one by one is not budgeted.
 - `make pnr` has not passed, after two attempts at the layout. Detailed routing of `sfh_ing` did not finish in either: in the first it reached 787 violations in its second optimization iteration, in the second, on a machine running test builds and block synthesis, its first pass left 7,459 violations after about 85 minutes and the run was stopped in the first optimization iteration. `sfh_arb` reached 14,820 violations after the first pass of the first attempt and was not run again. `ing_r`, `sym` and `msx` were never run, `sfh_spc`, `sfh_fv` and `sfh_out` were never placed, and the netlist test from X was not run.
 - `sfh_spc_decide.v` is 604 lines, at the 600-line guide.
 - `spc_hold_during_close` (DR-41) makes the walk of the leading symbol reach the end of its rows below a real gap while post-gap frames append rows of it, and checks the flip at the gap. Whether the walk starts to close at a post-gap frame's end cannot be seen at the ports, so that part of the case is not shown to occur there. The unit testbench reaches it (`spc_dr41_closing_gap`).
-- A cut-through frame whose messages are all no-ops does not mark itself active in `sfh_spc`, so the scan can end inside it (DR-50). `noop_cut_bad` (speculation unit testbench) shows no effect on records or symbol states, and no top-level test sends such a frame.
+- A cut-through frame whose messages are all no-ops does not mark itself active in `sfh_spc`, so the scan can end inside it (DR-50). `noop_cut_bad` (speculation unit testbench) and `noop_frame_bad_fcs` (top level, all three builds) show no effect on records, symbol states or counters, but whether the scan ended inside such a frame is not visible at the ports.
 - The retry of the upper part of a split gap is bounded from the split rather than from its parent's last accepted request, so its wait can add to its parent's. The gap life limit still applies.
 - A replayed message is completed to a 64-bit tick from the newest whole tick, so it must be replayed within 2^31 ticks of that tick (an operating condition of the interface specification, section "Decay"). No top-level test has a symbol quiet for more than 2^32 ticks whose next message is replayed; `unit-fv` covers that case.
 - Arbiter progress is proved in two parts: the request scheduler by k-induction, and the gap table keeping to the scheduler's contract by a bounded proof of 24 cycles only. Within that depth the longest freeze is 5 cycles against the assumed limit of 8, and back-to-back fill frames of one gap lie beyond it.
