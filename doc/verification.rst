@@ -256,6 +256,12 @@ The seeds are those of the test list in ``dv/tests.mk``. ``make test-top`` build
    * - ``dr28_walk_window_long``
      - 47
      - DR-28. Eight symbols, line A only at full rate, 20 to 40 messages per frame, symbol 0 taking 90% of them, no unknown messages, frame 10 dropped and answered after 12,000 cycles, ``REQ_TIMEOUT`` 60,000 and ``RETRY_LIMIT`` 2. From the ``COMMIT`` record on, ``m_rec_tready`` is high 30% of cycles until the venue is idle, so the walks of symbol 0 hold the window base. FIFO overflow is allowed. A line A frame must be dropped while a walk holds the base, and ``REPLAY`` and ``SYM_COMMIT`` records are required. The run lasts 1,000 frames, where ``dr28_walk_window`` stops at 850. At least one gap must be lost to the window limit, and ``WINDOW`` must equal the number of ``LOST`` records that the model took as window losses.
+   * - ``dr30_restore_reach``
+     - 80
+     - DR-30. As ``dr30_restore_behind_stall``, but line A resumes at the dispatch of each snapshot frame in frames of one message, which fit below ``N + 8193``. At least one line A frame must be decided while each restore record is on its way, and committed state must equal the model. Plusargs vary the stimulus (``+reach_early``, ``+reach_freeze``, ``+reach_pad``) and are off in the list. Listed as a known failure.
+   * - ``noop_frame_bad_fcs``
+     - 50
+     - DR-50. 16 symbols, lines A and B, line B lagging 150 cycles (line A and the recovery stream alone in ``SFH_NO_LINEB``), no heartbeats and no random unknown messages. Frames of unknown-type and unknown-locator messages whose line A copy has a bad FCS go out with no gap open, two in a row, right after the recovery stream closed the last gap while walks or the scan ran, right after line B closed a gap in B-wait, held behind a gap in B-wait, and cut-through just before a line A loss. Each cut-through copy must end with one bad ``VERDICT`` and no message record, and ``BAD_FCS``, ``UNKNOWN_TYPE``, ``UNKNOWN_LOC`` and ``MESSAGES`` must equal the model's counts.
    * - ``walk_then_new_gap``
      - 39
      - DR-23. Four symbols, lines A and B, line B lagging 200 cycles, up to 24 messages per frame, no heartbeats, default ``BWAIT`` (470). Frame 10 is dropped on both lines and answered after 12,000 cycles, so the fill leaves long chains. At the first ``REPLAY`` record the next frame built is dropped on both lines. Its gap request must follow the first beat of the line A frame that reveals it within ``BWAIT`` + 64 cycles, at least 1,000 ``REPLAY`` records are required, a walk must still run when the request goes out, and no line FIFO may overflow.
