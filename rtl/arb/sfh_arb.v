@@ -229,8 +229,6 @@ module sfh_arb (
   wire [SFH_NUM_GAPS*SFH_GAP_ID_W-1:0] gap_rank;
   wire [SFH_NUM_GAPS-1:0] gap_mixed;
   wire [SFH_NUM_GAPS-1:0] gap_narrow;
-  wire frame_any;
-  wire frame_all;
   wire real_open;
   wire held_open;
   wire [SFH_SEQ_W-1:0] held_end;
@@ -252,10 +250,17 @@ module sfh_arb (
   wire [SFH_NUM_GAPS-1:0] fill_keep;
   wire [SFH_NUM_GAPS-1:0] fill_front;
   wire [SFH_NUM_GAPS-1:0] fill_back;
-  wire [SFH_NUM_GAPS-1:0] fill_one;
   wire has_beyond;
   wire split_blocked;
   wire [SFH_KEEP_W-1:0] dispatch_keep;
+  wire mix_any;
+  wire [SFH_MSG_INDEX_W-1:0] mix_lo;
+  wire [SFH_MSG_INDEX_W-1:0] mix_hi;
+  wire mix_more;
+  wire [SFH_MSG_INDEX_W-1:0] sub_lo;
+  wire [SFH_MSG_INDEX_W-1:0] sub_hi;
+  wire d_again;
+  wire d_advance;
   wire d_pop;
   wire d_dispatch;
   wire d_cut;
@@ -268,6 +273,19 @@ module sfh_arb (
   wire d_retired;
   wire d_dropped;
   wire d_late;
+
+  // frames taken in parts
+  wire search;
+  wire [SFH_MAP_INDEX_W-1:0] search_from;
+  wire search_set;
+  wire [SFH_MAP_LEN_W-1:0] search_dist;
+  wire [SFH_MSG_INDEX_W-1:0] cursor;
+  wire sent;
+  wire run_ready;
+  wire [SFH_MSG_INDEX_W-1:0] run_lo;
+  wire [SFH_MSG_INDEX_W-1:0] run_hi;
+  wire run_again;
+  wire [SFH_MAP_LEN_W-1:0] run_skip;
 
   // frame in flight
   wire idle;
@@ -282,6 +300,8 @@ module sfh_arb (
   wire [SFH_NUM_GAPS-1:0] ctx_back;
   wire [SFH_SEQ_W-1:0] ctx_first;
   wire [SFH_SEQ_W-1:0] ctx_fend;
+  wire [SFH_MAP_LEN_W-1:0] ctx_skip;
+  wire ctx_again;
   wire [SFH_SEQ_W-1:0] ctx_rollback;
   wire [SFH_NUM_LINES-1:0] rd_en;
   wire [SFH_FIFO_ADDR_W-1:0] rd_addr;
@@ -313,8 +333,12 @@ module sfh_arb (
       .gap_rank      (gap_rank),
       .gap_mixed     (gap_mixed),
       .gap_narrow    (gap_narrow),
-      .frame_any     (frame_any),
-      .frame_all     (frame_all),
+      .cursor        (cursor),
+      .sent          (sent),
+      .run_ready     (run_ready),
+      .run_lo        (run_lo),
+      .run_hi        (run_hi),
+      .run_again     (run_again),
       .gap_first     (gap_first),
       .gap_end       (gap_end),
       .gap_lim       (gap_lim),
@@ -340,10 +364,17 @@ module sfh_arb (
       .fill_keep     (fill_keep),
       .fill_front    (fill_front),
       .fill_back     (fill_back),
-      .fill_one      (fill_one),
       .has_beyond    (has_beyond),
       .split_blocked (split_blocked),
       .dispatch_keep (dispatch_keep),
+      .mix_any       (mix_any),
+      .mix_lo        (mix_lo),
+      .mix_hi        (mix_hi),
+      .mix_more      (mix_more),
+      .sub_lo        (sub_lo),
+      .sub_hi        (sub_hi),
+      .d_again       (d_again),
+      .d_advance     (d_advance),
       .d_pop         (d_pop),
       .d_dispatch    (d_dispatch),
       .d_cut         (d_cut),
@@ -376,12 +407,11 @@ module sfh_arb (
       .fill_back      (ctx_back),
       .fill_first     (ctx_first),
       .fill_fend      (ctx_fend),
-      .dispatch       (d_dispatch),
-      .dispatch_one   (fill_one),
-      .sel_slot       (sel_first[SFH_SLOT_W-1:0]),
-      .sel_count      (sel_count),
-      .frame_any      (frame_any),
-      .frame_all      (frame_all),
+      .fill_skip      (ctx_skip),
+      .search         (search),
+      .search_from    (search_from),
+      .search_set     (search_set),
+      .search_dist    (search_dist),
       .kill_oldest    (gap_kill_oldest),
       .kill_all       (gap_kill_all),
       .freeze         (gap_freeze),
@@ -430,10 +460,13 @@ module sfh_arb (
       .fill_keep     (fill_keep),
       .fill_front    (fill_front),
       .fill_back     (fill_back),
+      .sub_lo        (sub_lo),
+      .sub_hi        (sub_hi),
+      .d_again       (d_again),
+      .run_skip      (run_skip),
       .sel_line      (sel_line),
       .sel_first     (sel_first),
       .sel_count     (sel_count),
-      .sel_fend      (sel_fend),
       .sel_words     (sel_words),
       .sel_last_bytes(sel_last_bytes),
       .sel_start     (sel_start),
@@ -465,6 +498,8 @@ module sfh_arb (
       .ctx_back      (ctx_back),
       .ctx_first     (ctx_first),
       .ctx_fend      (ctx_fend),
+      .ctx_skip      (ctx_skip),
+      .ctx_again     (ctx_again),
       .ctx_rollback  (ctx_rollback),
       .frm_valid     (frm_valid),
       .frm_ready     (frm_ready),
@@ -477,6 +512,36 @@ module sfh_arb (
       .frm_first_seq (frm_first_seq),
       .frm_count     (frm_count),
       .frm_keep      (frm_keep)
+  );
+
+  sfh_arb_run u_run (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .invalidate (invalidate),
+      .decide     (decide),
+      .sel_valid  (sel_valid),
+      .sel_line   (sel_line),
+      .sel_slot   (sel_first[SFH_MAP_INDEX_W-1:0]),
+      .sel_count  (sel_count),
+      .mix_any    (mix_any),
+      .mix_lo     (mix_lo),
+      .mix_hi     (mix_hi),
+      .mix_more   (mix_more),
+      .pop        (pop),
+      .d_dispatch (d_dispatch),
+      .d_again    (d_again),
+      .d_advance  (d_advance),
+      .search     (search),
+      .search_from(search_from),
+      .search_set (search_set),
+      .search_dist(search_dist),
+      .cursor     (cursor),
+      .sent       (sent),
+      .run_ready  (run_ready),
+      .run_lo     (run_lo),
+      .run_hi     (run_hi),
+      .run_again  (run_again),
+      .run_skip   (run_skip)
   );
 
   sfh_arb_seq u_seq (
@@ -555,14 +620,15 @@ module sfh_arb (
 
   // pops and pipeline flush
   wire [SFH_NUM_LINES-1:0] pop_decide = d_pop ? (3'b001 << sel_line) : 3'b000;
-  wire [SFH_NUM_LINES-1:0] pop_end = issue_end ? (3'b001 << ctx_line) : 3'b000;
+  // a frame taken in parts stays at its head until its last part ends
+  wire [SFH_NUM_LINES-1:0] pop_end = (issue_end && !ctx_again) ? (3'b001 << ctx_line) : 3'b000;
 
   assign pop = pop_decide | pop_end;
   assign a_hd_pop = pop[SFH_LINE_A];
   assign b_hd_pop = pop[SFH_LINE_B];
   assign r_hd_pop = pop[SFH_LINE_R];
 
-  assign invalidate = (|pop) || d_dispatch || d_open || d_kill || dropped_open_now ||
+  assign invalidate = (|pop) || d_dispatch || d_advance || d_open || d_kill || dropped_open_now ||
       held_close_now || expire_now || dropped_passed || gap_changed || issue_end;
 
   // frame reads

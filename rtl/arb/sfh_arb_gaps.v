@@ -16,12 +16,11 @@ module sfh_arb_gaps (
     fill_back,
     fill_first,
     fill_fend,
-    dispatch,
-    dispatch_one,
-    sel_slot,
-    sel_count,
-    frame_any,
-    frame_all,
+    fill_skip,
+    search,
+    search_from,
+    search_set,
+    search_dist,
     kill_oldest,
     kill_all,
     freeze,
@@ -80,12 +79,11 @@ module sfh_arb_gaps (
   input wire [SFH_NUM_GAPS-1:0] fill_back;
   input wire [SFH_SEQ_W-1:0] fill_first;
   input wire [SFH_SEQ_W-1:0] fill_fend;
-  input wire dispatch;
-  input wire [SFH_NUM_GAPS-1:0] dispatch_one;
-  input wire [SFH_SLOT_W-1:0] sel_slot;
-  input wire [SFH_COUNT_W-1:0] sel_count;
-  output wire frame_any;
-  output wire frame_all;
+  input wire [SFH_MAP_LEN_W-1:0] fill_skip;
+  input wire search;
+  input wire [SFH_MAP_INDEX_W-1:0] search_from;
+  input wire search_set;
+  output wire [SFH_MAP_LEN_W-1:0] search_dist;
   input wire kill_oldest;
   input wire kill_all;
   input wire [SFH_NUM_GAPS-1:0] freeze;
@@ -131,11 +129,6 @@ module sfh_arb_gaps (
   localparam [SFH_SEQ_W-1:0] WINDOW = {{(SFH_SEQ_W - 32) {1'b0}}, SFH_REPLAY_DEPTH};
   localparam [SFH_SEQ_W-1:0] ONE = 1;
   localparam [SFH_MAP_LEN_W-1:0] MAP_ALL = {1'b1, {(SFH_MAP_LEN_W - 1) {1'b0}}};
-  localparam [SFH_MAP_LEN_W-1:0] WORD_ROWS = {
-    {(SFH_MAP_LEN_W - SFH_MAP_BIT_INDEX_W - 1) {1'b0}}, 1'b1, {SFH_MAP_BIT_INDEX_W{1'b0}}
-  };
-  localparam [SFH_MAP_WORD_W-1:0] WORD_ONES = {SFH_MAP_WORD_W{1'b1}};
-  localparam [SFH_MAP_INDEX_W-1:0] MAP_ONE = 1;
 
   reg [SFH_GAP_STATE_W-1:0] state_q[0:N-1];
   reg [SFH_SEQ_W-1:0] first_q[0:N-1];
@@ -146,8 +139,6 @@ module sfh_arb_gaps (
   reg [N-1:0] below_q[0:N-1];
   reg [N-1:0] mixed_q;
   reg [N-1:0] narrow_q;
-  reg [N-1:0] one_q;
-  reg [SFH_MAP_WORD_W-1:0] map_q[0:SFH_MAP_WORDS-1];
   reg [SFH_BWAIT_W-1:0] bwait_q;
 
   reg [SFH_SEQ_W-1:0] lost_first_q[0:SFH_NUM_LOST_KEPT-1];
@@ -156,52 +147,6 @@ module sfh_arb_gaps (
 
   integer g;
   integer j;
-  integer w;
-
-  // bits of one map word in a circular range, from terms shared by every word
-  function automatic [SFH_MAP_WORD_W-1:0] range_word;
-    input [SFH_MAP_WORD_INDEX_W-1:0] rel;
-    input [SFH_MAP_WORD_INDEX_W-1:0] span;
-    input [SFH_MAP_WORD_W-1:0] low;
-    input [SFH_MAP_WORD_W-1:0] high;
-    input empty;
-    input whole;
-    input around;
-    begin
-      if (empty) begin
-        range_word = {SFH_MAP_WORD_W{1'b0}};
-      end else if (whole) begin
-        range_word = WORD_ONES;
-      end else if (rel == {SFH_MAP_WORD_INDEX_W{1'b0}}) begin
-        if (span != {SFH_MAP_WORD_INDEX_W{1'b0}}) begin
-          range_word = low;
-        end else if (around) begin
-          range_word = low | high;
-        end else begin
-          range_word = low & high;
-        end
-      end else if (rel < span || (span == {SFH_MAP_WORD_INDEX_W{1'b0}} && around)) begin
-        range_word = WORD_ONES;
-      end else if (rel == span) begin
-        range_word = high;
-      end else begin
-        range_word = {SFH_MAP_WORD_W{1'b0}};
-      end
-    end
-  endfunction
-
-  function automatic [SFH_MAP_BIT_INDEX_W-1:0] lowest_one;
-    input [SFH_MAP_WORD_W-1:0] bits;
-    integer b;
-    begin
-      lowest_one = {SFH_MAP_BIT_INDEX_W{1'b0}};
-      for (b = SFH_MAP_WORD_W - 1; b >= 0; b = b - 1) begin
-        if (bits[b]) begin
-          lowest_one = b[SFH_MAP_BIT_INDEX_W-1:0];
-        end
-      end
-    end
-  endfunction
 
   // entry classes
   reg [N-1:0] is_real;
@@ -276,43 +221,9 @@ module sfh_arb_gaps (
     end
   end
 
-  wire [SFH_SEQ_W-1:0] skip_from = one_q[skip_id] ? first_q[skip_id] + ONE : fill_fend;
-  wire [SFH_MAP_WORD_INDEX_W-1:0] from_word = skip_from[SFH_MAP_INDEX_W-1:SFH_MAP_BIT_INDEX_W];
-  wire [SFH_MAP_BIT_INDEX_W-1:0] from_bit = skip_from[SFH_MAP_BIT_INDEX_W-1:0];
-
-  reg [SFH_MAP_WORDS-1:0] word_open;
-  reg [2*SFH_MAP_WORDS-1:0] open_turned;
-  reg [SFH_MAP_WORD_W-1:0] skip_zeros;
-  reg [SFH_MAP_WORD_INDEX_W-1:0] skip_step;
-  reg skip_found;
-  reg [SFH_MAP_LEN_W-1:0] skip_dist;
-
-  always @(*) begin
-    for (w = 0; w < SFH_MAP_WORDS; w = w + 1) begin
-      word_open[w] = ~&map_q[w];
-    end
-    open_turned = {word_open, word_open} >> from_word;
-    skip_zeros  = ~map_q[from_word] & (WORD_ONES << from_bit);
-    skip_step   = {SFH_MAP_WORD_INDEX_W{1'b0}};
-    skip_found  = 1'b0;
-    for (w = SFH_MAP_WORDS - 1; w >= 1; w = w - 1) begin
-      if (open_turned[w]) begin
-        skip_step  = w[SFH_MAP_WORD_INDEX_W-1:0];
-        skip_found = 1'b1;
-      end
-    end
-    if (!mixed_q[skip_id]) begin
-      skip_dist = {SFH_MAP_LEN_W{1'b0}};
-    end else if (|skip_zeros) begin
-      skip_dist = {1'b0, from_word, lowest_one(skip_zeros)} - {1'b0, from_word, from_bit};
-    end else if (skip_found) begin
-      skip_dist = {1'b0, skip_step, lowest_one(~map_q[from_word+skip_step])} -
-          {{(SFH_MAP_LEN_W - SFH_MAP_BIT_INDEX_W) {1'b0}}, from_bit};
-    end else begin
-      skip_dist = MAP_ALL;
-    end
-  end
-
+  // the rows passed were found by the search at the decision
+  wire [SFH_SEQ_W-1:0] skip_from = fill_fend;
+  wire [SFH_MAP_LEN_W-1:0] skip_dist = mixed_q[skip_id] ? fill_skip : {SFH_MAP_LEN_W{1'b0}};
   wire [SFH_SEQ_W-1:0] skip_first = skip_from + {{(SFH_SEQ_W - SFH_MAP_LEN_W) {1'b0}}, skip_dist};
   wire skip_close = skip_first >= end_q[skip_id];
 
@@ -488,86 +399,18 @@ module sfh_arb_gaps (
     end
   end
 
-  wire [SFH_MAP_INDEX_W-1:0] change_last = change_first + change_len[SFH_MAP_INDEX_W-1:0] - MAP_ONE;
-  wire [SFH_MAP_WORD_INDEX_W-1:0] change_word = change_first[SFH_MAP_INDEX_W-1:SFH_MAP_BIT_INDEX_W];
-  wire [SFH_MAP_WORD_INDEX_W-1:0] change_span =
-      change_last[SFH_MAP_INDEX_W-1:SFH_MAP_BIT_INDEX_W] - change_word;
-  wire [SFH_MAP_WORD_W-1:0] change_low = WORD_ONES << change_first[SFH_MAP_BIT_INDEX_W-1:0];
-  wire [SFH_MAP_WORD_W-1:0] change_high =
-      WORD_ONES >> ({SFH_MAP_BIT_INDEX_W{1'b1}} - change_last[SFH_MAP_BIT_INDEX_W-1:0]);
-  wire change_empty = change_len == {SFH_MAP_LEN_W{1'b0}};
-  wire change_around = change_len > WORD_ROWS;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (w = 0; w < SFH_MAP_WORDS; w = w + 1) begin
-        map_q[w] <= {SFH_MAP_WORD_W{1'b0}};
-      end
-    end else if (map_change) begin
-      for (w = 0; w < SFH_MAP_WORDS; w = w + 1) begin
-        if (map_set) begin
-          map_q[w] <= map_q[w] | range_word(
-              w[SFH_MAP_WORD_INDEX_W-1:0] - change_word,
-              change_span,
-              change_low,
-              change_high,
-              change_empty,
-              change_len[SFH_MAP_LEN_W-1],
-              change_around
-          );
-        end else begin
-          map_q[w] <= map_q[w] & ~range_word(
-              w[SFH_MAP_WORD_INDEX_W-1:0] - change_word,
-              change_span,
-              change_low,
-              change_high,
-              change_empty,
-              change_len[SFH_MAP_LEN_W-1],
-              change_around
-          );
-        end
-      end
-    end
-  end
-
-  // rows of the selected frame already delivered
-  wire [SFH_MAP_LEN_W-1:0] frame_len = (|sel_count[SFH_COUNT_W-1:SFH_MAP_INDEX_W]) ? MAP_ALL :
-      {1'b0, sel_count[SFH_MAP_INDEX_W-1:0]};
-  wire [SFH_MAP_INDEX_W-1:0] frame_first = sel_slot[SFH_MAP_INDEX_W-1:0];
-  wire [SFH_MAP_INDEX_W-1:0] frame_last = frame_first + frame_len[SFH_MAP_INDEX_W-1:0] - MAP_ONE;
-  wire [SFH_MAP_WORD_INDEX_W-1:0] frame_word = frame_first[SFH_MAP_INDEX_W-1:SFH_MAP_BIT_INDEX_W];
-  wire [SFH_MAP_WORD_INDEX_W-1:0] frame_span =
-      frame_last[SFH_MAP_INDEX_W-1:SFH_MAP_BIT_INDEX_W] - frame_word;
-  wire [SFH_MAP_WORD_W-1:0] frame_low = WORD_ONES << frame_first[SFH_MAP_BIT_INDEX_W-1:0];
-  wire [SFH_MAP_WORD_W-1:0] frame_high =
-      WORD_ONES >> ({SFH_MAP_BIT_INDEX_W{1'b1}} - frame_last[SFH_MAP_BIT_INDEX_W-1:0]);
-  wire frame_empty = frame_len == {SFH_MAP_LEN_W{1'b0}};
-  wire frame_around = frame_len > WORD_ROWS;
-
-  reg [SFH_MAP_WORD_W-1:0] frame_mask;
-  reg frame_any_c;
-  reg frame_all_c;
-
-  always @(*) begin
-    frame_any_c = 1'b0;
-    frame_all_c = 1'b1;
-    for (w = 0; w < SFH_MAP_WORDS; w = w + 1) begin
-      frame_mask = range_word(
-        w[SFH_MAP_WORD_INDEX_W-1:0] - frame_word,
-        frame_span,
-        frame_low,
-        frame_high,
-        frame_empty,
-        frame_len[SFH_MAP_LEN_W-1],
-        frame_around
-      );
-      frame_any_c = frame_any_c | (|(map_q[w] & frame_mask));
-      frame_all_c = frame_all_c & (&(map_q[w] | ~frame_mask));
-    end
-  end
-
-  assign frame_any = frame_any_c;
-  assign frame_all = frame_all_c;
+  sfh_arb_map u_map (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .change      (map_change),
+      .change_set  (map_set),
+      .change_first(change_first),
+      .change_len  (change_len),
+      .search      (search),
+      .search_from (search_from),
+      .search_set  (search_set),
+      .search_dist (search_dist)
+  );
 
   // per-entry flags of the fill decision
   reg [N-1:0] narrow_now;
@@ -581,12 +424,8 @@ module sfh_arb_gaps (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       narrow_q <= {N{1'b0}};
-      one_q <= {N{1'b0}};
     end else begin
       narrow_q <= narrow_now;
-      if (dispatch) begin
-        one_q <= dispatch_one;
-      end
     end
   end
 

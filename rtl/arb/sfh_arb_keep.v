@@ -8,8 +8,12 @@ module sfh_arb_keep (
     gap_rank,
     gap_mixed,
     gap_narrow,
-    frame_any,
-    frame_all,
+    cursor,
+    sent,
+    run_ready,
+    run_lo,
+    run_hi,
+    run_again,
     sel_line,
     sel_snapshot,
     sel_count,
@@ -34,10 +38,17 @@ module sfh_arb_keep (
     fill_keep,
     fill_front,
     fill_back,
-    fill_one,
     has_beyond,
     split_blocked,
     dispatch_keep,
+    mix_any,
+    mix_lo,
+    mix_hi,
+    mix_more,
+    sub_lo,
+    sub_hi,
+    d_again,
+    d_advance,
     d_pop,
     d_dispatch,
     d_cut,
@@ -63,8 +74,12 @@ module sfh_arb_keep (
   input wire [SFH_NUM_GAPS*SFH_GAP_ID_W-1:0] gap_rank;
   input wire [SFH_NUM_GAPS-1:0] gap_mixed;
   input wire [SFH_NUM_GAPS-1:0] gap_narrow;
-  input wire frame_any;
-  input wire frame_all;
+  input wire [SFH_MSG_INDEX_W-1:0] cursor;
+  input wire sent;
+  input wire run_ready;
+  input wire [SFH_MSG_INDEX_W-1:0] run_lo;
+  input wire [SFH_MSG_INDEX_W-1:0] run_hi;
+  input wire run_again;
 
   input wire [SFH_LINE_W-1:0] sel_line;
   input wire sel_snapshot;
@@ -91,10 +106,17 @@ module sfh_arb_keep (
   output reg [SFH_NUM_GAPS-1:0] fill_keep;
   output reg [SFH_NUM_GAPS-1:0] fill_front;
   output reg [SFH_NUM_GAPS-1:0] fill_back;
-  output reg [SFH_NUM_GAPS-1:0] fill_one;
   output reg has_beyond;
   output reg split_blocked;
   output wire [SFH_KEEP_W-1:0] dispatch_keep;
+  output reg mix_any;
+  output reg [SFH_MSG_INDEX_W-1:0] mix_lo;
+  output reg [SFH_MSG_INDEX_W-1:0] mix_hi;
+  output reg mix_more;
+  output wire [SFH_MSG_INDEX_W-1:0] sub_lo;
+  output wire [SFH_MSG_INDEX_W-1:0] sub_hi;
+  output reg d_again;
+  output reg d_advance;
 
   output reg d_pop;
   output reg d_dispatch;
@@ -112,53 +134,85 @@ module sfh_arb_keep (
   integer g;
   integer s;
 
-  // keep intervals of the selected frame
+  // kept range of every gap in the whole frame
+  reg [SFH_MSG_INDEX_W-1:0] base_lo[0:SFH_NUM_GAPS-1];
+  reg [SFH_MSG_INDEX_W-1:0] base_hi[0:SFH_NUM_GAPS-1];
+  reg [SFH_NUM_GAPS-1:0] is_real;
+  reg [SFH_NUM_GAPS-1:0] mix_hit;
+
+  always @(*) begin
+    for (g = 0; g < SFH_NUM_GAPS; g = g + 1) begin
+      is_real[g] = gap_state[g*SFH_GAP_STATE_W+:SFH_GAP_STATE_W] == SFH_GAP_REAL;
+      base_lo[g] = sel_gf_neg[g] ? {SFH_MSG_INDEX_W{1'b0}} :
+          (sel_gf_big[g] || sel_gf_lo[g*SFH_MSG_INDEX_W+:SFH_MSG_INDEX_W] >= sel_count) ?
+          sel_count : sel_gf_lo[g*SFH_MSG_INDEX_W+:SFH_MSG_INDEX_W];
+      base_hi[g] = sel_ge_neg[g] ? {SFH_MSG_INDEX_W{1'b0}} :
+          (sel_ge_big[g] || sel_ge_lo[g*SFH_MSG_INDEX_W+:SFH_MSG_INDEX_W] >= sel_count) ?
+          sel_count : sel_ge_lo[g*SFH_MSG_INDEX_W+:SFH_MSG_INDEX_W];
+      mix_hit[g] = is_real[g] && gap_mixed[g] && (base_lo[g] < base_hi[g]) && (base_hi[g] > cursor);
+    end
+  end
+
+  // the lowest gap holding delivered messages that the rest of the frame reaches
+  reg mix_found;
+
+  always @(*) begin
+    mix_any = |mix_hit;
+    mix_found = 1'b0;
+    mix_more = 1'b0;
+    mix_lo = {SFH_MSG_INDEX_W{1'b0}};
+    mix_hi = {SFH_MSG_INDEX_W{1'b0}};
+    for (s = 0; s < SFH_NUM_GAPS; s = s + 1) begin
+      for (g = 0; g < SFH_NUM_GAPS; g = g + 1) begin
+        if (mix_hit[g] && gap_rank[g*SFH_GAP_ID_W+:SFH_GAP_ID_W] == s[SFH_GAP_ID_W-1:0]) begin
+          if (mix_found) begin
+            mix_more = 1'b1;
+          end else begin
+            mix_lo = base_lo[g];
+            mix_hi = base_hi[g];
+          end
+          mix_found = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Such a frame is taken in parts, each free of delivered messages, so every part is a clean
+  // fill. Otherwise the part is the frame from the cursor, which is zero for a fresh frame.
+  assign sub_lo = mix_any ? run_lo : cursor;
+  assign sub_hi = mix_any ? run_hi : sel_count;
+
+  // keep intervals of the part
   reg [SFH_MSG_INDEX_W-1:0] fill_lo[0:SFH_NUM_GAPS-1];
   reg [SFH_MSG_INDEX_W-1:0] fill_hi[0:SFH_NUM_GAPS-1];
-  reg [SFH_NUM_GAPS-1:0] is_real;
   reg [SFH_NUM_GAPS-1:0] fill_hit;
   reg [SFH_NUM_GAPS-1:0] fill_middle;
-  reg [SFH_NUM_GAPS-1:0] fill_trim;
   reg [SFH_KEEP_W-1:0] keep_frame;
   reg [SFH_CLASS_W-1:0] beyond_class;
+  reg [SFH_MSG_INDEX_W-1:0] beyond_lo;
   reg over_arch;
 
   always @(*) begin
-    has_beyond = !sel_f_gt_e && !sel_e_big && (sel_e_lo < sel_count);
+    has_beyond = !sel_f_gt_e && !sel_e_big && (sel_e_lo < sub_hi);
+    beyond_lo = (sel_e_lo < sub_lo) ? sub_lo : sel_e_lo;
     beyond_class = sel_cont ? SFH_CLASS_PROV : (real_open ? SFH_CLASS_POST : SFH_CLASS_LIVE);
     split_blocked = 1'b0;
     over_arch = 1'b0;
     for (g = 0; g < SFH_NUM_GAPS; g = g + 1) begin
-      is_real[g] = gap_state[g*SFH_GAP_STATE_W+:SFH_GAP_STATE_W] == SFH_GAP_REAL;
-      fill_lo[g] = sel_gf_neg[g] ? {SFH_MSG_INDEX_W{1'b0}} :
-          (sel_gf_big[g] || sel_gf_lo[g*SFH_MSG_INDEX_W+:SFH_MSG_INDEX_W] >= sel_count) ?
-          sel_count : sel_gf_lo[g*SFH_MSG_INDEX_W+:SFH_MSG_INDEX_W];
-      fill_hi[g] = sel_ge_neg[g] ? {SFH_MSG_INDEX_W{1'b0}} :
-          (sel_ge_big[g] || sel_ge_lo[g*SFH_MSG_INDEX_W+:SFH_MSG_INDEX_W] >= sel_count) ?
-          sel_count : sel_ge_lo[g*SFH_MSG_INDEX_W+:SFH_MSG_INDEX_W];
+      fill_lo[g] = (base_lo[g] < sub_lo) ? sub_lo : base_lo[g];
+      fill_hi[g] = (base_hi[g] > sub_hi) ? sub_hi : base_hi[g];
       fill_hit[g] = is_real[g] && (fill_lo[g] < fill_hi[g]);
-      fill_front[g] = !sel_gf_neg[g];
+      fill_front[g] = !sel_gf_neg[g] && (sel_gf_big[g] ||
+          sel_gf_lo[g*SFH_MSG_INDEX_W+:SFH_MSG_INDEX_W] >= sub_lo);
       fill_back[g] = sel_ge_neg[g] || (!sel_ge_big[g] &&
-          sel_ge_lo[g*SFH_MSG_INDEX_W+:SFH_MSG_INDEX_W] <= sel_count);
+          sel_ge_lo[g*SFH_MSG_INDEX_W+:SFH_MSG_INDEX_W] <= sub_hi);
       fill_middle[g] = fill_hit[g] && !fill_front[g] && !fill_back[g];
-
-      // a gap holding delivered messages takes only fills that repeat none of them
-      fill_trim[g] = gap_mixed[g] && frame_any;
-      fill_one[g] = fill_hit[g] && fill_trim[g] && fill_front[g];
-      if (fill_trim[g]) begin
-        fill_keep[g] = fill_one[g];
-      end else if (fill_middle[g]) begin
-        fill_keep[g] = (free_avail && !gap_mixed[g]) || (gap_narrow[g] && !frame_any);
+      if (fill_middle[g]) begin
+        fill_keep[g] = (free_avail && !gap_mixed[g]) || gap_narrow[g];
       end else begin
         fill_keep[g] = fill_hit[g];
       end
-
-      // the message at the first of a gap is never delivered, so it alone is taken
-      if (fill_one[g]) begin
-        fill_hi[g]   = fill_lo[g] + {{(SFH_MSG_INDEX_W - 1) {1'b0}}, 1'b1};
-        fill_back[g] = 1'b0;
-      end
-      if (fill_hit[g] && !fill_keep[g] && !(gap_mixed[g] && frame_all)) begin
+      if (fill_hit[g] && !fill_keep[g]) begin
         split_blocked = 1'b1;
       end
       if (is_real[g] && sel_over_lim[g]) begin
@@ -179,8 +233,8 @@ module sfh_arb_keep (
       end
     end
     if (has_beyond) begin
-      keep_frame[SFH_NUM_GAPS*SFH_KEEP_IV_W+SFH_KIV_LO_LSB+:SFH_MSG_INDEX_W] = sel_e_lo;
-      keep_frame[SFH_NUM_GAPS*SFH_KEEP_IV_W+SFH_KIV_HI_LSB+:SFH_MSG_INDEX_W] = sel_count;
+      keep_frame[SFH_NUM_GAPS*SFH_KEEP_IV_W+SFH_KIV_LO_LSB+:SFH_MSG_INDEX_W] = beyond_lo;
+      keep_frame[SFH_NUM_GAPS*SFH_KEEP_IV_W+SFH_KIV_HI_LSB+:SFH_MSG_INDEX_W] = sub_hi;
       keep_frame[SFH_NUM_GAPS*SFH_KEEP_IV_W+SFH_KIV_CLASS_LSB+:SFH_CLASS_W]  = beyond_class;
     end
   end
@@ -212,7 +266,10 @@ module sfh_arb_keep (
     d_retired = 1'b0;
     d_dropped = 1'b0;
     d_late = 1'b0;
-    if (decide) begin
+    d_again = mix_any && run_again;
+    d_advance = 1'b0;
+    // a frame in a gap holding delivered messages waits for the search of its next part
+    if (decide && (!mix_any || run_ready)) begin
       if (sel_done && !sel_good) begin
         d_pop = 1'b1;
       end else if (sel_count == {SFH_COUNT_W{1'b0}}) begin
@@ -241,7 +298,9 @@ module sfh_arb_keep (
           d_dispatch = out_clear;
           d_cut = 1'b1;
         end else if (sel_done) begin
-          if (!kept_any) begin
+          if (!kept_any && d_again) begin
+            d_advance = 1'b1;
+          end else if (!kept_any) begin
             d_pop = 1'b1;
             if (split_blocked) begin
               d_no_entry = 1'b1;
@@ -250,7 +309,7 @@ module sfh_arb_keep (
               d_late = 1'b1;
               d_dropped = 1'b1;
             end else begin
-              d_duplicate = 1'b1;
+              d_duplicate = !sent;
             end
           end else if (has_beyond && over_arch) begin
             d_kill = 1'b1;

@@ -25,8 +25,12 @@ module sfh_arb_sel (
     gap_rank,
     gap_mixed,
     gap_narrow,
-    frame_any,
-    frame_all,
+    cursor,
+    sent,
+    run_ready,
+    run_lo,
+    run_hi,
+    run_again,
     gap_first,
     gap_end,
     gap_lim,
@@ -52,10 +56,17 @@ module sfh_arb_sel (
     fill_keep,
     fill_front,
     fill_back,
-    fill_one,
     has_beyond,
     split_blocked,
     dispatch_keep,
+    mix_any,
+    mix_lo,
+    mix_hi,
+    mix_more,
+    sub_lo,
+    sub_hi,
+    d_again,
+    d_advance,
     d_pop,
     d_dispatch,
     d_cut,
@@ -100,8 +111,12 @@ module sfh_arb_sel (
   input wire [SFH_NUM_GAPS*SFH_GAP_ID_W-1:0] gap_rank;
   input wire [SFH_NUM_GAPS-1:0] gap_mixed;
   input wire [SFH_NUM_GAPS-1:0] gap_narrow;
-  input wire frame_any;
-  input wire frame_all;
+  input wire [SFH_MSG_INDEX_W-1:0] cursor;
+  input wire sent;
+  input wire run_ready;
+  input wire [SFH_MSG_INDEX_W-1:0] run_lo;
+  input wire [SFH_MSG_INDEX_W-1:0] run_hi;
+  input wire run_again;
   input wire [SFH_NUM_GAPS*SFH_SEQ_W-1:0] gap_first;
   input wire [SFH_NUM_GAPS*SFH_SEQ_W-1:0] gap_end;
   input wire [SFH_NUM_GAPS*SFH_SEQ_W-1:0] gap_lim;
@@ -129,10 +144,17 @@ module sfh_arb_sel (
   output wire [SFH_NUM_GAPS-1:0] fill_keep;
   output wire [SFH_NUM_GAPS-1:0] fill_front;
   output wire [SFH_NUM_GAPS-1:0] fill_back;
-  output wire [SFH_NUM_GAPS-1:0] fill_one;
   output wire has_beyond;
   output wire split_blocked;
   output wire [SFH_KEEP_W-1:0] dispatch_keep;
+  output wire mix_any;
+  output wire [SFH_MSG_INDEX_W-1:0] mix_lo;
+  output wire [SFH_MSG_INDEX_W-1:0] mix_hi;
+  output wire mix_more;
+  output wire [SFH_MSG_INDEX_W-1:0] sub_lo;
+  output wire [SFH_MSG_INDEX_W-1:0] sub_hi;
+  output wire d_again;
+  output wire d_advance;
   output wire d_pop;
   output wire d_dispatch;
   output wire d_cut;
@@ -359,8 +381,12 @@ module sfh_arb_sel (
       .gap_rank     (gap_rank),
       .gap_mixed    (gap_mixed),
       .gap_narrow   (gap_narrow),
-      .frame_any    (frame_any),
-      .frame_all    (frame_all),
+      .cursor       (cursor),
+      .sent         (sent),
+      .run_ready    (run_ready),
+      .run_lo       (run_lo),
+      .run_hi       (run_hi),
+      .run_again    (run_again),
       .sel_line     (sel_line),
       .sel_snapshot (sel_snapshot),
       .sel_count    (sel_count),
@@ -385,10 +411,17 @@ module sfh_arb_sel (
       .fill_keep    (fill_keep),
       .fill_front   (fill_front),
       .fill_back    (fill_back),
-      .fill_one     (fill_one),
       .has_beyond   (has_beyond),
       .split_blocked(split_blocked),
       .dispatch_keep(dispatch_keep),
+      .mix_any      (mix_any),
+      .mix_lo       (mix_lo),
+      .mix_hi       (mix_hi),
+      .mix_more     (mix_more),
+      .sub_lo       (sub_lo),
+      .sub_hi       (sub_hi),
+      .d_again      (d_again),
+      .d_advance    (d_advance),
       .d_pop        (d_pop),
       .d_dispatch   (d_dispatch),
       .d_cut        (d_cut),

@@ -9,10 +9,13 @@ module sfh_arb_xfer (
     fill_keep,
     fill_front,
     fill_back,
+    sub_lo,
+    sub_hi,
+    d_again,
+    run_skip,
     sel_line,
     sel_first,
     sel_count,
-    sel_fend,
     sel_words,
     sel_last_bytes,
     sel_start,
@@ -44,6 +47,8 @@ module sfh_arb_xfer (
     ctx_back,
     ctx_first,
     ctx_fend,
+    ctx_skip,
+    ctx_again,
     ctx_rollback,
     frm_valid,
     frm_ready,
@@ -71,10 +76,13 @@ module sfh_arb_xfer (
   input wire [SFH_NUM_GAPS-1:0] fill_keep;
   input wire [SFH_NUM_GAPS-1:0] fill_front;
   input wire [SFH_NUM_GAPS-1:0] fill_back;
+  input wire [SFH_MSG_INDEX_W-1:0] sub_lo;
+  input wire [SFH_MSG_INDEX_W-1:0] sub_hi;
+  input wire d_again;
+  input wire [SFH_MAP_LEN_W-1:0] run_skip;
   input wire [SFH_LINE_W-1:0] sel_line;
   input wire [SFH_SEQ_W-1:0] sel_first;
   input wire [SFH_COUNT_W-1:0] sel_count;
-  input wire [SFH_SEQ_W-1:0] sel_fend;
   input wire [SFH_FRAME_WORDS_W-1:0] sel_words;
   input wire [SFH_WORD_BYTES_W-1:0] sel_last_bytes;
   input wire [SFH_FIFO_ADDR_W-1:0] sel_start;
@@ -109,6 +117,8 @@ module sfh_arb_xfer (
   output wire [SFH_NUM_GAPS-1:0] ctx_back;
   output wire [SFH_SEQ_W-1:0] ctx_first;
   output wire [SFH_SEQ_W-1:0] ctx_fend;
+  output wire [SFH_MAP_LEN_W-1:0] ctx_skip;
+  output wire ctx_again;
   output wire [SFH_SEQ_W-1:0] ctx_rollback;
 
   output wire frm_valid;
@@ -149,7 +159,10 @@ module sfh_arb_xfer (
   reg [SFH_FRAME_WORDS_W-1:0] ctx_words_q;
   reg [SFH_WORD_BYTES_W-1:0] ctx_last_bytes_q;
   reg [SFH_SEQ_W-1:0] ctx_rollback_q;
-  reg [SFH_SEQ_W-1:0] ctx_fend_q;
+  reg [SFH_SEQ_W-1:0] ctx_fill_end_q;
+  reg [SFH_SEQ_W-1:0] ctx_fill_first_q;
+  reg [SFH_MAP_LEN_W-1:0] ctx_skip_q;
+  reg ctx_again_q;
   reg [SFH_NUM_GAPS-1:0] ctx_fill_q;
   reg [SFH_NUM_GAPS-1:0] ctx_front_q;
   reg [SFH_NUM_GAPS-1:0] ctx_back_q;
@@ -271,7 +284,10 @@ module sfh_arb_xfer (
       ctx_words_q <= sel_words;
       ctx_last_bytes_q <= sel_last_bytes;
       ctx_rollback_q <= expected;
-      ctx_fend_q <= sel_fend;
+      ctx_fill_first_q <= sel_first + {{(SFH_SEQ_W - SFH_MSG_INDEX_W) {1'b0}}, sub_lo};
+      ctx_fill_end_q <= sel_first + {{(SFH_SEQ_W - SFH_MSG_INDEX_W) {1'b0}}, sub_hi};
+      ctx_skip_q <= run_skip;
+      ctx_again_q <= d_again;
       ctx_front_q <= fill_front;
       ctx_back_q <= fill_back;
     end
@@ -358,8 +374,10 @@ module sfh_arb_xfer (
   assign ctx_fill = ctx_fill_q;
   assign ctx_front = ctx_front_q;
   assign ctx_back = ctx_back_q;
-  assign ctx_first = ctx_first_q;
-  assign ctx_fend = ctx_fend_q;
+  assign ctx_first = ctx_fill_first_q;
+  assign ctx_fend = ctx_fill_end_q;
+  assign ctx_skip = ctx_skip_q;
+  assign ctx_again = ctx_again_q;
   assign ctx_rollback = ctx_rollback_q;
 
 endmodule

@@ -135,7 +135,7 @@ localparam integer SFH_MAP_ROWS = 16;
 localparam integer SFH_MAP_WORD_W = 8;
 `else
 localparam integer SFH_MAP_ROWS = SFH_REPLAY_DEPTH;
-localparam integer SFH_MAP_WORD_W = 64;
+localparam integer SFH_MAP_WORD_W = 32;
 `endif
 localparam integer SFH_MAP_WORDS = SFH_MAP_ROWS / SFH_MAP_WORD_W;
 localparam integer SFH_MAP_INDEX_W = $clog2(SFH_MAP_ROWS);
