@@ -296,7 +296,7 @@ When B-wait expires the gap becomes real, whether or not walks are pending. A wa
 
 A gap is filled by messages in its range from any line or the recovery stream. Messages may arrive in any order and any grouping. A fill of part of a gap shrinks it, or splits it when there is a free gap entry. With no free entry, or in a gap that already holds such a fill, a fill of the middle is delivered and remembered inside the gap, and the gap's first missing sequence number later moves past it. A gap closes when every message in its range has been delivered.
 
-A message is never delivered twice. While a gap holds messages delivered inside it, a fill of that gap that repeats any of them delivers only the gap's first missing message if it holds it, and otherwise nothing of that gap. A frame left with nothing kept is counted in ``DUPLICATE`` when all of its messages had been delivered, and otherwise in ``DROPPED`` and ``NO_ENTRY``. The messages it did not deliver are asked for again by the next retry. A gap that spans more than 8,192 sequence numbers takes no fill of its middle without a free entry, and such a fill is dropped and counted in the same way.
+A message is never delivered twice. A frame that repeats messages delivered inside a gap still delivers every other message it holds of that gap, so a gap takes fills of any grouping. Such a frame is counted in ``DUPLICATE`` only if none of its messages is delivered. A gap that spans more than 8,192 sequence numbers takes no fill of its middle without a free entry. Such a fill is dropped and counted in ``DROPPED`` and ``NO_ENTRY``, and its messages are asked for again by the next retry.
 
 When a fill splits a gap, the lower part keeps the gap entry and the upper part takes a free one. Both parts keep the gap's age (counted as for the bound on every gap below), its attempt number and the timeout that is running, and from then on each part is requested, retried, closed and declared lost on its own. The requests of the upper part carry its own entry number and continue the attempt numbers of the gap, so its first request after the split is a retry unless the gap's first request had not been accepted yet. A request of the gap that is waiting on ``m_gap_tready`` at the split still covers both parts, and both timeouts start when it is accepted.
 

@@ -632,6 +632,117 @@ module sfh_arb_chk (
   assert property (@(posedge clk) disable iff (!rst_n) !hole_hit_q)
   else $error("sequence number %0d below expected neither forwarded, open nor lost", hole_seq_q);
 
+  // frames taken in parts and the delivered map
+  localparam int MAP_WORDS = SFH_MAP_ROWS / SFH_MAP_WORD_W;
+
+  wire [SFH_MAP_ROWS-1:0] map_now = sfh_arb.u_gaps.u_map.map_q;
+  wire [3:0] gap_mixed_now = sfh_arb.u_gaps.mixed_q;
+  wire part_end = issue_end && sfh_arb.ctx_again;
+  wire [1:0] part_line = sfh_arb.ctx_line;
+
+  logic [2:0] part_held_q;
+  logic [2:0][63:0] part_first_q;
+  logic [2:0][8:0] part_start_q;
+  logic [2:0][15:0] part_cursor_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      part_held_q <= '0;
+      part_first_q <= '0;
+      part_start_q <= '0;
+      part_cursor_q <= '0;
+    end else begin
+      for (int l = 0; l < SFH_NUM_LINES; l++) begin
+        if (hd_pop[l]) part_held_q[l] <= 1'b0;
+      end
+      if (part_end) begin
+        part_held_q[part_line] <= 1'b1;
+        part_first_q[part_line] <= hd_first[part_line*64+:64];
+        part_start_q[part_line] <= hd_start[part_line*9+:9];
+        part_cursor_q[part_line] <= sfh_arb.u_run.cursor_q[part_line];
+      end
+    end
+  end
+
+  function automatic logic summary_matches(input logic [SFH_MAP_ROWS-1:0] map,
+                                           input logic [MAP_WORDS-1:0] any,
+                                           input logic [MAP_WORDS-1:0] open);
+    logic ok;
+    ok = 1'b1;
+    for (int w = 0; w < MAP_WORDS; w++) begin
+      if (any[w] != |map[w*SFH_MAP_WORD_W+:SFH_MAP_WORD_W]) ok = 1'b0;
+      if (open[w] != ~&map[w*SFH_MAP_WORD_W+:SFH_MAP_WORD_W]) ok = 1'b0;
+    end
+    return ok;
+  endfunction
+
+  function automatic logic mixed_first_clear(input logic [7:0] st, input logic [255:0] first,
+                                             input logic [3:0] mixed,
+                                             input logic [SFH_MAP_ROWS-1:0] map);
+    logic ok;
+    ok = 1'b1;
+    for (int g = 0; g < SFH_NUM_GAPS; g++) begin
+      if (st[g*2+:2] == SFH_GAP_REAL && mixed[g] &&
+          map[first[g*64+:SFH_MAP_INDEX_W]]) ok = 1'b0;
+    end
+    return ok;
+  endfunction
+
+  // every fill interval of a part lies on rows not yet delivered
+  logic part_clean;
+
+  always_comb begin
+    logic [15:0] lo, hi;
+    logic [SFH_MAP_INDEX_W-1:0] row;
+    part_clean = 1'b1;
+    if (d_dispatch && sfh_arb.mix_any) begin
+      for (int i = 0; i < SFH_NUM_GAPS; i++) begin
+        lo = sfh_arb.dispatch_keep[i*SFH_KEEP_IV_W+SFH_KIV_LO_LSB+:16];
+        hi = sfh_arb.dispatch_keep[i*SFH_KEEP_IV_W+SFH_KIV_HI_LSB+:16];
+        for (int m = 0; m < 1024; m++) begin
+          row = sfh_arb.sel_first[SFH_MAP_INDEX_W-1:0] + lo[SFH_MAP_INDEX_W-1:0] + m[SFH_MAP_INDEX_W-1:0];
+          if (m < hi - lo && map_now[row]) part_clean = 1'b0;
+        end
+      end
+    end
+  end
+
+  // a frame held for its next part is not popped, and its next part is the same frame
+  a_part_not_popped :
+  assert property (@(posedge clk) disable iff (!rst_n) part_end |-> hd_pop[part_line] == 1'b0);
+
+  for (genvar l = 0; l < SFH_NUM_LINES; l++) begin : g_part
+    a_part_same_frame :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      part_held_q[l] |-> hd_valid[l] && hd_first[l*64+:64] == part_first_q[l] &&
+        hd_start[l*9+:9] == part_start_q[l]);
+
+    // the next part starts past the parts already sent
+    a_part_forward :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      part_held_q[l] && d_dispatch && sel_line == l |->
+        sfh_arb.sub_lo >= part_cursor_q[l] && sfh_arb.u_run.cursor_q[l] >= part_cursor_q[l]);
+  end
+
+  a_part_clean :
+  assert property (@(posedge clk) disable iff (!rst_n) part_clean);
+
+  a_map_summary :
+  assert property (@(posedge clk) disable iff (!rst_n) summary_matches(
+      map_now, sfh_arb.u_gaps.u_map.any_q, sfh_arb.u_gaps.u_map.open_q
+  ));
+
+  a_mixed_first_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) mixed_first_clear(
+      gap_state, gap_first, gap_mixed_now, map_now
+  ));
+
+  // a part with nothing kept moves the cursor on without a dispatch
+  a_advance_forward :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sfh_arb.d_advance |=> sfh_arb.u_run.cursor_q[$past(sel_line)] > $past(sfh_arb.cursor));
+
+
   // frames and lost reports on their way to the speculation controller
   assert property (@(posedge clk) disable iff (!rst_n)
     sfh_arb.u_seq.end_taken |-> sfh_arb.u_seq.fly_q != '0)

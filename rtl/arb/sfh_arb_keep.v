@@ -149,7 +149,8 @@ module sfh_arb_keep (
       base_hi[g] = sel_ge_neg[g] ? {SFH_MSG_INDEX_W{1'b0}} :
           (sel_ge_big[g] || sel_ge_lo[g*SFH_MSG_INDEX_W+:SFH_MSG_INDEX_W] >= sel_count) ?
           sel_count : sel_ge_lo[g*SFH_MSG_INDEX_W+:SFH_MSG_INDEX_W];
-      mix_hit[g] = is_real[g] && gap_mixed[g] && (base_lo[g] < base_hi[g]) && (base_hi[g] > cursor);
+      mix_hit[g] = sel_sess_cur && !sel_snapshot && is_real[g] && gap_mixed[g] &&
+          (base_lo[g] < base_hi[g]) && (base_hi[g] > cursor);
     end
   end
 

@@ -37,7 +37,7 @@ module sfh_arb_map (
   };
   localparam [SFH_MAP_INDEX_W-1:0] MAP_ONE = 1;
 
-  reg [WORD_W-1:0] map_q[0:WORDS-1];
+  reg [SFH_MAP_ROWS-1:0] map_q;
   reg [WORDS-1:0] any_q;
   reg [WORDS-1:0] open_q;
 
@@ -95,20 +95,19 @@ module sfh_arb_map (
       end else begin
         term = between ? WORD_ONES : {WORD_W{1'b0}};
       end
-      map_d[w] = change_set ? (map_q[w] | term) : (map_q[w] & ~term);
+      map_d[w] = change_set ? (map_q[w*WORD_W+:WORD_W] | term) :
+          (map_q[w*WORD_W+:WORD_W] & ~term);
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (w = 0; w < WORDS; w = w + 1) begin
-        map_q[w] <= {WORD_W{1'b0}};
-      end
+      map_q  <= {SFH_MAP_ROWS{1'b0}};
       any_q  <= {WORDS{1'b0}};
       open_q <= {WORDS{1'b1}};
     end else if (change) begin
       for (w = 0; w < WORDS; w = w + 1) begin
-        map_q[w]  <= map_d[w];
+        map_q[w*WORD_W+:WORD_W] <= map_d[w];
         any_q[w]  <= |map_d[w];
         open_q[w] <= ~&map_d[w];
       end
@@ -118,7 +117,8 @@ module sfh_arb_map (
   // search, first stage: the start word above the start bit and the next word from the summary
   wire [WORD_IX_W-1:0] from_word = search_from[SFH_MAP_INDEX_W-1:BIT_IX_W];
   wire [BIT_IX_W-1:0] from_bit = search_from[BIT_IX_W-1:0];
-  wire [WORD_W-1:0] from_row = search_set ? map_q[from_word] : ~map_q[from_word];
+  wire [WORD_W-1:0] from_word_bits = map_q[from_word*WORD_W+:WORD_W];
+  wire [WORD_W-1:0] from_row = search_set ? from_word_bits : ~from_word_bits;
   wire [WORD_W-1:0] from_hits = from_row & (WORD_ONES << from_bit);
   wire [WORDS-1:0] summary = search_set ? any_q : open_q;
   wire [2*WORDS-1:0] turned = {summary, summary} >> from_word;
@@ -158,7 +158,8 @@ module sfh_arb_map (
   end
 
   // second stage, the lowest match in the word found
-  wire [WORD_W-1:0] found_row = s1_set ? map_q[s1_word] : ~map_q[s1_word];
+  wire [WORD_W-1:0] found_word_bits = map_q[s1_word*WORD_W+:WORD_W];
+  wire [WORD_W-1:0] found_row = s1_set ? found_word_bits : ~found_word_bits;
   wire [BIT_IX_W-1:0] found_bit = lowest_one(found_row);
 
   always @(*) begin
