@@ -69,34 +69,33 @@ module sfh_arb_map (
   // a range that starts and ends in one word but is longer than a word runs round the whole map
   wire around_same = same_word && (change_len > WORD_LEN);
   wire circular = (last_word < first_word) || around_same;
-  wire [WORD_W-1:0] same_term = around_same ? (edge_low | edge_high) : (edge_low & edge_high);
+  wire within_word = same_word && !around_same;
+  wire change_on = change && !change_empty;
+  wire [WORD_W-1:0] edge_first = within_word ? (edge_low & edge_high) : edge_low;
+  wire [WORD_W-1:0] edge_last = within_word ? {WORD_W{1'b0}} : edge_high;
 
-  // range term and next value of every word
-  reg [WORD_W-1:0] map_d[0:WORDS-1];
+  // range term of every word, from its own compares and the shared edge masks
+  reg [SFH_MAP_ROWS-1:0] map_d;
+  reg [WORDS-1:0] any_d;
+  reg [WORDS-1:0] open_d;
   reg [WORD_W-1:0] term;
   reg is_first;
   reg is_last;
-  reg between;
+  reg full;
 
   always @(*) begin
     for (w = 0; w < WORDS; w = w + 1) begin
       is_first = w[WORD_IX_W-1:0] == first_word;
       is_last = w[WORD_IX_W-1:0] == last_word;
-      between = circular ? (w[WORD_IX_W-1:0] > first_word || w[WORD_IX_W-1:0] < last_word) :
-          (w[WORD_IX_W-1:0] > first_word && w[WORD_IX_W-1:0] < last_word);
-      if (change_empty || !change) begin
-        term = {WORD_W{1'b0}};
-      end else if (change_whole) begin
-        term = WORD_ONES;
-      end else if (is_first) begin
-        term = same_word ? same_term : edge_low;
-      end else if (is_last) begin
-        term = edge_high;
-      end else begin
-        term = between ? WORD_ONES : {WORD_W{1'b0}};
-      end
-      map_d[w] = change_set ? (map_q[w*WORD_W+:WORD_W] | term) :
-          (map_q[w*WORD_W+:WORD_W] & ~term);
+      full = change_whole || (circular ?
+          (w[WORD_IX_W-1:0] > first_word || w[WORD_IX_W-1:0] < last_word) :
+          (w[WORD_IX_W-1:0] > first_word && w[WORD_IX_W-1:0] < last_word));
+      term = {WORD_W{change_on}} & ({WORD_W{full}} | ({WORD_W{is_first}} & edge_first) |
+          ({WORD_W{is_last}} & edge_last));
+      map_d[w*WORD_W+:WORD_W] = (map_q[w*WORD_W+:WORD_W] & ~(term & {WORD_W{!change_set}})) |
+          (term & {WORD_W{change_set}});
+      any_d[w] = |map_d[w*WORD_W+:WORD_W];
+      open_d[w] = ~&map_d[w*WORD_W+:WORD_W];
     end
   end
 
@@ -105,12 +104,10 @@ module sfh_arb_map (
       map_q  <= {SFH_MAP_ROWS{1'b0}};
       any_q  <= {WORDS{1'b0}};
       open_q <= {WORDS{1'b1}};
-    end else if (change) begin
-      for (w = 0; w < WORDS; w = w + 1) begin
-        map_q[w*WORD_W+:WORD_W] <= map_d[w];
-        any_q[w]  <= |map_d[w];
-        open_q[w] <= ~&map_d[w];
-      end
+    end else begin
+      map_q  <= map_d;
+      any_q  <= any_d;
+      open_q <= open_d;
     end
   end
 
