@@ -138,9 +138,9 @@ Only one B-wait timer exists, because a frame beyond ``expected`` is held while 
 Delivered map
 -------------
 
-The map holds one bit per replay row (sequence number modulo 8,192) in 128 words of 64 bits. A bit is set for every row of a fill taken into the middle of a gap, and means that the message was delivered although its gap entry still covers it. Each entry has a flag (``mixed_q``) that is set by such a fill and cleared when the entry is allocated, and a flag (``narrow_q``) that the entry spans at most 8,192 numbers, registered one cycle after its first or end changes.
+The map holds one bit per replay row (sequence number modulo 8,192) in 256 words of 32 bits. A bit is set for every row of a fill taken into the middle of a gap, and means that the message was delivered although its gap entry still covers it. Each entry has a flag (``mixed_q``) that is set by such a fill and cleared when the entry is allocated, and a flag (``narrow_q``) that the entry spans at most 8,192 numbers, registered one cycle after its first or end changes.
 
-The row count (``SFH_MAP_ROWS``) and word width (``SFH_MAP_WORD_W``) are set in ``sfh_params.vh``, and the index widths follow from them. The formal proofs build a map of 16 rows, as described in Formal proofs of the arbiter, section Harness.
+The map lies in ``sfh_arb_map``. Every word has two summary bits, registered with it, that tell whether any bit of the word is set (``any_q``) and whether any bit is clear (``open_q``). The map changes by one range per cycle, registered at its cause and applied in the next cycle, so the frame decision does not reach the map's flops. No search reads the map in that cycle, because every change also invalidates the selection for two cycles. The range term of a word is built once from its compares with the first and last word of the range and two 32-bit edge masks that all words share. The row count (``SFH_MAP_ROWS``) and word width (``SFH_MAP_WORD_W``) are set in ``sfh_params.vh``, and the index widths follow from them. The formal proofs build a map of 16 rows, as described in Formal proofs of the arbiter, section Harness.
 
 .. list-table::
    :header-rows: 1
@@ -150,15 +150,30 @@ The row count (``SFH_MAP_ROWS``) and word width (``SFH_MAP_WORD_W``) are set in 
    * - gap opened
      - rows from ``expected`` to the new end cleared, all rows for a gap of 8,192 or more
    * - fill of the middle taken without a split
-     - rows of the frame set
+     - rows of the fill set
    * - fill covering the front of an entry that holds delivered rows
      - first moved to the first clear row at or beyond the fill end, the rows passed cleared, entry freed if that row is at or beyond its end
 
-The first clear row is found in the cycle ``FRAME_END`` is issued. The word of the start row is searched above the start bit, and otherwise a rotated vector of "word not full" flags gives the next word that holds a clear row. So the first of a real entry is never a delivered row, and the message at the first of an entry is always missing.
-
-In the decision cycle the rows of the picked frame are compared with the map, giving whether any and whether every row is delivered. In an entry that holds delivered rows, a frame covering a delivered row keeps only the message at the entry's first if it holds it (``fill_one``, which is registered at dispatch so that the first moves by one). The first row is then searched from there as above. Otherwise a fill of such an entry is kept as in an entry with no delivered rows, except that its middle is never split.
+A search finds the first row at or after a start row whose bit is set, or clear, and takes two cycles. The first stage looks in the start word above the start bit and, through the summary rotated to the start word, for the next word that holds a match, and registers both. The second stage reads that word and gives the distance to the match. Bits below the start bit in the start word are not searched, and a search that finds nothing gives 8,192. The first of a real entry is therefore never a delivered row, and the message at the first of an entry is always missing.
 
 The map is correct only while every open gap lies within 8,192 numbers of the others, which the window limit keeps once a frame moves ``expected``. A gap opened by a frame far beyond the oldest real gap breaks this until the next frame beyond ``expected`` is decided.
+
+Fills in parts
+--------------
+
+A frame whose kept range reaches an entry that holds delivered rows is decided in parts, each free of delivered messages, so that every part is a clean fill. Every line has a cursor, the index of the first message of its head frame not yet dealt with, which is 0 for a fresh frame, and a flag that a part of that frame has been dispatched (``sfh_arb_run``).
+
+The part is found for the lowest such entry whose kept range in the frame ends above the cursor, with three searches of two cycles each:
+
+#. The first clear row from the cursor, or from the entry's first kept message if that is higher, gives the start of the part. A cursor below the entry's range is the start itself.
+#. The first set row from there, below the end of the entry's kept range, gives the end of the part. With none, the part ends at the end of that range if another such entry lies higher in the frame, and otherwise at the end of the frame.
+#. The first clear row from the end of the part gives the cursor for the next part and the distance by which the first of an entry filled at its front moves.
+
+The part is then decided as a frame of its own. Keep intervals, front and back flags, splits and the part at and beyond ``expected`` all use the part's bounds, and the gap table is given the part's first and end sequence numbers. In an entry that holds delivered rows a fill of the middle is never split, and it is taken unless the entry spans more than 8,192 numbers. The frame words are read whole from the descriptor's start, and the keep intervals select the part's messages.
+
+When more of the frame follows the part, the frame is not popped at its ``FRAME_END``. It is decided again from the cursor against the gap table that the part left behind, and the search runs again. A part that keeps nothing moves the cursor on without a dispatch. The frame is popped at the ``FRAME_END`` of its last part, or when a later decision keeps nothing of it. A frame is counted in ``DUPLICATE`` only if no part of it was dispatched. Each message is kept by one part only, so it is counted once in ``MESSAGES``.
+
+The search adds seven cycles before every decision of such a frame. A frame that reaches no entry holding delivered rows takes no search, and is decided in the same cycle as before.
 
 Request scheduler
 =================
@@ -271,12 +286,16 @@ Every control flop, the sequence state, the gap table, the request state and the
 Timing
 ======
 
-S1 holds one 64-bit compare or subtract per result, followed by a few gates. S2 holds the line pick, a three-way multiplexer and one 64-bit subtract or compare per result. The decision cycle holds 16-bit compares and the interval multiplexers. Each 64-bit compare is a single carry chain. The decision cycle also holds the compare of the picked frame's rows with the delivered map, a range mask and a reduction over 8,192 bits, and the ``FRAME_END`` cycle holds the search for the next clear row. Whether these fit 2.56 ns at the slow corner has not been measured.
+S1 holds one 64-bit compare or subtract per result, followed by a few gates. S2 holds the line pick, a three-way multiplexer and one 64-bit subtract or compare per result. The decision cycle holds 16-bit compares and the interval multiplexers. Each 64-bit compare is a single carry chain. No decision reads the delivered map. A frame decided in parts uses the registered results of the searches, each of which is split into two stages by a register after the summary search, and the ``FRAME_END`` cycle adds a registered distance to the first of an entry.
+
+Synthesis of the unit out of context (``make build/syn/units/default/arb/summary.txt``) was run once on the map before its change was registered. Yosys took 31.5 minutes of wall time at a load average of about 20 (15.3 minutes of CPU time, 800 s of it in ABC) and gave 160,852 cells, 105,355 of them in ``sfh_arb_map``. After buffering the worst setup slack was -1,034 ps against 2,560 ps, with 8,724 failing endpoints, the worst at a summary bit of the map (``open_q``). Sizing had reached -877 ps when the run was stopped, so no path report was written. The frame decision then drove the map change in its own cycle (a gap opened by ``d_open``), which is why the change is now registered. The unit with the registered change has not been synthesized, and whether it meets 2,560 ps is not known.
 
 Checks
 ======
 
 The bound checker ``sfh_arb_chk`` asserts the ``frm_*`` and ``m_gap_*`` handshakes, the ingress port rules (pop and read only with a valid head, one read at a time), that the output queue never overflows, word byte counts and marker kinds. It checks that a frame starts with ``frm_first`` only after the previous frame's ``FRAME_END``, that every frame is closed by a ``frm_last`` word before its ``FRAME_END`` unless that marker is a bad cut-through verdict, and that a cut-through frame ends only after every word written has been read. It also asserts that at most one cut-through frame is in flight, that keep intervals are disjoint and ascending, that ``expected`` moves back only on a bad verdict or a session change, that every real entry lies below ``expected``, that the session changes only at a verified frame, and that a cut-through frame changes no gap entry except to report it lost. Each ordering property is also written as a clocked ``assert property`` of one expression. The stability of a head descriptor is an assumption on the ingress.
+
+For fills in parts it asserts that a frame held for another part is not popped at its ``FRAME_END`` and stays at the head of its line, that the next part of that frame starts at or above the cursor left by the last one, and that a part with nothing kept moves the cursor forward. It also asserts that no fill interval of a part covers a delivered row, that the first of a real entry holding delivered rows is never a delivered row, and that the summary bits of every map word match the word.
 
 Two checks cover the request scheduler. ``a_progress_life`` asserts that a real entry is closed or given up within ``REQ_TIMEOUT`` x (``RETRY_LIMIT`` + 1) + 17 cycles of the end of its B-wait, or of its gap's first accepted request once there is one, extended by the cycles a fill frame of the entry has been in flight, with the age of a split parent carried over to its upper part. ``REQ_TIMEOUT`` is the highest value the register held since the age last started, because a write does not change a timeout or life already loaded. ``a_request_fair`` asserts that while an entry has a request due, at most three requests of other entries are loaded before its own.
 

@@ -56,21 +56,44 @@ module sfh_arb_map (
     end
   endfunction
 
+  // The change is applied one cycle after its cause, which takes the frame decision off the path
+  // into the map. No search reads the map in that cycle, because every change also invalidates
+  // the selection.
+  reg change_q;
+  reg change_set_q;
+  reg [SFH_MAP_INDEX_W-1:0] change_first_q;
+  reg [SFH_MAP_LEN_W-1:0] change_len_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      change_q <= 1'b0;
+    end else begin
+      change_q <= change;
+    end
+  end
+
+  always @(posedge clk) begin
+    change_set_q   <= change_set;
+    change_first_q <= change_first;
+    change_len_q   <= change_len;
+  end
+
   // shared terms of the range being changed
-  wire [SFH_MAP_INDEX_W-1:0] change_last = change_first + change_len[SFH_MAP_INDEX_W-1:0] - MAP_ONE;
-  wire [WORD_IX_W-1:0] first_word = change_first[SFH_MAP_INDEX_W-1:BIT_IX_W];
+  wire [SFH_MAP_INDEX_W-1:0] change_last =
+      change_first_q + change_len_q[SFH_MAP_INDEX_W-1:0] - MAP_ONE;
+  wire [WORD_IX_W-1:0] first_word = change_first_q[SFH_MAP_INDEX_W-1:BIT_IX_W];
   wire [WORD_IX_W-1:0] last_word = change_last[SFH_MAP_INDEX_W-1:BIT_IX_W];
-  wire [WORD_W-1:0] edge_low = WORD_ONES << change_first[BIT_IX_W-1:0];
+  wire [WORD_W-1:0] edge_low = WORD_ONES << change_first_q[BIT_IX_W-1:0];
   wire [WORD_W-1:0] edge_high = WORD_ONES >> ({BIT_IX_W{1'b1}} - change_last[BIT_IX_W-1:0]);
-  wire change_empty = change_len == {SFH_MAP_LEN_W{1'b0}};
-  wire change_whole = change_len[SFH_MAP_LEN_W-1];
+  wire change_empty = change_len_q == {SFH_MAP_LEN_W{1'b0}};
+  wire change_whole = change_len_q[SFH_MAP_LEN_W-1];
   wire same_word = first_word == last_word;
 
   // a range that starts and ends in one word but is longer than a word runs round the whole map
-  wire around_same = same_word && (change_len > WORD_LEN);
+  wire around_same = same_word && (change_len_q > WORD_LEN);
   wire circular = (last_word < first_word) || around_same;
   wire within_word = same_word && !around_same;
-  wire change_on = change && !change_empty;
+  wire change_on = change_q && !change_empty;
   wire [WORD_W-1:0] edge_first = within_word ? (edge_low & edge_high) : edge_low;
   wire [WORD_W-1:0] edge_last = within_word ? {WORD_W{1'b0}} : edge_high;
 
@@ -92,8 +115,8 @@ module sfh_arb_map (
           (w[WORD_IX_W-1:0] > first_word && w[WORD_IX_W-1:0] < last_word));
       term = {WORD_W{change_on}} & ({WORD_W{full}} | ({WORD_W{is_first}} & edge_first) |
           ({WORD_W{is_last}} & edge_last));
-      map_d[w*WORD_W+:WORD_W] = (map_q[w*WORD_W+:WORD_W] & ~(term & {WORD_W{!change_set}})) |
-          (term & {WORD_W{change_set}});
+      map_d[w*WORD_W+:WORD_W] = (map_q[w*WORD_W+:WORD_W] & ~(term & {WORD_W{!change_set_q}})) |
+          (term & {WORD_W{change_set_q}});
       any_d[w] = |map_d[w*WORD_W+:WORD_W];
       open_d[w] = ~&map_d[w*WORD_W+:WORD_W];
     end
