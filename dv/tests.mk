@@ -134,7 +134,9 @@ TOP_TESTS_GAPS := \
   window_trigger_frame:82 \
   window_near_top:83 \
   gap_sink_never_ready:84 \
-  unknown_in_bad_cut:85
+  unknown_in_bad_cut:85 \
+  fill_straddle_delivered:1 \
+  fill_straddle_lineb:1
 
 TOP_TESTS_default := $(TOP_TESTS) $(TOP_TESTS_RECOVERY) $(TOP_TESTS_LOAD) $(TOP_TESTS_OPERATION) \
   $(TOP_TESTS_SPC) $(TOP_TESTS_REVIEW) $(TOP_TESTS_MUTANTS) $(TOP_TESTS_COVER) $(TOP_TESTS_GATE) \
@@ -150,7 +152,7 @@ TOP_TESTS_GAPS_no_spec := $(TOP_TESTS_GAPS)
 TOP_TESTS_GATE_no_lineb := \
   init_stale_after_sweep:83
 
-TOP_TESTS_GAPS_no_lineb := $(filter-out unknown_in_bad_cut:%,$(TOP_TESTS_GAPS))
+TOP_TESTS_GAPS_no_lineb := $(filter-out unknown_in_bad_cut:% fill_straddle_lineb:%,$(TOP_TESTS_GAPS))
 
 # without speculation: every test that needs no SPECULATIVE, REPLAY or SYM_COMMIT record, same seeds
 TOP_TESTS_no_spec := \

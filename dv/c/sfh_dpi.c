@@ -278,6 +278,10 @@ int sfh_dpi_venue_build_retx_session(unsigned long long session, unsigned long l
   return sfh_venue_build_retx_session(the_venue(), session, first, count, (unsigned)max_msgs);
 }
 
+int sfh_dpi_venue_build_exact(int line, unsigned long long session, unsigned long long first, unsigned count) {
+  return sfh_venue_build_exact(the_venue(), line, session, first, count);
+}
+
 int sfh_dpi_venue_build_snapshot(int first_symbol, int n_symbols, unsigned long long as_of, int max_records) {
   unsigned syms[4096];
   int i, n = n_symbols > 4096 ? 4096 : n_symbols;

@@ -123,6 +123,7 @@ struct sfh_venue {
   size_t off_head, off_tail, off_cap;
   int r_corrupt;
   unsigned injected[3][SFH_V_CORRUPT_ALL];
+  uint64_t now;
 };
 
 /* random numbers */
@@ -962,6 +963,7 @@ void sfh_venue_line_beat(sfh_venue_t *v, int line, uint64_t cycle, uint64_t *tda
   *tkeep = 0;
   *tvalid = *tlast = *tuser = 0;
   if (line < 0 || line > 1) return;
+  if (cycle > v->now) v->now = cycle;
   if (v->resume) {
     if (v->next_start < cycle) v->next_start = cycle;
     v->resume = 0;
@@ -1074,6 +1076,38 @@ int sfh_venue_build_retx_session(sfh_venue_t *v, uint64_t session, uint64_t firs
     frames++;
   }
   return frames;
+}
+
+int sfh_venue_build_exact(sfh_venue_t *v, int line, uint64_t session, uint64_t first, uint32_t count) {
+  uint8_t payload[1472];
+  size_t plen = HDR_LEN;
+  uint64_t seq;
+  vqueue_t *q = &v->line_q[SFH_V_LINE_B];
+  vframe_t f;
+
+  if ((line != SFH_V_LINE_B && line != SFH_V_LINE_R) || !count) return -1;
+  for (seq = first; seq < first + count; seq++) {
+    const vmsg_t *m = session_msg(v, session, seq);
+    if (!m || plen + 2 + m->len > v->cfg.max_payload) return -1;
+    put_be(payload + plen, m->len, 2);
+    memcpy(payload + plen + 2, v->pool + m->off, m->len);
+    plen += 2 + m->len;
+  }
+  seq_header(payload, session, first, count);
+  if (line == SFH_V_LINE_R) {
+    queue_recovery(v, payload, plen, 0);
+    return 1;
+  }
+
+  /* line B frames keep their order and the gap between frames */
+  f = wrap(v, payload, plen, 0, v->cfg.group_port);
+  f.start = v->now + 1;
+  if (q->head < q->tail) {
+    const vframe_t *last = &q->items[(q->tail - 1) % q->cap];
+    if (last->start + last->beats + IFG_CYCLES > f.start) f.start = last->start + last->beats + IFG_CYCLES;
+  }
+  q_push(q, f);
+  return 1;
 }
 
 void sfh_venue_book(const sfh_venue_t *v, unsigned symbol, uint64_t as_of, uint32_t *bid, uint32_t *bid_size, uint32_t *ask, uint32_t *ask_size, uint64_t *tick) {

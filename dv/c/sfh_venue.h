@@ -127,6 +127,8 @@ int sfh_venue_pop_offered(sfh_venue_t *v, int *line, uint8_t *bytes, size_t *len
 int sfh_venue_build_retx(sfh_venue_t *v, uint64_t first, uint32_t count, unsigned max_msgs);
 /* as above for a given session, current or earlier */
 int sfh_venue_build_retx_session(sfh_venue_t *v, uint64_t session, uint64_t first, uint32_t count, unsigned max_msgs);
+/* one frame of exactly count messages of a session, queued on line B after its last frame or on line R */
+int sfh_venue_build_exact(sfh_venue_t *v, int line, uint64_t session, uint64_t first, uint32_t count);
 int sfh_venue_build_snapshot(sfh_venue_t *v, const unsigned *symbols, unsigned n, uint64_t as_of, unsigned max_records);
 /* recovery beats: peek the head beat, next accepts it */
 int sfh_venue_r_peek(sfh_venue_t *v, uint64_t *tdata, uint8_t *tkeep, int *tlast, int *tuser);

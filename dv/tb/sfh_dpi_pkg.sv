@@ -196,6 +196,12 @@ package sfh_dpi_pkg;
     input int unsigned count,
     input int max_msgs
   );
+  import "DPI-C" function int sfh_dpi_venue_build_exact(
+    input int line,
+    input longint unsigned session,
+    input longint unsigned first,
+    input int unsigned count
+  );
   import "DPI-C" function int sfh_dpi_venue_build_snapshot(
     input int first_symbol,
     input int n_symbols,

@@ -24,6 +24,7 @@ module sfh_tb_agent (
     longint unsigned count;
     int              max_msgs;
     bit              late;
+    int              line;
   } answer_t;
 
   typedef struct {
@@ -84,6 +85,7 @@ module sfh_tb_agent (
     late_frames = 0;
     order_log = "";
     split_clear();
+    straddle_frames = 0;
   endfunction
 
   initial begin
@@ -97,6 +99,10 @@ module sfh_tb_agent (
     split_silent = 1'b0;
     split_delay = 100;
     split_upper_attempt = 1;
+    straddle = 1'b0;
+    straddle_line = 2;
+    straddle_min = 2;
+    straddle_max = 6;
     clear();
   end
 
@@ -107,7 +113,7 @@ module sfh_tb_agent (
 
   function automatic void schedule(input longint unsigned first, input longint unsigned count,
                                    input int unsigned delay, input int max_msgs,
-                                   input bit is_late = 1'b0);
+                                   input bit is_late = 1'b0, input int line = -1);
     answer_t a;
     if (count == 0) return;
     a.due = cycle + delay;
@@ -116,6 +122,7 @@ module sfh_tb_agent (
     a.count = count;
     a.max_msgs = max_msgs;
     a.late = is_late;
+    a.line = line;
     if (mode == AG_SCRIPT) begin
       int at = pending.size();
       while (at > 0 && pending[at-1].due > a.due) at--;
@@ -270,6 +277,40 @@ module sfh_tb_agent (
     return 1'b1;
   endfunction
 
+  // straddle answers: frames of straddle_min to straddle_max consecutive messages that start at
+  // random places in the requested range, on the recovery stream or line B, in random order
+  bit              straddle;
+  int              straddle_line;
+  int unsigned     straddle_min;
+  int unsigned     straddle_max;
+  int unsigned     straddle_frames;
+
+  // A frame is drawn again when it would carry no message that an earlier frame of the answer
+  // lacks, so the answer ends once every message has been drawn.
+  function automatic void straddle_answer(input longint unsigned first, input longint unsigned count);
+    bit drawn[longint unsigned];
+    longint unsigned starts[$];
+    longint unsigned sizes[$];
+    int unsigned order[$];
+    int unsigned delay = draw_delay();
+    while (drawn.size() < count) begin
+      longint unsigned start = first + $urandom_range(int'(count) - 1);
+      longint unsigned size = $urandom_range(straddle_max, straddle_min);
+      bit fresh = 1'b0;
+      if (start + size > first + count) size = first + count - start;
+      for (longint unsigned s = start; s < start + size; s++) if (!drawn.exists(s)) fresh = 1'b1;
+      if (!fresh) continue;
+      for (longint unsigned s = start; s < start + size; s++) drawn[s] = 1'b1;
+      starts.push_back(start);
+      sizes.push_back(size);
+    end
+
+    foreach (starts[i]) order.push_back(i);
+    order.shuffle();
+    foreach (order[i]) schedule(starts[order[i]], sizes[order[i]], delay, int'(sizes[order[i]]), 1'b0, straddle_line);
+    straddle_frames += starts.size();
+  endfunction
+
   function automatic void request(input logic [159:0] data);
     longint unsigned first = data[SFH_GREQ_FIRST_LSB+:SFH_SEQ_W];
     longint unsigned count = data[SFH_GREQ_COUNT_LSB+:SFH_COUNT_W];
@@ -278,6 +319,10 @@ module sfh_tb_agent (
     requests++;
     session_now = data[SFH_GREQ_SESSION_LSB+:SFH_SESSION_W];
     if (split_request(first, count, attempt)) return;
+    if (straddle) begin
+      straddle_answer(first, count);
+      return;
+    end
     case (mode)
       AG_SCRIPT: script_request(first, count, attempt, data[SFH_GREQ_GAP_LSB+:SFH_GAP_ID_W]);
       AG_NEVER: ;
@@ -343,7 +388,8 @@ module sfh_tb_agent (
         session_change();
       while (pending.size() > 0 && pending[0].due <= cycle) begin
         automatic answer_t a = pending.pop_front();
-        automatic int rc = sfh_dpi_venue_build_retx_session(a.session, a.first, a.count, a.max_msgs);
+        automatic int rc = a.line < 0 ? sfh_dpi_venue_build_retx_session(a.session, a.first, a.count, a.max_msgs) :
+            sfh_dpi_venue_build_exact(a.line, a.session, a.first, a.count);
         if (rc < 0)
           fail($sformatf(
                "venue cannot build the retransmission %0d+%0d (code %0d)", a.first, a.count, rc));

@@ -69,6 +69,99 @@
     check_counter_value("recovery DROPPED", 1'b0, 2, SFH_LC_DROPPED, 0);
   endtask
 
+  // The loss of fill_out_of_order answered by frames of 2 to 6 consecutive messages from random
+  // places in the requested range, on the recovery stream (line 2) or on line B (line 1). Most
+  // frames repeat messages that an earlier frame delivered and reach past them.
+  task automatic straddle_run(input string name, input int fill_line);
+    bit have[longint unsigned];
+    int unsigned fills = 0, straddles = 0, duplicates = 0;
+    longint unsigned life, first_request = 0, commit_cycle = 0, commit_seq = 0;
+    logic [31:0] value;
+    venue_directed(12, 1'b0);
+    knob("first_seq", 700);
+    knob("min_msgs", 2);
+    knob("max_msgs", 4);
+    knob("heartbeat_ppm", 0);
+    knob("idle_ppm", 1000000);
+    knob("idle_max", 10);
+    for (int f = 30; f < 80; f++) plan(f, PLAN_DROP, 0);
+    extra_addr = '{SFH_REG_BWAIT, SFH_REG_REQ_TIMEOUT, SFH_REG_RETRY_LIMIT};
+    extra_data = '{20, 2500, 2};
+    expect_tail = 1'b1;
+    u_agent.mode = AG_NEVER;
+    u_agent.straddle = 1'b1;
+    u_agent.straddle_line = fill_line;
+    u_agent.delay_min = 200;
+    u_agent.delay_max = 200;
+    bring_up();
+    life = longint'(sfh_dpi_cfg_read(SFH_REG_REQ_TIMEOUT)) * (sfh_dpi_cfg_read(SFH_REG_RETRY_LIMIT) + 1) +
+        LIFE_BOUND_SLACK;
+    start_traffic();
+    finish_run(200);
+
+    find_line_a_holes();
+    if (hole_first.size() != 1 || hole_end[0] - hole_first[0] < 100) begin
+      fail($sformatf("%0d losses on line A, one of at least 100 messages needed", hole_first.size()));
+      return;
+    end
+    if (u_sb.request_log.size() == 0 || u_sb.request_log[0].first != hole_first[0] ||
+        u_sb.request_log[0].count != hole_end[0] - hole_first[0]) begin
+      fail($sformatf("the first gap request does not ask for the loss %0d to %0d", hole_first[0],
+                     hole_end[0] - 1));
+      return;
+    end
+    first_request = u_sb.request_log[0].cycle;
+
+    // a fill frame whose messages were all delivered before it is a duplicate
+    foreach (u_sb.frames[i]) begin
+      int unsigned seen = 0;
+      if (u_sb.frames[i].verdict != 0 || u_sb.frames[i].snapshot || u_sb.frames[i].count == 0) continue;
+      for (longint unsigned s = u_sb.frames[i].first; s < u_sb.frames[i].first + u_sb.frames[i].count; s++)
+        if (have.exists(s)) seen++;
+        else have[s] = 1'b1;
+      if (u_sb.frames[i].line != fill_line) continue;
+      fills++;
+      if (seen == u_sb.frames[i].count) duplicates++;
+      else if (seen != 0) straddles++;
+    end
+
+    foreach (u_sb.commit_seqs[i])
+      if (commit_cycle == 0 && u_sb.commit_seqs[i] >= hole_end[0]) begin
+        commit_cycle = u_sb.commit_cycles[i];
+        commit_seq = u_sb.commit_seqs[i];
+      end
+    $display("%s: loss %0d to %0d, %0d requests, %0d retries, %0d fill frames, %0d straddling, %0d duplicate",
+             name, hole_first[0], hole_end[0] - 1, u_sb.n_requests, u_sb.n_retries, fills, straddles,
+             duplicates);
+    if (commit_cycle != 0)
+      $display("%s: first request at %0d, COMMIT record %0d at %0d, %0d cycles, limit %0d", name,
+               first_request, commit_seq, commit_cycle, commit_cycle - first_request, life);
+
+    if (straddles == 0) fail("no fill frame reached past a message delivered before it");
+    if (u_sb.kind_count[SFH_RK_LOST] != 0)
+      fail($sformatf("LOST record %0d+%0d at cycle %0d for a gap answered in full", u_sb.lost_log[0].first,
+                     u_sb.lost_log[0].length, u_sb.lost_log[0].cycle));
+    if (commit_cycle == 0) fail($sformatf("no COMMIT record past the end of the loss at %0d", hole_end[0]));
+    else if (commit_cycle > first_request + life)
+      fail($sformatf("COMMIT record past the loss %0d cycles after the first request, limit %0d",
+                     commit_cycle - first_request, life));
+    check_counter_value(fill_line == 2 ? "recovery DUPLICATE" : "line B DUPLICATE", 1'b0, fill_line,
+                        SFH_LC_DUPLICATE, duplicates);
+    check_counter_value(fill_line == 2 ? "recovery DROPPED" : "line B DROPPED", 1'b0, fill_line,
+                        SFH_LC_DROPPED, 0);
+    check_counter_value("NO_ENTRY", 1'b1, 0, SFH_BC_NO_ENTRY, 0);
+  endtask
+
+  task automatic test_fill_straddle_delivered();
+    straddle_run("fill_straddle_delivered", 2);
+  endtask
+
+`ifndef SFH_NO_LINEB
+  task automatic test_fill_straddle_lineb();
+    straddle_run("fill_straddle_lineb", 1);
+  endtask
+`endif
+
   // the second frame of a session that starts above 8,192 follows the first with no idle cycle
   task automatic test_session_start_high();
     venue_directed(16, 1'b0);
@@ -284,3 +377,7 @@
   `SFH_TOP_TEST(window_near_top)
   `SFH_TOP_TEST(gap_sink_never_ready)
   `SFH_TOP_TEST(unknown_in_bad_cut)
+  `SFH_TOP_TEST(fill_straddle_delivered)
+`ifndef SFH_NO_LINEB
+  `SFH_TOP_TEST(fill_straddle_lineb)
+`endif
