@@ -288,7 +288,7 @@ Timing
 
 S1 holds one 64-bit compare or subtract per result, followed by a few gates. S2 holds the line pick, a three-way multiplexer and one 64-bit subtract or compare per result. The decision cycle holds 16-bit compares and the interval multiplexers. Each 64-bit compare is a single carry chain. No decision reads the delivered map. A frame decided in parts uses the registered results of the searches, each of which is split into two stages by a register after the summary search, and the ``FRAME_END`` cycle adds a registered distance to the first of an entry.
 
-Synthesis of the unit out of context (``make build/syn/units/default/arb/summary.txt``) was run once on the map before its change was registered. Yosys took 31.5 minutes of wall time at a load average of about 20 (15.3 minutes of CPU time, 800 s of it in ABC) and gave 160,852 cells, 105,355 of them in ``sfh_arb_map``. After buffering the worst setup slack was -1,034 ps against 2,560 ps, with 8,724 failing endpoints, the worst at a summary bit of the map (``open_q``). Sizing had reached -877 ps when the run was stopped, so no path report was written. The frame decision then drove the map change in its own cycle (a gap opened by ``d_open``), which is why the change is now registered. The unit with the registered change has not been synthesized, and whether it meets 2,560 ps is not known.
+Synthesis of the unit out of context (``make build/syn/units/default/arb/summary.txt``) was run once on the map before its change was registered. Yosys took 31.5 minutes of wall time at a load average of about 20 (15.3 minutes of CPU time, 800 s of it in ABC) and gave 160,852 cells, 105,355 of them in ``sfh_arb_map``. After buffering the worst setup slack was -1,034 ps against 2,560 ps, with 8,724 failing endpoints, the worst at a summary bit of the map (``open_q``). Sizing had reached -834 ps after 1,660 iterations when the run was stopped, so no path report was written. The frame decision then drove the map change in its own cycle (a gap opened by ``d_open``), which is why the change is now registered. The unit with the registered change has not been synthesized, and whether it meets 2,560 ps is not known.
 
 Checks
 ======
