@@ -281,8 +281,8 @@ The plan was reviewed before design work by reviewers who had only the requireme
    * - DR-76
      - A gap of about 150 messages is answered one message per recovery frame in random order. The first fills from its middle split it until the four entries are in use, and every later fill that would split a part again is dropped and counted in ``NO_ENTRY``. Each retry asks for the parts again and meets the same, so the gap is declared lost although every message was sent three times. Per-interval bookkeeping cannot describe the holes, which can reach half the gap.
      - lost data
-     - A fill of the middle of a gap with no free entry, or of an entry that already holds one, is delivered, and its rows are set in a map of 8,192 delivered bits (one per replay row). A gap open clears the rows of its range, so the map needs no clear at a session change. When a fill moves the first of an entry that holds delivered rows, the first moves to the next clear row in the same cycle, found through per-word "not full" flags, and the rows passed are cleared. The gap then closes as soon as the last missing message passes, so the resume target and the timeout bound are unchanged. A frame that covers a delivered row of such an entry keeps only the entry's first message, because the frame path has no per-message mask, so no message is delivered twice. Splitting with a free entry stays, so each part keeps its own requests. Requests still carry the first missing number and the count to the end. A lost entry reports its whole range, delivered rows included. Two cases are left open. A frame whose undelivered messages lie only beyond a delivered row of its gap is dropped and asked for again, so a host that regroups its answer can run out of retries. The map also trusts every open gap to lie within 8,192 numbers of the others, which a gap opened far beyond the oldest real gap breaks until the next frame beyond ``expected`` is decided (see the arbiter unit description, Delivered map).
-     - ``fill_out_of_order`` (passes at seed 1, with one request, no retry and no ``LOST`` record). The bounded proofs of the arbiter did not reach their solvers within their guards at a load average of about 35, so they were not run to a result on this change.
+     - A fill of the middle of a gap with no free entry, or of an entry that already holds one, is delivered, and its rows are set in a map of 8,192 delivered bits (one per replay row). A gap open clears the rows of its range, so the map needs no clear at a session change. When a fill moves the first of an entry that holds delivered rows, the first moves to the next clear row in the same cycle, found through per-word "not full" flags, and the rows passed are cleared. The gap then closes as soon as the last missing message passes, so the resume target and the timeout bound are unchanged. A fill frame that reaches such an entry is decided in parts. Each part is found by three searches of the map, over two registered stages each, and holds no delivered row, and the frame stays at the head of its line, not popped, until its last part has been dispatched, so no message is delivered twice. One case is left open. The map trusts every open gap to lie within 8,192 numbers of the others, which a gap opened far beyond the oldest real gap breaks until the next frame beyond ``expected`` is decided (see the arbiter unit description, Delivered map).
+     - ``fill_out_of_order`` (passes at seed 1 with no ``LOST`` record). ``fill_straddle_delivered`` and ``fill_straddle_lineb`` (seed 1, all three builds, the second not in ``SFH_NO_LINEB``) answer with frames of 2 to 6 messages from random starts, 22 of them straddling delivered messages. On the RTL that kept only an entry's first message they failed with two ``LOST`` records and ``NO_ENTRY`` 37, and with fills in parts they pass with one request and no ``LOST`` record. The bounded proofs ``order``, ``dup``, ``lost`` and ``progress`` of ``make formal`` pass with the map and the parts.
    * - DR-77
      - Software sets ``CTRL.INIT_STALE`` together with ``ENABLE`` after ``STATUS.SWEEP_DONE``, and ``CTRL`` reads back 0x5. ``sfh_spc`` sampled ``cfg_init_stale`` only in the cycle the sweep ended, so every symbol stayed clean. From the first frame on, ``COMMITTED`` and ``PROVISIONAL`` records went out for every symbol and hedges could fire, in all three builds.
      - wrong record

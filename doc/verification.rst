@@ -555,7 +555,7 @@ These tests cover rows of the design review document. They are listed in ``TOP_T
 Hedge gate and gap-table tests
 ==============================
 
-These tests cover the pending decisions and values of the hedge gate, ``CTRL.INIT_STALE``, the gap table and the window limit. They are listed in ``TOP_TESTS_GATE`` and ``TOP_TESTS_GAPS`` of ``dv/tests.mk`` and run in the default build with the rest of ``make test-top``. ``init_stale_after_sweep`` also runs in the ``SFH_NO_SPEC`` and ``SFH_NO_LINEB`` builds, every gap-table test runs in the ``SFH_NO_SPEC`` build, and every gap-table test but ``unknown_in_bad_cut`` runs in the ``SFH_NO_LINEB`` build. ``window_trigger_frame`` is a listed known failure in the ``SFH_NO_SPEC`` build.
+These tests cover the pending decisions and values of the hedge gate, ``CTRL.INIT_STALE``, the gap table and the window limit. They are listed in ``TOP_TESTS_GATE`` and ``TOP_TESTS_GAPS`` of ``dv/tests.mk`` and run in the default build with the rest of ``make test-top``. ``init_stale_after_sweep`` also runs in the ``SFH_NO_SPEC`` and ``SFH_NO_LINEB`` builds, every gap-table test runs in the ``SFH_NO_SPEC`` build, and every gap-table test but ``unknown_in_bad_cut`` runs in the ``SFH_NO_LINEB`` build.
 
 Venue knobs
 -----------
@@ -600,6 +600,12 @@ Tests
    * - ``fill_out_of_order``
      - 1
      - DR-76. 12 symbols, line A only, session starting at 700, 2 to 4 messages per frame, 200 frames. Frames 30 to 79 are dropped (``BWAIT`` 20, ``REQ_TIMEOUT`` 2,500, ``RETRY_LIMIT`` 2) and the agent answers in shuffle mode after 200 cycles. The loss must be one range of at least 100 messages and the first request must ask for exactly that range. A good one-message recovery frame is required for every number of it, with at least one out of order. No ``LOST`` record may go out, and ``NO_ENTRY`` and recovery ``DROPPED`` must read zero.
+   * - ``fill_straddle_delivered``
+     - 1
+     - DR-76. The session, loss and registers of ``fill_out_of_order``, but the agent in straddle mode answers every request with recovery frames of 2 to 6 consecutive messages from random starts, clipped to the requested range, in random order, until every message has been sent once. At least one frame must straddle delivered messages. No ``LOST`` record may go out, a ``COMMIT`` record past the gap's end must follow the first request within ``REQ_TIMEOUT`` x (``RETRY_LIMIT`` + 1) + 64 cycles, and the recovery ``DUPLICATE`` and ``DROPPED`` counters and ``NO_ENTRY`` must equal a per-frame tally (a frame is a duplicate only when all its messages were delivered before).
+   * - ``fill_straddle_lineb``
+     - 1
+     - DR-76. As ``fill_straddle_delivered``, with the answer frames sent on line B. Not in the ``SFH_NO_LINEB`` list.
    * - ``session_start_high``
      - 81
      - DR-80. 16 symbols, line A only, session starting at 435,245, no heartbeats, no idle cycles and ``no_ifg`` set, 40 frames, exact counters and hedges. The first two line A frames must be good and back to back. No gap request may go out, and line A ``DROPPED``, ``GAPS`` and ``SUPPRESSED`` must read zero.

@@ -115,7 +115,7 @@ Each line names what does not work or was not done, and why. Tests listed in `dv
 - The speculation protocol model's earlier `CLOSE_MAX` results were measured before the read-ahead stage was added and were not run again.
 - A frame over the window limit, or beyond `expected` and over it, waits at the head of its FIFO while the limit can still rise (a session or snapshot hold, or a lost report on its way to `sfh_spc`). The picker keeps choosing it, so the other lines' frames wait as long, which a stalled record stream lengthens. If a dispatched frame never reached the `FRAME_END` decision of `sfh_spc`, a hold would never end. The checkers assert that the in-flight counts never underflow or overflow, but not that every hold ends.
 - A range dropped by the window limit is opened as a gap only by a later frame beyond it, so with no later line A or B frame (or heartbeat) it is never requested. A frame over both the gap-table limit and the window still opens its gap first, and its B-wait fills can pass the window before the oldest gap is declared lost. These were found by reasoning and no test shows them.
-- A fill of the middle of a gap with no free gap entry is delivered and recorded in the delivered map, but the frame path has no per-message mask, so a later fill of that gap that repeats a delivered message delivers only the gap's first missing message, if it holds it, and nothing else of that gap (counted in `DUPLICATE`, or in `DROPPED` and `NO_ENTRY`). A host that answers every retry with frames that straddle delivered messages can therefore still have the gap declared lost. `fill_out_of_order` answers with one message per frame and passes.
+- A fill frame that reaches a gap holding delivered messages is taken in parts, each free of delivered messages. Every decision of such a frame takes seven more cycles for the map searches, and the frame is dispatched once per part and read again from the FIFO each time.
 - The delivered map is indexed by sequence number modulo 8,192 and relies on every open gap lying within 8,192 of the others, which a gap opened far beyond the oldest real gap breaks until the next frame beyond `expected` is decided. Its timing is not known: synthesis of `sfh_arb` with the map (`make syn-units-default` flow, final RTL) was stopped after the flow's ABC step had run on `sfh_arb_gaps` for over 60 minutes, where the whole unit took 2.9 minutes before. The map is 8,192 flops whose every word takes a range term each cycle, and its compare in the decision cycle and its search in the `FRAME_END` cycle may need another stage to meet the clock.
 - The hedge gate holds a pending decision while an item of its symbol sent to `sfh_fv` in the last 19 cycles is on its way, a constant that must equal the depth of `sfh_fv`; only a checker assertion ties the two. Its per-symbol tag flags are cleared only by a `COMMIT` record, not by `LOST` or `SESSION`, which is correct only because a stale symbol receives no value record before its `RESTORE`. A symbol whose records keep arriving is picked again every round of the pending walk, a case outside the pending bound. A decision stamp written 65,536 or more records ago can look queued and delays its symbol by at most one queue drain.
 - The messages of a good cut-through frame reach `MESSAGES`, `UNKNOWN_TYPE` and `UNKNOWN_LOC` up to a frame's messages after its `VERDICT` record, later while the line keeps sending. A first request accepted just before its gap's life runs out restarts the life, so such a gap can live almost two bounds from the end of its B-wait (interface specification, Gaps).
