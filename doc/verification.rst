@@ -555,7 +555,7 @@ These tests cover rows of the design review document. They are listed in ``TOP_T
 Hedge gate and gap-table tests
 ==============================
 
-These tests cover the pending decisions and values of the hedge gate, ``CTRL.INIT_STALE``, the gap table and the window limit. They are listed in ``TOP_TESTS_GATE`` and ``TOP_TESTS_GAPS`` of ``dv/tests.mk`` and run in the default build with the rest of ``make test-top``. ``init_stale_after_sweep`` also runs in the ``SFH_NO_SPEC`` and ``SFH_NO_LINEB`` builds, every gap-table test runs in the ``SFH_NO_SPEC`` build, and every gap-table test but ``unknown_in_bad_cut`` runs in the ``SFH_NO_LINEB`` build.
+These tests cover the pending decisions and values of the hedge gate, ``CTRL.INIT_STALE``, the gap table and the window limit. They are listed in ``TOP_TESTS_GATE`` and ``TOP_TESTS_GAPS`` of ``dv/tests.mk`` and run in the default build with the rest of ``make test-top``. ``init_stale_after_sweep`` also runs in the ``SFH_NO_SPEC`` and ``SFH_NO_LINEB`` builds, every gap-table test runs in the ``SFH_NO_SPEC`` build, and every gap-table test but ``unknown_in_bad_cut`` and ``fill_straddle_lineb`` runs in the ``SFH_NO_LINEB`` build.
 
 Venue knobs
 -----------
