@@ -79,7 +79,7 @@ Each figure was measured on this repository by the make target named beside it. 
 | Speculation pipeline model with the walk chase and the read-ahead check, two configurations | no error, under 5 minutes each | 234,827 states in 10 s and 5,045,618 states in 145 s (loaded machine) | `make model` |
 | Arbiter ordering, nothing lost, nothing duplicated | proved at small sizes | bounded proofs at depths 20, 18 and 18 (3-bit sequence numbers, three or two sessions, the design's four gap entries, a delivered map of 16 rows) passed in 63, 129 and 78 s at a load average of 7 to 11, after the tests of the test command | `make formal` (`order`, `lost`, `dup`) |
 | Gap closed or declared lost after its first request, formal | within timeout x (retries + 1) + 64 cycles | timeout x (retries + 1) + 25: the request scheduler by k-induction at timeout 1 to 7 and 0 to 3 retries (passes on this RTL), and the gap table keeps to the scheduler's contract in a bounded proof of depth 24 | `make formal` (`sched`, `progress`) |
-| Setup slack after buffering and sizing, units out of context at the slow corner, recovery checked after `repair_design`, input minimum 0 ps | at least 0 ps at 2,560 ps | `sfh_ing` +580.5, recovery `sfh_ing` +356.3, `sfh_arb` +537.4, `sfh_sym` +880.4, `sfh_msx` +627.5, `sfh_fv` +870.9, `sfh_out` +491.6, `sfh_spc` +52.2 ps (426,247 cells, 112,795 um2, 99 macros, worst path the chase row register to `crow_seq_q`, 57 cells); RTL of commit 6761d2f, before the repairs of DR-28 and DR-74 to DR-82 | `make syn-units-default` |
+| Setup slack after buffering and sizing, units out of context at the slow corner, recovery checked after `repair_design`, input minimum 0 ps | at least 0 ps at 2,560 ps | `sfh_ing` +580.5, recovery `sfh_ing` +356.3, `sfh_sym` +880.6, `sfh_msx` +609.6, `sfh_fv` +870.9, `sfh_out` +554.4 (142,023 cells, 122 macros), `sfh_spc` +9.2 ps (426,236 cells, 112,800 um2, 99 macros, worst path the chase row register to `p1_seq_q` of `u_replay`, 59 cells); RTL of commit 11e4654 with the pending walk of `sfh_out` built group by group, before this RTL's scan end of `sfh_spc` without speculation and the shared cut-through count of `sfh_msx` and `sfh_sym`. `sfh_arb` see the known issues | `make syn-units-default` |
 | Setup slack of the `SFH_NO_LINEB` block stitched from the units' buffered netlists (RTL of commit f7d8517, earlier constraints: input minimum 128 ps, recovery not checked), then buffered and sized as a whole, slow corner, no wire delay | at least 0 ps at 2,560 ps | +16.3 ps, no failing endpoint, no slew or capacitance violation; 948,578 cells, 317,075 um2, 587 macros; worst path inside `sfh_spc`, the chase row register to `crow_seq_q` (the path of DR-73), 59 cells; worst between units +495 ps (`paddr` to `pready` through `u_out`). Before the block-level buffering -1,574.5 ps with 2,278 failing endpoints, from nets between units that no unit run buffers | `make syn-top-no_lineb` |
 | Setup slack of the default block stitched from the units' buffered netlists (RTL of commit f7d8517, earlier constraints: input minimum 128 ps, recovery not checked), then buffered and sized as a whole, slow corner, no wire delay | at least 0 ps at 2,560 ps | +16.3 ps, no failing endpoint, no slew or capacitance violation; 973,714 cells, 326,065 um2, 609 macros; worst path inside `sfh_spc`, the chase row register to `crow_seq_q` (the path of DR-73), 59 cells; worst between units +495 ps (`paddr` to `pready` through `u_out`). Before the block-level buffering -1,574.5 ps with 2,278 failing endpoints, from nets between units that no unit run buffers | `make syn-top-default` |
 | Setup, hold, recovery and removal of the default block stitched from the units' buffered netlists, then buffered and sized as a whole, ideal clock, present constraints (RTL of commit 6761d2f) | at least 0 ps at 2,560 ps, setup and recovery at the slow corner, hold and removal at the fast corner | setup +18.1 ps, no failing endpoint, no slew or capacitance violation, 974,635 cells, 326,142 um2, 609 macros; hold -10.0 ps at 8 endpoints (total -74.2 ps), every one a block input port straight into a flop (`s_*_tuser`, `s_*_tlast`, `m_gap_tready` -4.3 ps), worst between two units +30.8 ps; recovery +2,283.0 ps, removal +88.7 ps | `make syn-top-default` |
@@ -89,7 +89,7 @@ Each figure was measured on this repository by the make target named beside it. 
 | Unit-bench mutant rows (deliberate test bugs) | every row killed, proved equivalent or waived (at most two) | m09, m10, m11, m25 and m27 killed, m28 and m14 waived, m13 open | `make mutants-ci` |
 | Top-level mutant rows (deliberate test bugs), one schema bench | every row killed, proved equivalent or waived (at most two) | RTL of commit e86f704: 14 killed, m02 proved equivalent, m14 waived, m06, m08, m17, m20, m32, m33 and m34 open; not run on this RTL | `make mutants-top` |
 
-Not measured: detailed routing to its end of any unit, layout of `ing_r`, `sym`, `arb` and `msx`, placement of `sfh_spc`, `sfh_fv` and `sfh_out`, any unit or block timing of the RTL after the repairs of DR-28 and DR-74 to DR-82, the stitched `SFH_NO_LINEB` and `SFH_NO_SPEC` blocks and the `SFH_NO_SPEC` `sfh_spc` with the present constraints, `make coverage` to its end, the top-level mutant rows on this RTL, and the netlist test from X. The `SFH_NO_LINEB` build changes only `sfh_top`, so its units are those of the default build.
+Not measured: detailed routing to its end of any unit, layout of `ing_r`, `sym`, `arb` and `msx`, placement of `sfh_spc`, `sfh_fv` and `sfh_out`, the units of this RTL after the changes named in the table, the stitched blocks of this RTL, the `SFH_NO_SPEC` `sfh_spc` with the present constraints, `make coverage` to its end, the top-level mutant rows on this RTL, and the netlist test from X. The `SFH_NO_LINEB` build changes only `sfh_top`, so its units are those of the default build.
 
 ## Known issues
 
@@ -98,7 +98,7 @@ Each line names what does not work or was not done, and why. Tests listed in `dv
 - DR-26 is open. While a walk closes, the held message of its symbol blocks every item behind it for up to 2n + 40 cycles, and a `FILL` message of a lagging symbol blocks them until its walk flips, with no bound when the walk trails its symbol. A line B fill behind either hold can be suppressed past the lag plus 32 cycles when the lag is shorter than the close, or at any lag behind a trailing walk. This was found by reasoning and no test shows it: `lineb_fill_behind_close` (seed 46, worst 419 cycles against 422) and `lineb_fill_close_short_lag` (seed 48, lags 20, 60 and 120) pass, and whether a fill waited behind a closing hold is not visible at the ports. Both tests charge a hole from the later of its reveal and the `COMMIT` of a requested gap below it, up to its last record that is not a `REPLAY` record, so holes applied only by the replay of an older gap are not measured against the lag (4 of 33 at seed 46). At seed 1 the test finds no hole behind a walk, and its worst hole is 3 cycles inside the limit at every seed run.
 - The model takes a lost interval of messages that were offered in good frames as a window loss only for the oldest gap and only after a good frame that ended more than 8,192 past the interval's first number, because `C` is not visible at the ports. A legal window loss with `C` below that number (after a fill of the gap's bottom, or a second gap lost for one frame while the scan runs) would be refused, a false failure rather than a missed fault. `dr28_walk_window_long` (seed 47) passes with one window loss of the range dropped under walks (18,774 to 24,080).
 - DR-30 has no test that fails on the RTL before its fix. The arbiter holds its window limit at `N + 8,193` from the dispatch of a snapshot frame until `sfh_spc` has taken that frame (`spc_taken`), and `dr30_ignored_snapshot_hold` passes. `dr30_restore_behind_stall` and `dr30_restore_reach` (seed 80) are listed. Both require a line A decision while each of three restores (8,191, 8,190 and 8,000 below `expected`) is on its way. `dr30_restore_reach` reaches the second and third, but the first restore follows the dispatch of its snapshot frame by 12 cycles, before any line A frame is decided, because every symbol is still stale and the record path is empty. Committed state equals the model and no checker fires in either. Their reach check counts the cycles in which a waiting frame is decided rather than frames. During a hold, a frame beyond `expected` waits rather than opening a gap past the hold, but that this protects the rows of a rescan rests on reasoning.
-- Timing margin is thin, and the aim of 250 ps and 40 cells for `sfh_spc` is missed after two attempts. Out of context after buffering and sizing, with no wire delay and recovery checked, `sfh_spc` meets 2,560 ps by 52.2 ps (`make syn-units-default`, RTL of commit 6761d2f). Its worst path still runs from the row register of the chase link store to `crow_seq_q`, 57 cells, through the 51-bit increment of the upper sequence bits, into which synthesis folds the link store's higher-slot bit as the carry input (DR-73). Precomputing the increment for every value the upper bits can be loaded from would take the adder off the RAM output; it is not written. The units were not timed again after the repairs of this RTL (DR-28, DR-74 to DR-82), which add the 8,192-bit delivered map to `sfh_arb` and a 4,096-entry stamp table, 4,096 tag flags read in one cycle and wider entries to the hedge gate of `sfh_out`.
+- Timing margin is thin, and the aim of 250 ps and 40 cells for `sfh_spc` is missed after two attempts. Out of context after buffering and sizing, with no wire delay and recovery checked, `sfh_spc` meets 2,560 ps by 9.2 ps (`make syn-units-default`, RTL of commit 11e4654), where it met it by 52.2 ps before the repairs of DR-74 to DR-82. Its worst path runs from the row register of the chase link store through the increment of the upper sequence bits in `u_walk` (24 cells and 18 buffers) into `p1_seq_q` of `u_replay`, 59 cells, with the paths to `crow_seq_q` 2 ps behind (DR-73). Precomputing the increment for every value the upper bits can be loaded from would take the adder off the RAM output; it is not written. Wire delay will very likely make this path fail. Recovery of a unit out of context always shows about 1,804 ps, because `rst_n` enters as an ideal input port at its 768 ps budget, so only the stitched block times the real reset net.
 - Hold of the stitched block at the fast corner, with the ideal clock, fails by 10.0 ps at 8 endpoints, before and after the block repair. Block inputs (`s_*_tuser`, `s_*_tlast`, `m_gap_tready`) go straight into a flop, and the 0 ps input minimum that makes the unit budgets compose leaves nothing to cover the flops' 10 ps hold time. The block repair does not repair hold and the block is not laid out. Hold between units is checked only with the ideal clock, so the difference in clock insertion delay between units laid out one by one is not budgeted.
 - `make pnr` has not passed, after two attempts at the layout. Detailed routing of `sfh_ing` did not finish in either: in the first it reached 787 violations in its second optimization iteration, in the second, on a machine running test builds and block synthesis, its first pass left 7,459 violations after about 85 minutes and the run was stopped in the first optimization iteration. `sfh_arb` reached 14,820 violations after the first pass of the first attempt and was not run again. `ing_r`, `sym` and `msx` were never run, `sfh_spc`, `sfh_fv` and `sfh_out` were never placed, and the netlist test from X was not run.
 - `sfh_spc_decide.v` is 604 lines, at the 600-line guide.
