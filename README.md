@@ -52,7 +52,7 @@ The test command is `make -j"$(nproc)" -O lint test elab mutants-ci && make form
 | `make syn-top-BUILD` | The block of one build stitched from the units' buffered netlists and timed as a whole (outside CI) |
 | `make pnr-UNIT`, `make pnr` | Layout of one unit, or all, in the stock OpenROAD flow: `ing`, `ing_r`, `arb`, `sym` and `msx` to detailed routing, `spc`, `fv` and `out` to placement; setup at the slow and hold at the fast corner, DRC, unrouted nets and the ten worst paths (outside CI) |
 
-The test builds carry no coverage instrumentation, and every generated C++ file of a testbench is its own compile unit, because the coverage builds doubled the generated code and a concatenated compile unit of the `SFH_NO_SPEC` testbench took over 80 minutes alone. `.ci/run` took 18.0 minutes on a clean clone with a warm compiler cache (see the known issues).
+The test builds carry no coverage instrumentation, and every generated C++ file of a testbench is its own compile unit, because the coverage builds doubled the generated code and a concatenated compile unit of the `SFH_NO_SPEC` testbench took over 80 minutes alone. `.ci/run` took 23.5 minutes on a clean clone with a warm compiler cache (see the known issues).
 
 ## Measured results
 
@@ -71,7 +71,8 @@ Each figure was measured on this repository by the make target named beside it. 
 | Hedge suppression per gap, 1% independent loss per line, line B lagging | at most lag + 32 cycles | worst 366 at lag 338 (limit 370); 129, 279 and 419 at lags 100, 250 and 390 | `make test` (`lineb_loss`, `lineb_lag_sweep`) |
 | Gap closed or declared lost after its first request | within timeout x (retries + 1) + 64 cycles | worst margin 26 cycles under the limit of 6,064; in a split gap the silent lower part is declared lost after 8,044 cycles and the upper part closes after 2,356 (limit 8,064) | `make test` (`timeout_retry`, `split_gap_lower_silent`) |
 | Gap with a request sink that never asserts `m_gap_tready` | declared lost within timeout x (retries + 1) + 64 cycles of the end of its B-wait | `LOST` record 1,046 cycles after the request was offered, limit 1,064 | `make test` (`gap_sink_never_ready`) |
-| Gap of 152 messages answered in full with one message per recovery frame, in random order, all four gap entries in use | closes with no `LOST` record | closed after 1 request and 0 retries, 77 fill frames out of order, `NO_ENTRY` 0 | `make test` (`fill_out_of_order`) |
+| Gap of 152 messages answered in full with one message per recovery frame, in random order, all four gap entries in use | closes with no `LOST` record | closed after 1 request and 4 retries of its split parts, 283 fill frames of which 139 out of order, `NO_ENTRY` 0 | `make test` (`fill_out_of_order`) |
+| Same gap answered with frames of 2 to 6 messages from random starts, on the recovery stream and on line B | closes with no `LOST` record | closed 1,586 cycles after the first request (limit 7,564), 1 request, 0 retries, 54 fill frames, 22 straddling delivered messages | `make test` (`fill_straddle_delivered`, `fill_straddle_lineb`) |
 | B-wait hold of the largest `BWAIT` with minimum-size frames on line A at line rate, line B idle | no frame dropped for FIFO overflow | `BWAIT` 1,024, request 1,042 cycles after the frame that revealed the gap, 76 line A frames held, `FIFO_OVF` 0 | `make test` (`bwait_hold_min_frames`) |
 | Fair value against a double-precision model, 10^6 updates per symbol, 32 symbols, two time constants | within 2^-8 price units | worst 5.1e-4 price units with the venue's ordinary idle steps, 2.7e-4 with idle steps of up to 2^33 ns (C model; the RTL equals the C model bit for bit in `unit-fv`) | `make accuracy` (`accuracy`, `accuracy_long_idle`) |
 | Decay after a quiet spell, one symbol quiet for more than 2^32 ticks next to one quiet for just under 2^30 | full decay from 2^30 ticks on, as the model | symbols quiet for 4,296,015,876 and 1,071,644,675 ticks, records equal to the model | `make test` (`tick_wrap`) |
@@ -111,7 +112,7 @@ Each line names what does not work or was not done, and why. Tests listed in `dv
 - The bounded proofs on the arbiter reach three or four frame decisions (depths 18 to 20). Several gaps open at once with retries, or a gap filled and then opened again, lie beyond them.
 - The mutant table has 30 rows. `make mutants-ci` passes in CI: m09, m10, m11, m25 and m27 are killed, m28 and m14 are waived (the two allowed; m14 changes a condition whose two terms always agree, which `make mutants-proofs` proves for `sfh_spc_decide`), and m13 is an open survivor (a reset value that is never read before it is loaded again, which `eqy` cannot prove). The top-level rows ran on one schema bench (`make mutants-top`) on the RTL of commit e86f704 only, before the RTL changes of DR-61, DR-70 and DR-73: 14 killed, m02 proved equivalent, and m06, m08, m17, m20, m32, m33 and m34 survive, each listed in `dv/mutants/known_survivors.txt` with the test or proof it needs and none written yet. `make mutants-top-check` finished only for m01, m02, m06, m07 and m08, because the proofs of `sfh_out_gate` ran for more than 20 minutes each.
 - Coverage is measured in part, and `make coverage` has not run to its end. Started on this RTL beside the other builds of this change, its three coverage testbenches had not finished compiling after 50 minutes and it was stopped. The figures of the measured-results table come from a separate coverage build of the default testbench (the flags of `make coverage`, C++ at -O0) with 11 tests on the RTL of commit e86f704, so the `SFH_NO_SPEC`, `SFH_NO_LINEB` and unit-bench runs are not in them. There 197 of 267 functional bins were hit, 22 are waived with a reason of the design in `dv/coverage/waivers.txt`, and 48 reachable bins are open, so `make coverage` fails until a run hits them. Still open with no test: `lagging_to_poisoned`, `lagging_to_stale`, `restoring_to_stale`, line A duplicate and retired drops, line B dropped and unknown-locator drops, line R duplicate drops. A test that stops at an assertion writes no coverage data.
-- `.ci/run` was timed on a clean clone of this change with an empty `HOME`, on a machine that also ran one unit synthesis: 18.0 minutes, the proofs 136 s of it. The compiler cache was warm from earlier builds of the same RTL, so with an empty cache the three testbench builds take longer (about 49 minutes at a load average of 20 to 30 in an earlier run).
+- `.ci/run` was timed on a clean clone of this change with an empty `HOME` on an otherwise idle machine: 23.5 minutes, the proofs 162 s of it. The compiler cache was warm from earlier builds of nearly the same RTL, so with an empty cache the three testbench builds take longer (about 49 minutes at a load average of 20 to 30 in an earlier run).
 - The speculation protocol model's earlier `CLOSE_MAX` results were measured before the read-ahead stage was added and were not run again.
 - A frame over the window limit, or beyond `expected` and over it, waits at the head of its FIFO while the limit can still rise (a session or snapshot hold, or a lost report on its way to `sfh_spc`). The picker keeps choosing it, so the other lines' frames wait as long, which a stalled record stream lengthens. If a dispatched frame never reached the `FRAME_END` decision of `sfh_spc`, a hold would never end. The checkers assert that the in-flight counts never underflow or overflow, but not that every hold ends.
 - A range dropped by the window limit is opened as a gap only by a later frame beyond it, so with no later line A or B frame (or heartbeat) it is never requested. A frame over both the gap-table limit and the window still opens its gap first, and its B-wait fills can pass the window before the oldest gap is declared lost. These were found by reasoning and no test shows them.
