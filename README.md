@@ -72,7 +72,7 @@ Each figure was measured on this repository by the make target named beside it. 
 | Gap closed or declared lost after its first request | within timeout x (retries + 1) + 64 cycles | worst margin 26 cycles under the limit of 6,064; in a split gap the silent lower part is declared lost after 8,044 cycles and the upper part closes after 2,356 (limit 8,064) | `make test` (`timeout_retry`, `split_gap_lower_silent`) |
 | Gap with a request sink that never asserts `m_gap_tready` | declared lost within timeout x (retries + 1) + 64 cycles of the end of its B-wait | `LOST` record 1,046 cycles after the request was offered, limit 1,064 | `make test` (`gap_sink_never_ready`) |
 | Gap of 152 messages answered in full with one message per recovery frame, in random order, all four gap entries in use | closes with no `LOST` record | closed after 1 request and 4 retries of its split parts, 283 fill frames of which 139 out of order, `NO_ENTRY` 0 | `make test` (`fill_out_of_order`) |
-| Same gap answered with frames of 2 to 6 messages from random starts, on the recovery stream and on line B | closes with no `LOST` record | closed 1,586 cycles after the first request (limit 7,564), 1 request, 0 retries, 54 fill frames, 22 straddling delivered messages | `make test` (`fill_straddle_delivered`, `fill_straddle_lineb`) |
+| Same gap answered with frames of 2 to 6 messages from random starts, on the recovery stream and on line B | closes with no `LOST` record | closed 1,586 cycles (recovery stream) and 1,742 cycles (line B) after the first request (limit 7,564), each with 1 request, 0 retries, 54 fill frames, 22 straddling delivered messages | `make test` (`fill_straddle_delivered`, `fill_straddle_lineb`) |
 | B-wait hold of the largest `BWAIT` with minimum-size frames on line A at line rate, line B idle | no frame dropped for FIFO overflow | `BWAIT` 1,024, request 1,042 cycles after the frame that revealed the gap, 76 line A frames held, `FIFO_OVF` 0 | `make test` (`bwait_hold_min_frames`) |
 | Fair value against a double-precision model, 10^6 updates per symbol, 32 symbols, two time constants | within 2^-8 price units | worst 5.1e-4 price units with the venue's ordinary idle steps, 2.7e-4 with idle steps of up to 2^33 ns (C model; the RTL equals the C model bit for bit in `unit-fv`) | `make accuracy` (`accuracy`, `accuracy_long_idle`) |
 | Decay after a quiet spell, one symbol quiet for more than 2^32 ticks next to one quiet for just under 2^30 | full decay from 2^30 ticks on, as the model | symbols quiet for 4,296,015,876 and 1,071,644,675 ticks, records equal to the model | `make test` (`tick_wrap`) |
