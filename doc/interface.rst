@@ -1030,7 +1030,7 @@ Counters are 32 bits and wrap. They are cleared by reset only.
      - gaps declared lost by the window limit
    * - 14
      - ``NO_ENTRY``
-     - frames dropped for want of a gap entry, and fills dropped because they repeat part of a gap already delivered
+     - frames dropped for want of a gap entry: a frame that would open a fifth gap, or a fill of the middle of a gap that spans more than 8,192 sequence numbers when no entry is free
    * - 15
      - ``SESSIONS``
      - session changes
