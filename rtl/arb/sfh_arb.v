@@ -185,6 +185,7 @@ module sfh_arb (
   wire session_mark;
   wire [SFH_SEQ_W-1:0] spc_lim;
   wire spc_wait;
+  wire walk_hold;
   wire held_close_now;
   wire expire_now;
   wire dropped_passed;
@@ -347,6 +348,7 @@ module sfh_arb (
       .lost_valid    (lost_valid),
       .spc_lim       (spc_lim),
       .spc_wait      (spc_wait),
+      .walk_hold     (walk_hold),
       .dropped_end   (dropped_end),
       .decide        (decide),
       .out_clear     (out_clear),
@@ -603,6 +605,7 @@ module sfh_arb (
       .session_mark    (session_mark),
       .spc_lim         (spc_lim),
       .spc_wait        (spc_wait),
+      .walk_hold       (walk_hold),
       .line_evt        (line_evt),
       .block_evt       (block_evt),
       .gap_active      (gap_active)

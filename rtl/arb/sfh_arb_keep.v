@@ -34,6 +34,7 @@ module sfh_arb_keep (
     sel_over_lim,
     sel_over_spc,
     sel_spc_wait,
+    sel_walk_hold,
     sel_lost_hit,
     fill_keep,
     fill_front,
@@ -101,6 +102,7 @@ module sfh_arb_keep (
   input wire [SFH_NUM_GAPS-1:0] sel_over_lim;
   input wire sel_over_spc;
   input wire sel_spc_wait;
+  input wire sel_walk_hold;
   input wire sel_lost_hit;
 
   output reg [SFH_NUM_GAPS-1:0] fill_keep;
@@ -281,10 +283,14 @@ module sfh_arb_keep (
           d_snap = 1'b1;
         end else if (sel_f_gt_e) begin
           if (sel_done && !held_open) begin
-            // The gap below the frame would move expected past the window, so the frame is
-            // dropped and its range is opened later by a frame that fits. It waits instead while
-            // the base can still rise for what was sent ahead of it.
-            if (sel_over_spc && !over_arch) begin
+            // The gaps that the frame passes by more than the window are declared lost before it
+            // opens its own. A frame still over the limit waits while the base can rise, and is
+            // dropped while a scan or a walk holds the base below C, so that its range is opened
+            // later by a frame that fits. Otherwise its own gap is opened and declared lost by the
+            // limit once it leaves B-wait.
+            if (over_arch) begin
+              d_kill = 1'b1;
+            end else if (sel_over_spc && (sel_spc_wait || sel_walk_hold)) begin
               d_pop = !sel_spc_wait;
               d_dropped = !sel_spc_wait;
             end else if (free_avail) begin
@@ -314,8 +320,9 @@ module sfh_arb_keep (
             end
           end else if (has_beyond && over_arch) begin
             d_kill = 1'b1;
-          end else if (has_beyond && sel_over_spc) begin
-            // the frame waits while the base can still rise for what was sent ahead of it
+          end else if (sel_over_spc) begin
+            // Fills are checked as well, because expected can pass the limit when a gap leaves
+            // B-wait. The frame waits while the base can still rise for what was sent ahead of it.
             d_pop = !sel_spc_wait;
             d_dropped = !sel_spc_wait;
           end else begin

@@ -39,6 +39,7 @@ module sfh_arb_sel (
     lost_valid,
     spc_lim,
     spc_wait,
+    walk_hold,
     dropped_end,
     decide,
     out_clear,
@@ -125,6 +126,7 @@ module sfh_arb_sel (
   input wire [SFH_NUM_LOST_KEPT-1:0] lost_valid;
   input wire [SFH_SEQ_W-1:0] spc_lim;
   input wire spc_wait;
+  input wire walk_hold;
   input wire [SFH_SEQ_W-1:0] dropped_end;
   input wire decide;
   input wire out_clear;
@@ -187,6 +189,7 @@ module sfh_arb_sel (
   reg [SFH_NUM_GAPS-1:0] sel_over_lim;
   reg sel_over_spc;
   reg sel_spc_wait;
+  reg sel_walk_hold;
   reg sel_lost_hit;
 
   localparam integer SEQ_HI_W = SFH_SEQ_W - SFH_MSG_INDEX_W;
@@ -340,6 +343,7 @@ module sfh_arb_sel (
     sel_e_lo <= s1_e_lo[pick];
     sel_over_spc <= pick_fend > spc_lim;
     sel_spc_wait <= spc_wait || lost_unreported;
+    sel_walk_hold <= walk_hold;
     sel_snap_late <= (pick_first == {SFH_SEQ_W{1'b1}}) ||
         (!snap_end[SFH_SEQ_W] && snap_end[SFH_SEQ_W-1:0] < expected);
     sel_dropped_gt <= pick_fend > dropped_end;
@@ -407,6 +411,7 @@ module sfh_arb_sel (
       .sel_over_lim (sel_over_lim),
       .sel_over_spc (sel_over_spc),
       .sel_spc_wait (sel_spc_wait),
+      .sel_walk_hold(sel_walk_hold),
       .sel_lost_hit (sel_lost_hit),
       .fill_keep    (fill_keep),
       .fill_front   (fill_front),

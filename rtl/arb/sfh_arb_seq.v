@@ -57,6 +57,7 @@ module sfh_arb_seq (
     session_mark,
     spc_lim,
     spc_wait,
+    walk_hold,
     line_evt,
     block_evt,
     gap_active
@@ -130,6 +131,7 @@ module sfh_arb_seq (
   output wire session_mark;
   output wire [SFH_SEQ_W-1:0] spc_lim;
   output wire spc_wait;
+  output wire walk_hold;
 
   output wire [SFH_NUM_LINES*SFH_LINE_CNT-1:0] line_evt;
   output wire [SFH_BLOCK_CNT-1:0] block_evt;
@@ -309,6 +311,19 @@ module sfh_arb_seq (
     spc_base_q <= (spc_walk_low < spc_commit) ? spc_walk_low : spc_commit;
     spc_lim_q  <= spc_sum[SFH_SEQ_W] ? {SFH_SEQ_W{1'b1}} : spc_sum[SFH_SEQ_W-1:0];
   end
+
+  // a scan or a walk holds the base below C
+  reg walk_hold_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_hold_q <= 1'b0;
+    end else begin
+      walk_hold_q <= spc_walk_low < spc_commit;
+    end
+  end
+
+  assign walk_hold = walk_hold_q;
 
   wire [SFH_SEQ_W-1:0] base_lim = sess_on ? sess_lim_q : spc_lim_q;
 
