@@ -69,7 +69,7 @@ A decision is taken in the idle state on the picked head only. The rules below a
    * - current session, snapshot
      - sent whole with one ``SNAP`` interval once good
    * - current session, first sequence number beyond ``expected``
-     - once good: popped and counted in ``DROPPED`` when its frame end lies above the window limit (see `Window limit`_), otherwise opens a gap in B-wait ``[expected, first)`` and stays at its head, or with no free entry is popped and counted in ``DROPPED`` and ``NO_ENTRY``, and its frame end becomes the dropped range
+     - once good: declares the oldest real entry lost when its frame end passes that entry's limit, is popped and counted in ``DROPPED`` when its frame end lies above the window limit while a scan or a walk holds the base below ``C`` (see `Window limit`_), otherwise opens a gap in B-wait ``[expected, first)`` and stays at its head, or with no free entry is popped and counted in ``DROPPED`` and ``NO_ENTRY``, and its frame end becomes the dropped range
    * - current session, cut-through continuation
      - dispatched at once with class ``PROV``, ``expected`` moves to the frame end
    * - current session, anything else
@@ -216,7 +216,9 @@ Window limit
 
 For a good frame that would move ``expected`` to its frame end ``E``, the limit is checked in two steps. If any real entry has first + 8,192 below ``E``, the oldest real entry is declared lost and the frame is decided again. Otherwise, if ``E`` is above the window limit, the frame is popped and counted in ``DROPPED``, unless the limit can still rise for what went ahead of it, in which case the frame waits at its head. The first step uses the gap table itself, so several gaps are not declared lost while the commit point is still catching up. Every limit saturates at 2^64 - 1, so a limit past 2^64 can never be passed.
 
-A frame whose first sequence number lies beyond ``expected`` takes the second step before it opens its gap, because the gap moves ``expected`` to that number when it leaves B-wait, and its fills are written below it. When no real entry is over the first step and ``E`` is above the window limit, the frame waits at its head while the limit can still rise (see below), and is otherwise popped and counted in ``DROPPED`` without opening a gap. The range up to it is opened later by a frame that fits. Otherwise a walk would count its head back from an ``expected`` more than 8,192 above it, and a fill would overwrite a row that a walk has still to read.
+A frame whose first sequence number lies beyond ``expected`` takes both steps before it opens its gap, because the gap moves ``expected`` to that number when it leaves B-wait, and its fills are written below it. The first step declares the real entries it passes lost, so the new gap lies within 8,192 of every open gap. When ``E`` is then above the window limit, the frame waits at its head while the limit can still rise (see below). It is popped and counted in ``DROPPED`` without opening a gap while a scan or a walk holds the base below ``C`` (``spc_walk_low`` below ``spc_commit``, registered as ``walk_hold_q``), and the range up to it is opened later by a frame that fits. Otherwise a walk would count its head back from an ``expected`` more than 8,192 above it, and a fill would overwrite a row that a walk has still to read. With the base at ``C`` the frame opens its gap. That gap is the only real entry when it leaves B-wait, so the first step declares it lost at the frame's next decision, and the frame is then delivered.
+
+A frame that keeps only fills takes the second step too, because ``expected`` can lie above the window limit while a gap is in B-wait or after it has left it. It waits while the limit can still rise, and is otherwise popped and counted in ``DROPPED``.
 
 The window base from ``sfh_spc`` is min(``spc_commit``, ``spc_walk_low``). It is registered once, and the limit (base + 8,192) once more, so the limit shows the speculation controller as it was two cycles earlier. The base in ``sfh_spc`` moves only when it takes an item, which is several cycles after the arbiter has sent it, so the arbiter keeps its own account of what is on the way.
 

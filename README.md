@@ -115,9 +115,8 @@ Each line names what does not work or was not done, and why. Tests listed in `dv
 - `.ci/run` was timed on a clean clone of this change with an empty `HOME` on an otherwise idle machine: 23.5 minutes, the proofs 162 s of it. The compiler cache was warm from earlier builds of nearly the same RTL, so with an empty cache the three testbench builds take longer (about 49 minutes at a load average of 20 to 30 in an earlier run).
 - The speculation protocol model's earlier `CLOSE_MAX` results were measured before the read-ahead stage was added and were not run again.
 - A frame over the window limit, or beyond `expected` and over it, waits at the head of its FIFO while the limit can still rise (a session or snapshot hold, or a lost report on its way to `sfh_spc`). The picker keeps choosing it, so the other lines' frames wait as long, which a stalled record stream lengthens. If a dispatched frame never reached the `FRAME_END` decision of `sfh_spc`, a hold would never end. The checkers assert that the in-flight counts never underflow or overflow, but not that every hold ends.
-- A range dropped by the window limit is opened as a gap only by a later frame beyond it, so with no later line A or B frame (or heartbeat) it is never requested. A frame over both the gap-table limit and the window still opens its gap first, and its B-wait fills can pass the window before the oldest gap is declared lost. These were found by reasoning and no test shows them.
+- A range dropped by the window limit is opened as a gap only by a later frame beyond it, so with no later line A or B frame (or heartbeat) it is never requested. This was found by reasoning and no test shows it.
 - A fill frame that reaches a gap holding delivered messages is taken in parts, each free of delivered messages. Every decision of such a frame takes seven more cycles for the map searches, and the frame is dispatched once per part and read again from the FIFO each time.
-- The delivered map is indexed by sequence number modulo 8,192 and relies on every open gap lying within 8,192 of the others, which a gap opened far beyond the oldest real gap breaks until the next frame beyond `expected` is decided.
 - `sfh_arb` misses 2,560 ps after two attempts. With the map in 256 words of 32 bits and each map change applied one cycle after its cause, out of context after buffering and sizing at the slow corner, it fails by 208.6 ps at 8 endpoints (total -996.6 ps, 181,166 cells, 21,725 um2, `make build/syn/units/default/arb/summary.txt`, the arbiter RTL of this change). The worst paths run from `sel_count` of the selected frame through the frame decision to the FIFO pops (`a_hd_pop`, `b_hd_pop`, `r_hd_pop`, 51 cells, -352.5 ps before sizing) and to the state of the part search (`u_run/state_q`, 69 cells). The first attempt, with the map change in the decision cycle, failed by 1,034 ps after buffering and its sizing was stopped at -834 ps. Registering the pops and starting the part search from a registered decision are not written.
 - The hedge gate holds a pending decision while an item of its symbol sent to `sfh_fv` in the last 19 cycles is on its way, a constant that must equal the depth of `sfh_fv`; only a checker assertion ties the two. Its per-symbol tag flags are cleared only by a `COMMIT` record, not by `LOST` or `SESSION`, which is correct only because a stale symbol receives no value record before its `RESTORE`. A symbol whose records keep arriving is picked again every round of the pending walk, a case outside the pending bound. A decision stamp written 65,536 or more records ago can look queued and delays its symbol by at most one queue drain.
 - The messages of a good cut-through frame reach `MESSAGES`, `UNKNOWN_TYPE` and `UNKNOWN_LOC` up to a frame's messages after its `VERDICT` record, later while the line keeps sending. A first request accepted just before its gap's life runs out restarts the life, so such a gap can live almost two bounds from the end of its B-wait (interface specification, Gaps).
