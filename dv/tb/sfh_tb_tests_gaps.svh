@@ -4,6 +4,9 @@
   localparam longint unsigned NEAR_TOP_START = 64'hFFFF_FFFF_FFFF_FC17;
   localparam int unsigned LIFE_BOUND_SLACK = 64;
   localparam int unsigned UNKNOWN_PAIR_FRAME = 20;
+  localparam longint unsigned JUMP_SESSION_START = 51484;
+  localparam longint unsigned JUMP_LOSS = 9028;
+  localparam longint unsigned OLDEST_SESSION_START = 68800;
 
   longint unsigned bad_verdict_firsts[$];
 
@@ -371,6 +374,215 @@
     check_counter_value("line B UNKNOWN_LOC", 1'b0, 1, SFH_LC_UNKNOWN_LOC, u_sb.line_unknown_loc[1]);
   endtask
 
+  // one source frame of up to max_msgs messages, ending at or below end_seq, pause cycles after the
+  // previous one, dropped on both lines when drop is set
+  task automatic send_frame(input longint unsigned end_seq, input int unsigned max_msgs,
+                            input int unsigned pause, input bit drop = 1'b0);
+    longint unsigned frames = sfh_dpi_venue_frames();
+    longint unsigned left = end_seq - sfh_dpi_venue_next_seq();
+    int unsigned size = left < max_msgs ? int'(left) : max_msgs;
+    repeat (pause) @(posedge clk);
+    knob("min_msgs", size);
+    knob("max_msgs", size);
+    if (drop) sfh_dpi_venue_plan(frames, PLAN_DROP, 0);
+    sfh_dpi_venue_set_limit(frames + 1);
+    if (lines_on) knob("resume", 1);
+    else start_traffic();
+    while (sfh_dpi_venue_frames() <= frames) @(posedge clk);
+  endtask
+
+  function automatic bit in_lost(input longint unsigned seq);
+    foreach (u_sb.lost_log[i])
+      if (seq >= u_sb.lost_log[i].first && seq < u_sb.lost_log[i].first + u_sb.lost_log[i].length)
+        return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // A feed of 300 messages ends with no gap open, then both lines lose 9,028, so the first frame
+  // after the loss would move expected past C + 8192 on its own gap. Line A goes on to 10,400
+  // past the session start.
+  task automatic test_window_jump_no_gap();
+    longint unsigned jump_first = JUMP_SESSION_START + 300;
+    longint unsigned jump_end = jump_first + JUMP_LOSS;
+    longint unsigned feed_end = JUMP_SESSION_START + 10400;
+    int unsigned later_frames = 0, committed = 0, silent = 0, later_lost = 0;
+    int unsigned lost = 0, filled = 0, missing = 0;
+    bit placed = 1'b1;
+    bit covered[longint unsigned];
+    logic [31:0] lo, hi, commit_lo, status;
+    venue_directed(6, 1'b0);
+    knob("first_seq", JUMP_SESSION_START);
+    knob("heartbeat_ppm", 0);
+    knob("idle_ppm", 0);
+    knob("unknown_type_ppm", 0);
+    knob("unknown_loc_ppm", 0);
+    knob("cond_miss_ppm", 0);
+    knob("empty_ppm", 900000);
+    extra_addr = '{SFH_REG_BWAIT, SFH_REG_REQ_TIMEOUT, SFH_REG_RETRY_LIMIT};
+    extra_data = '{30, 4000, 1};
+    expect_tail = 1'b1;
+    u_agent.mode = AG_FULL;
+    u_agent.delay_min = 200;
+    u_agent.delay_max = 800;
+    bring_up();
+
+    while (sfh_dpi_venue_next_seq() < jump_first) send_frame(jump_first, 5, 40);
+    repeat (500) @(posedge clk);
+    apb_read(SFH_REG_EXPECTED_LO, lo);
+    apb_read(SFH_REG_COMMIT_LO, commit_lo);
+    apb_read(SFH_REG_STATUS, status);
+    if (lo != jump_first[31:0] || commit_lo != jump_first[31:0] ||
+        status[SFH_STATUS_OPEN_GAPS_LSB+:3] != 0)
+      fail($sformatf("before the loss EXPECTED_LO reads %0d, COMMIT_LO %0d, %0d gaps open, expected %0d",
+                     lo, commit_lo, status[SFH_STATUS_OPEN_GAPS_LSB+:3], jump_first));
+
+    // the loss, then line A alone
+    while (sfh_dpi_venue_next_seq() < jump_end) send_frame(jump_end, 100, 0, 1'b1);
+    for (int f = 0; f < 4; f++) send_frame(feed_end, 10, 60);
+    while (sfh_dpi_venue_next_seq() < feed_end) send_frame(feed_end, 40, 1500);
+    sfh_dpi_venue_set_limit(sfh_dpi_venue_frames());
+    wait_quiet(2000);
+
+    apb_read(SFH_REG_EXPECTED_LO, lo);
+    apb_read(SFH_REG_EXPECTED_HI, hi);
+    $display("window_jump_no_gap: loss %0d to %0d, feed ends at %0d, EXPECTED %0d, %0d LOST, %0d requests",
+             jump_first, jump_end - 1, feed_end, {hi, lo}, u_sb.kind_count[SFH_RK_LOST], u_sb.n_requests);
+    if (sfh_dpi_venue_next_seq() != feed_end)
+      fail($sformatf("the venue ends at %0d, not %0d", sfh_dpi_venue_next_seq(), feed_end));
+    if ({hi, lo} != feed_end)
+      fail($sformatf("EXPECTED reads %0d after the feed, which ends at %0d", {hi, lo}, feed_end));
+    check_counter_value("line A DROPPED", 1'b0, 0, SFH_LC_DROPPED, 0);
+
+    // every message after the loss committed, or without a record by the model, or lost
+    foreach (u_sb.frames[i]) begin
+      if (u_sb.frames[i].line != 0 || u_sb.frames[i].verdict != 0 || u_sb.frames[i].first < jump_end)
+        continue;
+      later_frames++;
+      for (longint unsigned s = u_sb.frames[i].first; placed && s < u_sb.frames[i].first + u_sb.frames[i].count;
+           s++) begin
+        int has_record, symbol;
+        longint unsigned value;
+        if (in_lost(s)) begin
+          later_lost++;
+          continue;
+        end
+        if (sfh_dpi_expect(s, has_record, symbol, value) != SFH_M_OK) begin
+          fail($sformatf("the model cannot place seq %0d", s));
+          placed = 1'b0;
+          break;
+        end
+        if (!has_record) silent++;
+        else if (u_sb.entries.exists(s)) committed++;
+        else fail($sformatf("seq %0d of a line A frame after the loss has no final record", s));
+      end
+    end
+
+    // the loss lost or filled
+    for (longint unsigned s = jump_first; s < jump_end; s++) if (in_lost(s)) covered[s] = 1'b1;
+    lost = covered.size();
+    foreach (u_sb.frames[i])
+      if (u_sb.frames[i].line == 2 && u_sb.frames[i].verdict == 0 && !u_sb.frames[i].snapshot)
+        for (longint unsigned s = u_sb.frames[i].first; s < u_sb.frames[i].first + u_sb.frames[i].count;
+             s++)
+          if (s >= jump_first && s < jump_end && !covered.exists(s)) begin
+            covered[s] = 1'b1;
+            filled++;
+          end
+    missing = JUMP_LOSS - covered.size();
+    $display("window_jump_no_gap: %0d line A frames after the loss, %0d messages committed, %0d with no record, %0d lost",
+             later_frames, committed, silent, later_lost);
+    $display("window_jump_no_gap: of the loss %0d lost, %0d filled, %0d neither", lost, filled, missing);
+    if (later_frames < 30) fail($sformatf("%0d good line A frames after the loss, 30 sent", later_frames));
+    if (missing != 0) fail($sformatf("%0d messages of the loss neither reported lost nor filled", missing));
+
+    // a loss reported lost was taken by the window limit, since every request is answered in full
+    expect_window = lost != 0;
+    end_checks();
+  endtask
+
+  // Gap 1 (five messages) is requested and not answered while line A runs on to 8,140 past the
+  // session start. Frame F then reveals gap 2 (200 messages) and ends past C + 8192. The upper half
+  // of gap 2 comes on the recovery stream 150 cycles after F, gap 1 700 cycles after F, and line A
+  // goes on 1,600 cycles after F. The rest of gap 2 is answered in full.
+  task automatic test_window_gap_past_oldest();
+    longint unsigned gap1_first = OLDEST_SESSION_START + 40;
+    longint unsigned gap2_first = OLDEST_SESSION_START + 8140;
+    longint unsigned f_first = OLDEST_SESSION_START + 8340;
+    longint unsigned f_end = f_first + 40;
+    longint unsigned f_cycle, upper_fill = 0;
+    bit f_seen = 1'b0;
+    logic [31:0] commit_lo, expected_lo;
+    int rc;
+    venue_directed(10, 1'b0);
+    knob("first_seq", OLDEST_SESSION_START);
+    knob("heartbeat_ppm", 0);
+    knob("idle_ppm", 0);
+    knob("unknown_type_ppm", 0);
+    knob("unknown_loc_ppm", 0);
+    knob("cond_miss_ppm", 0);
+    knob("empty_ppm", 700000);
+    extra_addr = '{SFH_REG_BWAIT, SFH_REG_REQ_TIMEOUT, SFH_REG_RETRY_LIMIT};
+    extra_data = '{1000, 4000000, 0};
+    expect_tail = 1'b1;
+    u_agent.mode = AG_SCRIPT;
+    u_agent.delay_min = 300;
+    u_agent.script_sizes.push_back(1);
+    u_agent.script_order.push_back(0);
+    u_agent.script_styles.push_back(AS_NEVER);
+    bring_up();
+
+    while (sfh_dpi_venue_next_seq() < gap1_first) send_frame(gap1_first, 5, 40);
+    send_frame(gap1_first + 5, 5, 0, 1'b1);
+    while (sfh_dpi_venue_next_seq() < gap2_first) send_frame(gap2_first, 700, 800);
+    while (sfh_dpi_venue_next_seq() < f_first) send_frame(f_first, 100, 0, 1'b1);
+    send_frame(f_end, 40, 200);
+    f_cycle = cycle;
+
+    // recovery frames, then line A again
+    repeat (150) @(posedge clk);
+    rc = sfh_dpi_venue_build_retx(gap2_first + 100, 100, 100);
+    if (rc <= 0) fail($sformatf("venue cannot build the upper half of gap 2 (code %0d)", rc));
+    while (cycle < f_cycle + 700) @(posedge clk);
+    rc = sfh_dpi_venue_build_retx(gap1_first, 5, 5);
+    if (rc <= 0) fail($sformatf("venue cannot build gap 1 (code %0d)", rc));
+    while (cycle < f_cycle + 1600) @(posedge clk);
+    while (sfh_dpi_venue_next_seq() < f_end + 200) send_frame(f_end + 200, 5, 40);
+    sfh_dpi_venue_set_limit(sfh_dpi_venue_frames());
+    wait_quiet(2000);
+
+    apb_read(SFH_REG_COMMIT_LO, commit_lo);
+    apb_read(SFH_REG_EXPECTED_LO, expected_lo);
+    foreach (u_sb.frames[i]) begin
+      if (u_sb.frames[i].verdict != 0) continue;
+      if (u_sb.frames[i].line == 0 && u_sb.frames[i].first == f_first && u_sb.frames[i].count == 40)
+        f_seen = 1'b1;
+      if (u_sb.frames[i].line == 2 && u_sb.frames[i].first >= gap2_first + 100 &&
+          u_sb.frames[i].first < f_first)
+        upper_fill += u_sb.frames[i].count;
+    end
+    $display("window_gap_past_oldest: gaps at %0d and %0d, F %0d to %0d, COMMIT_LO %0d, EXPECTED_LO %0d",
+             gap1_first, gap2_first, f_first, f_end - 1, commit_lo, expected_lo);
+    foreach (u_sb.lost_log[i])
+      $display("window_gap_past_oldest: LOST %0d+%0d at %0d", u_sb.lost_log[i].first,
+               u_sb.lost_log[i].length, u_sb.lost_log[i].cycle);
+    if (u_sb.request_log.size() == 0 || u_sb.request_log[0].first != gap1_first ||
+        u_sb.request_log[0].count != 5)
+      fail($sformatf("the first gap request is not for gap 1, %0d+5", gap1_first));
+    if (!f_seen) fail($sformatf("no good line A frame %0d+40", f_first));
+    if (upper_fill < 100)
+      fail($sformatf("%0d messages of the upper half of gap 2 on the recovery stream", upper_fill));
+    if (commit_lo != expected_lo)
+      fail($sformatf("COMMIT_LO reads %0d with nothing open, EXPECTED_LO %0d", commit_lo, expected_lo));
+
+    // gap 2 is answered in full and no gap can time out, so only the window limit can take gap 1
+    foreach (u_sb.lost_log[i])
+      if (u_sb.lost_log[i].first < gap1_first ||
+          u_sb.lost_log[i].first + u_sb.lost_log[i].length > gap1_first + 5)
+        fail($sformatf("LOST %0d+%0d outside gap 1", u_sb.lost_log[i].first, u_sb.lost_log[i].length));
+    expect_window = u_sb.kind_count[SFH_RK_LOST];
+    end_checks();
+  endtask
+
   `SFH_TOP_TEST(fill_out_of_order)
   `SFH_TOP_TEST(session_start_high)
   `SFH_TOP_TEST(window_trigger_frame)
@@ -378,6 +590,8 @@
   `SFH_TOP_TEST(gap_sink_never_ready)
   `SFH_TOP_TEST(unknown_in_bad_cut)
   `SFH_TOP_TEST(fill_straddle_delivered)
+  `SFH_TOP_TEST(window_jump_no_gap)
+  `SFH_TOP_TEST(window_gap_past_oldest)
 `ifndef SFH_NO_LINEB
   `SFH_TOP_TEST(fill_straddle_lineb)
 `endif
