@@ -453,6 +453,9 @@
       fail($sformatf("EXPECTED reads %0d after the feed, which ends at %0d", {hi, lo}, feed_end));
     check_counter_value("line A DROPPED", 1'b0, 0, SFH_LC_DROPPED, 0);
 
+    // line A carries no number of the loss, so every message it carries is kept and passed on
+    check_counter_value("line A MESSAGES", 1'b0, 0, SFH_LC_MESSAGES, u_sb.line_messages[0]);
+
     // every message after the loss committed, or without a record by the model, or lost
     foreach (u_sb.frames[i]) begin
       if (u_sb.frames[i].line != 0 || u_sb.frames[i].verdict != 0 || u_sb.frames[i].first < jump_end)
