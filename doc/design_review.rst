@@ -313,3 +313,13 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - lost frames, stale symbols
      - Every limit sum in the arbiter is taken one bit wider and saturates at 2^64 - 1, so a limit past 2^64 can never be passed. The test for a snapshot frame late by rule 3 is made the same way.
      - ``window_near_top`` (default top level, seed 83) passes: a session ending at 2^64 - 1 has its loss requested and filled with no ``LOST`` record. It passes in the ``SFH_NO_SPEC`` build as well, and so does ``session_start_high``. The test was not run here on the RTL before the fix.
+   * - DR-83
+     - Line A only. With no gap open and ``C`` equal to ``expected``, both lines lose 9,028 messages, and line A goes on beyond them. The window check of a frame beyond ``expected`` dropped every such frame whose end lay past ``C + 8192`` while no real gap was over its own limit. The frame's own gap was never among the gaps the limit can declare lost, and nothing held the base below ``C``, so every later frame of the session was dropped and ``expected`` never moved again.
+     - lost frames, stalled session
+     - A frame beyond ``expected`` that is over the window limit is dropped only while a scan or a walk holds the base below ``C``. Otherwise it opens its own gap, which the limit declares lost when the gap leaves B-wait, and the frame is then delivered (interface specification, Window limit and gap entries).
+     - ``window_jump_no_gap`` (seed 86) fails on the RTL before the fix (``EXPECTED`` stays 51,784 against 61,884 at the end of the feed, line A ``DROPPED`` 30) and passes in the default, ``SFH_NO_SPEC`` and ``SFH_NO_LINEB`` builds: one request, one ``LOST`` record over the 9,028 messages, ``WINDOW`` 1, ``EXPECTED`` reaches 61,884. ``dr28_walk_window``, ``dr28_walk_window_long``, ``window_trigger_frame`` and ``dr30_ignored_snapshot_hold`` pass.
+   * - DR-84
+     - Line A only. Gap 1 (5 messages) is requested and never answered. Line A reaches 8,100 above it, loses 200 messages and sends frame F, which ends past gap 1's first number + 8,192. F opened its gap below it first, and gap 1 was declared lost only at F's decision after B-wait. The recovery frames of the new gap's upper half, which hold only fills, were passed on with no window check meanwhile and written over replay rows that gap 1's scan still had to read.
+     - overwritten replay rows, wrong committed values
+     - A frame beyond ``expected`` declares the real gaps it passes by more than 8,192 lost before it opens its own gap, so no gap opens more than 8,192 above an open gap. A frame that keeps only fills is held to the window limit as well, and waits or is dropped when it ends past it (interface specification, Window limit and gap entries).
+     - ``window_gap_past_oldest`` (seed 87) stops on the RTL before the fix at the ``sfh_spc`` bound checker ("row 77040 written over row 68848, below the window base 68840") and passes in the default, ``SFH_NO_SPEC`` and ``SFH_NO_LINEB`` builds: gap 1 is the only ``LOST`` record, ``COMMIT`` and ``EXPECTED`` both end at 77,380, and the committed records of the default and ``SFH_NO_SPEC`` builds are equal.

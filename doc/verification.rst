@@ -614,10 +614,10 @@ Tests
      - DR-81. 16 symbols, line A only, session starting at 1,000. The first frame holds 30 messages, and the second (1,030 to 1,034) is dropped and never answered (``REQ_TIMEOUT`` 4,000,000, ``RETRY_LIMIT`` 0). Then frames of 1 to 700 messages with ``empty_ppm`` at 90% go out one at a time, 800 cycles apart, until the venue passes 10,000, so the window limit is reached and ``WINDOW`` must read one. A good line A frame must start at or below 1,030 + 8,192 and end above it. The only ``LOST`` record must be for 1,030 + 5, every gap request must be for 1,030, and line A ``DROPPED`` must read zero.
    * - ``window_jump_no_gap``
      - 86
-     - Six symbols, line A only, session starting at 51,484, 90% empty messages and every other message known, ``BWAIT`` 30, ``REQ_TIMEOUT`` 4,000, ``RETRY_LIMIT`` 1, every request answered whole after 200 to 800 cycles. 300 messages go out in frames of up to five, 40 cycles apart, and after 500 idle cycles ``EXPECTED`` and ``COMMIT`` must read the session start plus 300 with no gap open. The next 9,028 messages are dropped on both lines. Line A goes on with four frames of ten messages 60 cycles apart, then frames of up to 40 every 1,500 cycles until 10,400 past the session start. ``EXPECTED`` must then read that end, line A ``DROPPED`` must read zero and line A ``MESSAGES`` the messages of its good frames, and at least 30 good line A frames must follow the loss. Each of their messages must have a final record where the model gives one, or lie in a ``LOST`` interval. Every number of the loss must lie in a ``LOST`` interval or a good recovery frame. Because every request is answered whole, a ``LOST`` record over the loss can only come from the window limit, so ``WINDOW`` must read one when there is such a record and zero otherwise.
+     - DR-83. Six symbols, line A only, session starting at 51,484, 90% empty messages and every other message known, ``BWAIT`` 30, ``REQ_TIMEOUT`` 4,000, ``RETRY_LIMIT`` 1, every request answered whole after 200 to 800 cycles. 300 messages go out in frames of up to five, 40 cycles apart, and after 500 idle cycles ``EXPECTED`` and ``COMMIT`` must read the session start plus 300 with no gap open. The next 9,028 messages are dropped on both lines. Line A goes on with four frames of ten messages 60 cycles apart, then frames of up to 40 every 1,500 cycles until 10,400 past the session start. ``EXPECTED`` must then read that end, line A ``DROPPED`` must read zero and line A ``MESSAGES`` the messages of its good frames, and at least 30 good line A frames must follow the loss. Each of their messages must have a final record where the model gives one, or lie in a ``LOST`` interval. Every number of the loss must lie in a ``LOST`` interval or a good recovery frame. Because every request is answered whole, a ``LOST`` record over the loss can only come from the window limit, so ``WINDOW`` must read one when there is such a record and zero otherwise.
    * - ``window_gap_past_oldest``
      - 87
-     - Ten symbols, line A only, session starting at 68,800, 70% empty messages and every other message known, ``BWAIT`` 1,000, ``REQ_TIMEOUT`` 4,000,000, ``RETRY_LIMIT`` 0. Frames of up to five messages 40 cycles apart reach 39 past the start. Gap 1 (40 to 44) is dropped on both lines and its request is never answered. Line A goes on to 8,139 in frames of up to 700 messages, 800 cycles apart, gap 2 (8,140 to 8,339) is dropped, and frame F (8,340 to 8,379) follows 200 cycles later and ends past ``C + 8192``. The upper half of gap 2 comes on the recovery stream 150 cycles after F in frames of up to 100 messages, and gap 1 comes 700 cycles after F. From 1,600 cycles after F line A sends 200 more messages in frames of up to five, and the request for the rest of gap 2 is answered whole after 300 cycles. The first request must be for gap 1, and F and the 100 recovery messages of the upper half must have reached the ports. ``COMMIT`` must equal ``EXPECTED`` at the end, every ``LOST`` record must lie inside gap 1, and ``WINDOW`` must equal the number of ``LOST`` records, because no gap can time out. The bound checker of ``sfh_spc`` stops the run at any row written over one that a gap, the scan or a walk still needs.
+     - DR-84. Ten symbols, line A only, session starting at 68,800, 70% empty messages and every other message known, ``BWAIT`` 1,000, ``REQ_TIMEOUT`` 4,000,000, ``RETRY_LIMIT`` 0. Frames of up to five messages 40 cycles apart reach 39 past the start. Gap 1 (40 to 44) is dropped on both lines and its request is never answered. Line A goes on to 8,139 in frames of up to 700 messages, 800 cycles apart, gap 2 (8,140 to 8,339) is dropped, and frame F (8,340 to 8,379) follows 200 cycles later and ends past ``C + 8192``. The upper half of gap 2 comes on the recovery stream 150 cycles after F in frames of up to 100 messages, and gap 1 comes 700 cycles after F. From 1,600 cycles after F line A sends 200 more messages in frames of up to five, and the request for the rest of gap 2 is answered whole after 300 cycles. The first request must be for gap 1, and F and the 100 recovery messages of the upper half must have reached the ports. ``COMMIT`` must equal ``EXPECTED`` at the end, every ``LOST`` record must lie inside gap 1, and ``WINDOW`` must equal the number of ``LOST`` records, because no gap can time out. The bound checker of ``sfh_spc`` stops the run at any row written over one that a gap, the scan or a walk still needs.
    * - ``window_near_top``
      - 83
      - DR-82. 16 symbols, line A only, session starting at 2^64 - 1,001, four messages per frame, 250 frames, so the venue ends at 2^64 - 1. The lines pause 300 cycles after the first frame. Frame 2 is dropped and answered whole after 300 cycles. The first request must be for the four messages of frame 2, and no ``LOST`` record may go out.
