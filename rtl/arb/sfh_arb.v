@@ -294,6 +294,7 @@ module sfh_arb (
   wire issue_session;
   wire issue_end;
   wire end_good;
+  wire end_slot;
   wire ctx_cut;
   wire [SFH_LINE_W-1:0] ctx_line;
   wire [SFH_NUM_GAPS-1:0] ctx_fill;
@@ -492,6 +493,7 @@ module sfh_arb (
       .report_take   (report_take),
       .issue_session (issue_session),
       .issue_end     (issue_end),
+      .end_slot      (end_slot),
       .end_good      (end_good),
       .ctx_cut       (ctx_cut),
       .ctx_line      (ctx_line),
@@ -615,7 +617,7 @@ module sfh_arb (
   assign open_end = dropped_open_now ? dropped_end : sel_first;
   assign gap_held_close = held_close_now;
   assign gap_expire = expire_now;
-  assign gap_fill_apply = issue_end && !ctx_cut && (|ctx_fill);
+  assign gap_fill_apply = end_slot && !ctx_cut && (|ctx_fill);
   assign gap_kill_oldest = d_kill;
   assign gap_kill_all = session_change;
   assign gap_freeze = (idle ? {SFH_NUM_GAPS{1'b0}} : ctx_fill) |

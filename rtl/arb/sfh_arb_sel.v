@@ -186,6 +186,9 @@ module sfh_arb_sel (
   reg [SFH_NUM_GAPS-1:0] sel_ge_neg;
   reg [SFH_NUM_GAPS-1:0] sel_ge_big;
   reg [SFH_NUM_GAPS*SFH_MSG_INDEX_W-1:0] sel_ge_lo;
+  reg [SFH_NUM_GAPS-1:0] sel_gf_cap;
+  reg [SFH_NUM_GAPS-1:0] sel_ge_cap;
+  reg [SFH_NUM_GAPS-1:0] sel_overlap;
   reg [SFH_NUM_GAPS-1:0] sel_over_lim;
   reg sel_over_spc;
   reg sel_spc_wait;
@@ -358,6 +361,14 @@ module sfh_arb_sel (
       wire [SFH_SEQ_W-1:0] first_diff = first_of - pick_first;
       wire [SFH_SEQ_W-1:0] end_diff = end_of - pick_first;
 
+      // The low bits of the offsets are ready early, so their compares with the count run beside
+      // the carry of the subtract.
+      wire first_cap = (|first_diff[SFH_SEQ_W-1:SFH_MSG_INDEX_W]) ||
+          (first_diff[SFH_MSG_INDEX_W-1:0] >= pick_count);
+      wire end_cap = (|end_diff[SFH_SEQ_W-1:SFH_MSG_INDEX_W]) ||
+          (end_diff[SFH_MSG_INDEX_W-1:0] >= pick_count);
+      wire first_inside = (first_of < pick_first) || !first_cap;
+
       always @(posedge clk) begin
         sel_gf_neg[gg] <= first_of < pick_first;
         sel_gf_big[gg] <= |first_diff[SFH_SEQ_W-1:SFH_MSG_INDEX_W];
@@ -365,6 +376,10 @@ module sfh_arb_sel (
         sel_ge_neg[gg] <= end_of < pick_first;
         sel_ge_big[gg] <= |end_diff[SFH_SEQ_W-1:SFH_MSG_INDEX_W];
         sel_ge_lo[gg*SFH_MSG_INDEX_W+:SFH_MSG_INDEX_W] <= end_diff[SFH_MSG_INDEX_W-1:0];
+        sel_gf_cap[gg] <= first_cap;
+        sel_ge_cap[gg] <= end_cap;
+        sel_overlap[gg] <= (pick_count != {SFH_COUNT_W{1'b0}}) && first_inside &&
+            (end_of > pick_first) && (end_of > first_of);
         sel_over_lim[gg] <= pick_fend > gap_lim[gg*SFH_SEQ_W+:SFH_SEQ_W];
       end
     end
@@ -408,6 +423,9 @@ module sfh_arb_sel (
       .sel_ge_neg   (sel_ge_neg),
       .sel_ge_big   (sel_ge_big),
       .sel_ge_lo    (sel_ge_lo),
+      .sel_gf_cap   (sel_gf_cap),
+      .sel_ge_cap   (sel_ge_cap),
+      .sel_overlap  (sel_overlap),
       .sel_over_lim (sel_over_lim),
       .sel_over_spc (sel_over_spc),
       .sel_spc_wait (sel_spc_wait),

@@ -39,6 +39,7 @@ module sfh_arb_xfer (
     report_take,
     issue_session,
     issue_end,
+    end_slot,
     end_good,
     ctx_cut,
     ctx_line,
@@ -109,6 +110,7 @@ module sfh_arb_xfer (
   output wire report_take;
   output wire issue_session;
   output wire issue_end;
+  output wire end_slot;
   output wire end_good;
   output wire ctx_cut;
   output wire [SFH_LINE_W-1:0] ctx_line;
@@ -199,7 +201,10 @@ module sfh_arb_xfer (
 
   assign report_take = credit && report_valid;
   assign issue_session = credit && !report_valid && session_mark;
-  assign issue_end = credit && !mark_block && (state_q == ST_END) && (!ctx_cut_q || ctx_done);
+  // The gap table takes the slot without the end status of the line, which arrives late and
+  // matters only to a cut-through frame, and such a frame fills no gap.
+  assign end_slot = credit && !mark_block && (state_q == ST_END);
+  assign issue_end = end_slot && (!ctx_cut_q || ctx_done);
   assign end_good = !ctx_cut_q || ctx_good;
 
   // a bad cut-through frame still sends the words already written, so that each message it
