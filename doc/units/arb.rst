@@ -42,10 +42,10 @@ Cycle numbers count from the cycle in which a head descriptor is first seen.
      - For each line, 64-bit compares of the head against ``expected`` and the current and retired sessions. The line is marked as a cut-through continuation, or as actionable (its end status is known and it is not held behind a gap in B-wait).
    * - 2
      - S2
-     - One line is picked: a continuation on A, then on B, then the recovery stream, then A, then B. The picked head is placed against every gap entry, the window limits and the lost intervals, each result reduced to a sign, a "beyond 16 bits" flag and 16 low bits.
+     - One line is picked: a continuation on A, then on B, then the recovery stream, then A, then B. The picked head is placed against every gap entry, the window limits and the lost intervals, each result reduced to a sign, a "beyond 16 bits" flag and 16 low bits. For every gap entry the stage also registers whether its first and its end offset reach the message count, and whether the entry overlaps the frame.
    * - 3
      - decide
-     - Keep intervals are formed by 16-bit clamps, and the frame is dispatched, popped, held, or opens a gap.
+     - Keep intervals are formed by 16-bit compares against the bounds of the part, and the frame is dispatched, popped, held, or opens a gap.
    * - 4 on
      - read
      - One FIFO word is read per cycle. Read data returns one cycle later and is written into a four-entry output queue, which drives ``frm_*``.
@@ -286,9 +286,11 @@ Every control flop, the sequence state, the gap table, the request state and the
 Timing
 ======
 
-S1 holds one 64-bit compare or subtract per result, followed by a few gates. S2 holds the line pick, a three-way multiplexer and one 64-bit subtract or compare per result. The decision cycle holds 16-bit compares and the interval multiplexers. Each 64-bit compare is a single carry chain. No decision reads the delivered map. A frame decided in parts uses the registered results of the searches, each of which is split into two stages by a register after the summary search, and the ``FRAME_END`` cycle adds a registered distance to the first of an entry.
+S1 holds one 64-bit compare or subtract per result, followed by a few gates. S2 holds the line pick, a three-way multiplexer and one 64-bit subtract or compare per result. The compares of the low 16 bits of each gap offset with the message count run beside the carry of the subtract, so the clamp of an offset to the frame is a two-level multiplexer in the decision cycle. Each 64-bit compare is a single carry chain.
 
-Synthesis of the unit out of context (``make build/syn/units/default/arb/summary.txt``) was run once on the map before its change was registered. Yosys took 31.5 minutes of wall time at a load average of about 20 (15.3 minutes of CPU time, 800 s of it in ABC) and gave 160,852 cells, 105,355 of them in ``sfh_arb_map``. After buffering the worst setup slack was -1,034 ps against 2,560 ps, with 8,724 failing endpoints, the worst at a summary bit of the map (``open_q``). Sizing had reached -834 ps after 1,660 iterations when the run was stopped, so no path report was written. The frame decision then drove the map change in its own cycle (a gap opened by ``d_open``), which is why the change is now registered. The unit with the registered change has not been synthesized, and whether it meets 2,560 ps is not known.
+The decision cycle holds 16-bit compares of the registered offsets with the bounds of the part, and the interval multiplexers. Whether the frame reaches an entry holding delivered rows (``mix_any``) is known only after the compares with the cursor, so the keep bits, the front and back flags, the part at and beyond ``expected`` and the decision are formed for both possible parts at once: from the cursor to the message count, and the part found by the search (``run_lo`` to ``run_hi``). ``mix_any`` then selects one set. No decision reads the delivered map. A frame decided in parts uses the registered results of the searches, each of which is split into two stages by a register after the summary search, and the ``FRAME_END`` cycle adds a registered distance to the first of an entry. The gap table applies a fill on the ``FRAME_END`` slot without waiting for ``hd_done``, which only a cut-through frame waits for, and a cut-through frame fills no gap.
+
+Synthesized out of context and then buffered and sized at the slow corner (``make build/syn/units/default/arb/summary.txt``), the unit meets 2,560 ps with a worst setup slack of +409.9 ps and no failing endpoint (181,278 cells, 21,855 um2, no wire delay). The worst path runs from the registered part bounds of the search (``u_run/gap_lo_q``) to the first search stage of the delivered map (48 cells). The FIFO pops have +413.0 ps (``b_hd_pop``), +422.9 ps (``r_hd_pop``) and +425.5 ps (``a_hd_pop``), and the search state (``u_run/state_q``) +463.0 ps. Layout has not been run on this RTL.
 
 Checks
 ======
