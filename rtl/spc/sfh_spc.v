@@ -84,7 +84,9 @@ module sfh_spc (
 
   // INIT_STALE is sampled when the first item after reset is loaded, not at the sweep end,
   // because software sets it after the sweep. The state read of that item sees it in that cycle.
-  wire init_stale = load && !loaded_q && cfg_init_stale;
+  // Before that item the read-ahead stage and the frame are empty, so in_ready is run_q and the
+  // load is formed here without out_accept, which reaches in_ready through l_take.
+  wire init_stale = in_valid && run_q && !loaded_q && cfg_init_stale;
 
   // read-ahead stage
   wire s1_valid;

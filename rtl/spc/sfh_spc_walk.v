@@ -64,6 +64,7 @@ module sfh_spc_walk (
   localparam integer CNT_W = 3;
   localparam integer HIGH_W = SFH_SEQ_W - SFH_SLOT_W;
   localparam [HIGH_W-1:0] HIGH_ONE = 1;
+  localparam [HIGH_W-1:0] HIGH_TWO = 2;
 
   input wire clk;
   input wire rst_n;
@@ -151,12 +152,13 @@ module sfh_spc_walk (
   reg [NUM_CTX-1:0] colder[0:NUM_CTX-1];
   reg [NUM_CTX-1:0] clate;
 
-  // link read in flight: the row whose link returns and its upper sequence bits
+  // link read in flight: the row whose link returns, its upper sequence bits and their increment
   reg lk_valid_q;
   reg lk_ok_q;
   reg [CTX_W-1:0] lk_ctx_q;
   reg [SFH_SLOT_W-1:0] lk_row_q;
   reg [HIGH_W-1:0] lk_high_q;
+  reg [HIGH_W-1:0] lk_high_up_q;
 
   wire [SFH_SLOT_W-1:0] chase_rdata;
   wire arr_above;
@@ -167,7 +169,12 @@ module sfh_spc_walk (
   wire lk_row_low = lk_row_q < exp_slot;
   wire arr_in_range = (lk_row_q == exp_slot) || (lk_row_low ? (arr_above && arr_below) :
       (arr_above || arr_below));
-  wire [HIGH_W-1:0] arr_high = arr_above ? lk_high_q : lk_high_q + HIGH_ONE;
+
+  // The increment of the upper bits is kept in its own register. Synthesis folds a choice between
+  // a value and its increment into the adder, which puts arr_above on the carry chain, so the next
+  // increment is also formed from lk_high_q rather than from lk_high_up_q.
+  wire [HIGH_W-1:0] arr_high = arr_above ? lk_high_q : lk_high_up_q;
+  wire [HIGH_W-1:0] arr_high_up = arr_above ? lk_high_up_q : lk_high_q + HIGH_TWO;
   wire [SFH_SEQ_W-1:0] arr_seq = {arr_high, chase_rdata};
 
   // requests of each context, from flops only
@@ -258,7 +265,9 @@ module sfh_spc_walk (
   wire pick_row = row_tent[pick_idx] && !relink;
   wire pick_kept = chave_q[pick_idx];
   wire [SFH_SLOT_W-1:0] row_slot_next = pick_kept ? cnext_q[pick_idx] : chase_rdata;
-  wire [SFH_SEQ_W-1:0] row_seq_next = pick_kept ? cnext_seq_q[pick_idx] : arr_seq;
+  wire [HIGH_W-1:0] row_high_next = pick_kept ? cnext_seq_q[pick_idx][SFH_SEQ_W-1:SFH_SLOT_W] :
+      arr_high;
+  wire pick_arrived = pick_row && !pick_kept;
 
   // The range check and bank check of the arriving link are one shared term, because only
   // lk_ctx_q can use it. Each context loads its own row through a short multiplexer.
@@ -290,7 +299,10 @@ module sfh_spc_walk (
   assign walk_src = pick_row ? SFH_SPC_SRC_ROW : start_ok[pick_idx] ? SFH_SPC_SRC_START :
       SFH_SPC_SRC_FIN;
   assign walk_slot = pick_row ? row_slot_next : crow_q[pick_idx];
-  assign walk_seq = pick_row ? row_seq_next : crow_seq_q[pick_idx];
+
+  // the arriving link joins the sequence number last
+  wire [SFH_SEQ_W-1:0] walk_seq_kept = pick_row ? cnext_seq_q[pick_idx] : crow_seq_q[pick_idx];
+  assign walk_seq = pick_arrived ? arr_seq : walk_seq_kept;
   wire relink_go = relink && !clear && !rewind && !rollback;
 
   // Second copy of the link store, read by the chase. Each link also keeps whether it points to a
@@ -343,6 +355,19 @@ module sfh_spc_walk (
   assign wk_set = assign_ctx;
   assign wk_set_sym = pick_sym;
 
+  // upper bits of kept and last read rows, incremented ahead of the choice
+  reg [HIGH_W-1:0] next_high_up[0:NUM_CTX-1];
+  reg [HIGH_W-1:0] row_high_up [0:NUM_CTX-1];
+
+  always @(*) begin
+    for (c = 0; c < NUM_CTX; c = c + 1) begin
+      next_high_up[c] = cnext_seq_q[c][SFH_SEQ_W-1:SFH_SLOT_W] + HIGH_ONE;
+      row_high_up[c]  = crow_seq_q[c][SFH_SEQ_W-1:SFH_SLOT_W] + HIGH_ONE;
+    end
+  end
+
+  wire [HIGH_W-1:0] row_high_up_next = pick_kept ? next_high_up[pick_idx] : arr_high_up;
+
   // chase read in flight; a row read at its tail leaves no usable link
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -351,13 +376,14 @@ module sfh_spc_walk (
       lk_ctx_q <= {CTX_W{1'b0}};
       lk_row_q <= {SFH_SLOT_W{1'b0}};
       lk_high_q <= {HIGH_W{1'b0}};
+      lk_high_up_q <= HIGH_ONE;
     end else begin
       lk_valid_q <= walk_row || relink_go;
       lk_ok_q <= relink_go || (row_slot_next != ctail_q[pick_idx]);
       lk_ctx_q <= relink_go ? relink_ctx : pick_idx;
       lk_row_q <= relink_go ? crow_q[relink_ctx] : row_slot_next;
-      lk_high_q <= relink_go ? crow_seq_q[relink_ctx][SFH_SEQ_W-1:SFH_SLOT_W] :
-          row_seq_next[SFH_SEQ_W-1:SFH_SLOT_W];
+      lk_high_q <= relink_go ? crow_seq_q[relink_ctx][SFH_SEQ_W-1:SFH_SLOT_W] : row_high_next;
+      lk_high_up_q <= relink_go ? row_high_up[relink_ctx] : row_high_up_next;
     end
   end
 
