@@ -265,8 +265,10 @@ module sfh_spc_walk (
   wire pick_row = row_tent[pick_idx] && !relink;
   wire pick_kept = chave_q[pick_idx];
   wire [SFH_SLOT_W-1:0] row_slot_next = pick_kept ? cnext_q[pick_idx] : chase_rdata;
-  wire [HIGH_W-1:0] row_high_next = pick_kept ? cnext_seq_q[pick_idx][SFH_SEQ_W-1:SFH_SLOT_W] :
-      arr_high;
+  wire [SFH_SEQ_W-1:0] row_seq_next = pick_kept ? cnext_seq_q[pick_idx] : arr_seq;
+
+  // the lower bits are read only by the bound checker
+  wire unused_row_low = &{1'b0, row_seq_next[SFH_SLOT_W-1:0]};
   wire pick_arrived = pick_row && !pick_kept;
 
   // The range check and bank check of the arriving link are one shared term, because only
@@ -382,7 +384,8 @@ module sfh_spc_walk (
       lk_ok_q <= relink_go || (row_slot_next != ctail_q[pick_idx]);
       lk_ctx_q <= relink_go ? relink_ctx : pick_idx;
       lk_row_q <= relink_go ? crow_q[relink_ctx] : row_slot_next;
-      lk_high_q <= relink_go ? crow_seq_q[relink_ctx][SFH_SEQ_W-1:SFH_SLOT_W] : row_high_next;
+      lk_high_q <= relink_go ? crow_seq_q[relink_ctx][SFH_SEQ_W-1:SFH_SLOT_W] :
+          row_seq_next[SFH_SEQ_W-1:SFH_SLOT_W];
       lk_high_up_q <= relink_go ? row_high_up[relink_ctx] : row_high_up_next;
     end
   end
