@@ -69,7 +69,8 @@ module sfh_spc_ahead (
   output wire [SFH_SYM_W-1:0] l_addr;
   output wire l_load;
   output wire [SFH_SLOT_W-1:0] l_head, l_tail, r_head, r_tail;
-  output reg [2:0] c_off_q, s_off_q, r_off_q, t_off_q, lag_q;
+  output reg [2:0] c_off_q, s_off_q, t_off_q, lag_q;
+  output wire [2:0] r_off_q;
   output reg late_bound_q, late_back_q, late_first_q, beyond_q;
 
   // input register
@@ -232,16 +233,25 @@ module sfh_spc_ahead (
   );
   wire late_back_d = below_two(sat_diff(in_seq, s1_back_q));
   wire late_first_d = below_two(sat_diff(in_seq, s1_seq));
-  wire [2:0] r_off_d = cand_load ? sat_diff(cand_seq, scan_q) : sat_diff(rp_seq, scan_q);
+  wire [2:0] r_off_cand_d = sat_diff(cand_seq, scan_q);
+  wire [2:0] r_off_rp_d = sat_diff(rp_seq, scan_q);
   wire beyond_d = cand_load ? cand_beyond : rp_beyond;
   wire [2:0] t_off_d = sat_diff(scan_q, scan_to_q);
   wire [2:0] lag_d = sat_diff(commit_q, scan_q);
+
+  // Both offsets of rp are registered and the load chooses after the flops. Synthesis otherwise
+  // moves the choice ahead of the subtract, and cand_load, which follows out_accept, runs through it.
+  reg [2:0] r_off_cand_q;
+  reg [2:0] r_off_rp_q;
+  reg r_cand_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       c_off_q <= 3'd0;
       s_off_q <= 3'd0;
-      r_off_q <= 3'd0;
+      r_off_cand_q <= 3'd0;
+      r_off_rp_q <= 3'd0;
+      r_cand_q <= 1'b0;
       t_off_q <= 3'd0;
       lag_q <= 3'd0;
       late_bound_q <= 1'b0;
@@ -254,11 +264,15 @@ module sfh_spc_ahead (
       late_bound_q <= late_bound_d;
       late_back_q <= late_back_d;
       late_first_q <= late_first_d;
-      r_off_q <= r_off_d;
+      r_off_cand_q <= r_off_cand_d;
+      r_off_rp_q <= r_off_rp_d;
+      r_cand_q <= cand_load;
       beyond_q <= beyond_d;
       t_off_q <= t_off_d;
       lag_q <= lag_d;
     end
   end
+
+  assign r_off_q = r_cand_q ? r_off_cand_q : r_off_rp_q;
 
 endmodule
