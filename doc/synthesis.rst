@@ -240,14 +240,14 @@ The wrappers do not rely on a macro holding its output. A fakeram output changes
      - 512 x 180
      - 6 x ``fakeram_256x64`` each
 
-The ``default`` block stitched from the units of the RTL of commit 6761d2f holds 609 macros after the block repair (see `Results`_). The stamp table adds 8 macros to ``u_out``.
+The ``default`` block stitched from the units of the RTL of commit a4e87bb holds 617 macros after the block repair (see `Results`_), 8 of them in the stamp table of ``u_out``.
 
 ``syn/asap7/sim/run_ram_check.sh`` (``make syn-ram-check``) simulates both wrappers in Icarus against the generic ones for twelve sizes, covering every branch (flops, single and multiple rows and columns, folded words, a depth that is not a power of two, each register-file type). The first ``DEPTH`` cycles write every word, and 6,000 random cycles follow, with same-address reads and writes forced on a quarter of the register-file reads. The read data of every cycle must match, at least 4,000 cycles must return defined data, and the macro type and count must equal the expected ones in the script. The macro models are written by ``syn/asap7/sim/gen_macro_models.py`` from the platform's macro list, because the platform's own Verilog views have a different pin list and write by OR. The models drive X wherever the macro output is not defined. Three deliberate test bugs applied to copies of the wrappers (no output hold, wrong write-lane mask, hold select on writes) each made the check fail. ``make syn-ram-check`` passes on the RTL of commit 439b0ac.
 
 Results
 =======
 
-The target for a release is every net routed, no violation from the detailed router, and no negative setup slack at the slow corner (``WC``) or hold slack at the fast corner (``BC``), with the 2,560 ps clock and the port budgets above. Figures without placement carry no wire delay, and a hold figure without placement is taken with the ideal clock. The rows of ``syn-units-default`` were made with the present constraints, so their slack includes recovery from ``repair_design`` on. Every unit but ``sfh_arb`` and ``sfh_out`` was timed on the RTL of commit 11e4654, which has the repairs of DR-28 and DR-74 to DR-82. ``sfh_out`` was timed on that RTL with the pending walk built group by group (commit 8897c20, see `Synthesis`_). The ``sfh_arb`` row comes from the RTL of commit 6761d2f, which has the read-stage change of DR-73 and the ``sfh_spc_mirror`` change of DR-61 but not the delivered map of DR-28. The ``no_spec`` rows and the stitched blocks not marked with commit 6761d2f were made on the RTL of commit f7d8517 with the earlier constraints (input minimum 128 ps, recovery and removal not checked), and the row marked DR-73 is the ``no_spec`` ``sfh_spc`` with the read-stage change, timed by ``make syn-units-tagged`` on that RTL. ``sfh_ing`` was laid out on the RTL of commit f7d8517, ``sfh_arb`` on that of commit 71957f7, before its snapshot hold, both with an input minimum delay of 128 ps, which the present constraints lower to 0 ps. Setup and hold figures before detailed routing are the worst over both corners, from the flow's own metrics.
+The target for a release is every net routed, no violation from the detailed router, and no negative setup slack at the slow corner (``WC``) or hold slack at the fast corner (``BC``), with the 2,560 ps clock and the port budgets above. Figures without placement carry no wire delay, and a hold figure without placement is taken with the ideal clock. The unit rows and the stitched ``default`` block were made on the RTL of commit a4e87bb with the present constraints, so their slack includes recovery from ``repair_design`` on. ``sfh_arb`` was synthesized from that RTL by ``make build/syn/units/default/arb/summary.txt`` and ``sfh_spc`` of both builds by the rules of ``make syn-units-tagged``, each in a copy of the repository. ``sfh_ing``, ``ing_r``, ``sfh_sym``, ``sfh_msx``, ``sfh_fv`` and ``sfh_out`` come from ``make syn-units-default`` on commit f171b4f, whose files of those units are the same. ``make syn-top-default`` then stitched the block from these unit runs. The stitched ``no_lineb`` block was made on the RTL of commit f7d8517 with the earlier constraints (input minimum 128 ps, recovery and removal not checked). ``sfh_ing`` was laid out on the RTL of commit f7d8517, ``sfh_arb`` on that of commit 71957f7, before its snapshot hold, both with an input minimum delay of 128 ps, which the present constraints lower to 0 ps. Setup and hold figures before detailed routing are the worst over both corners, from the flow's own metrics.
 
 .. list-table::
    :header-rows: 1
@@ -351,13 +351,13 @@ The target for a release is every net routed, no violation from the detailed rou
      - 36,389
      - 8
      - ``syn-units-default``
-   * - ``sfh_arb``, RTL of commit 6761d2f
+   * - ``sfh_arb``
      - ``default``
      - Buffered
-     - 537.4
+     - 409.9
      -
-     - 6,497.5
-     - 50,925
+     - 21,855.0
+     - 181,278
      - 0
      - ``syn-units-default``
    * - ``sfh_sym``
@@ -365,46 +365,37 @@ The target for a release is every net routed, no violation from the detailed rou
      - Buffered
      - 880.6
      -
-     - 15,054.0
-     - 46,304
+     - 15,069.5
+     - 46,495
      - 12
      - ``syn-units-default``
    * - ``sfh_msx``
      - ``default``
      - Buffered
-     - 609.6
+     - 602.3
      -
-     - 10,795.5
-     - 95,523
+     - 10,700.8
+     - 94,564
      - 0
      - ``syn-units-default``
    * - ``sfh_spc``
      - ``default``
      - Buffered
-     - 9.2
+     - 351.0
      -
-     - 112,799.9
-     - 426,236
+     - 113,129.8
+     - 429,529
      - 99
      - ``syn-units-default``
    * - ``sfh_spc``
      - ``no_spec``
      - Buffered
-     - 190.8
+     - 214.9
      -
-     - 78,378.4
-     - 284,440
+     - 78,616.3
+     - 284,231
      - 33
      - ``syn-units-no_spec``
-   * - ``sfh_spc`` with DR-73
-     - ``no_spec``
-     - Buffered
-     - 190.7
-     -
-     - 78,339.9
-     - 284,191
-     - 33
-     - ``syn-units-tagged``
    * - ``sfh_fv``
      - ``default``
      - Buffered
@@ -414,7 +405,7 @@ The target for a release is every net routed, no violation from the detailed rou
      - 117,124
      - 332
      - ``syn-units-default``
-   * - ``sfh_out``, RTL of commit 8897c20
+   * - ``sfh_out``
      - ``default``
      - Buffered
      - 554.4
@@ -423,34 +414,25 @@ The target for a release is every net routed, no violation from the detailed rou
      - 142,023
      - 122
      - ``syn-units-default``
-   * - ``sfh_top`` stitched, RTL of commit 6761d2f
+   * - ``sfh_top`` stitched
      - ``default``
      - Stitched, before the block repair
-     - -1,574.5
+     - -1,577.2
      - -10.0
-     - 323,971.3
-     - 935,144
-     - 609
-     - ``syn-top-default``
-   * - ``sfh_top`` stitched, RTL of commit 6761d2f
-     - ``default``
-     - Buffered as a whole
-     - 18.1
-     - -10.0
-     - 326,142.1
-     - 974,635
-     - 609
+     - 345,858.3
+     - 1,095,616
+     - 617
      - ``syn-top-default``
    * - ``sfh_top`` stitched
      - ``default``
      - Buffered as a whole
-     - 16.3
-     -
-     - 326,064.8
-     - 973,714
-     - 609
+     - 387.2
+     - -10.0
+     - 348,270.8
+     - 1,139,572
+     - 617
      - ``syn-top-default``
-   * - ``sfh_top`` stitched
+   * - ``sfh_top`` stitched, RTL of commit f7d8517
      - ``no_lineb``
      - Buffered as a whole
      - 16.3
@@ -461,7 +443,7 @@ The target for a release is every net routed, no violation from the detailed rou
      - ``syn-top-no_lineb``
    * - ``sfh_top`` stitched
      - ``no_spec``
-     - Stitched, block repair stopped at the end of this work
+     - not run
      -
      -
      -
@@ -481,15 +463,17 @@ Synthesis
 
 Every unit meets the target after buffering and sizing without wires. The worst path of most units starts at an input port, where the 768 ps input budget applies, and several of those inputs are configuration registers of ``u_out``.
 
-``sfh_spc`` has the least margin. On the RTL of commit 11e4654 its worst path runs from the read register of the chase link store (``u_replay/u_walk/u_chase/rrow_q``) through the increment of ``u_walk`` to ``p1_seq_q`` of ``u_replay``, 59 cells with 9.2 ps, and the paths to ``crow_seq_q`` of ``u_walk`` follow with 11.2 ps at 58 cells. Synthesis folds the link store's higher-slot bit into a 51-bit increment of the upper sequence bits as its carry input, and on the worst path the increment is a chain of 24 cells of ``u_walk`` with 18 buffers between them. On the RTL of commit 6761d2f the worst path ended at ``crow_seq_q`` with 52.2 ps at 57 cells. The aim of 250 ps and 40 cells is not met. In ``no_spec`` the unit met by 190.8 ps at 37 cells on the RTL of commit f7d8517.
+``u_walk`` of ``sfh_spc`` keeps the increment of the upper sequence bits of the returning link in a register of its own (``lk_high_up_q``), next to the bits themselves, so the link store's higher-slot bit only selects between two registers and the arriving sequence number joins ``walk_seq`` through the last multiplexer. Synthesis had folded that choice into a 51-bit adder with the bit as its carry input, which put the carry chain between the chase row register and ``p1_seq_q`` of ``u_replay`` (9.2 ps at 59 cells on the RTL of commit 11e4654). The read-ahead stage registers the offsets of both replay candidates and chooses after the flops, because synthesis had moved the choice, which follows ``out_accept``, ahead of the subtracts. The sample of ``CTRL.INIT_STALE`` is formed from ``in_valid`` and ``run_q`` rather than from the load, which also follows ``out_accept``. With these changes the unit meets 2,560 ps by 351.0 ps at 42 cells, on paths from the input ``out_accept`` to the version bits of ``u_state``, and by 214.9 ps in ``no_spec``.
+
+The arbiter registers in its pick stage, for every gap entry, whether the entry's first and end offsets reach the frame's message count and whether the entry overlaps the frame, and it forms the decision for both possible parts of a frame at once (arbiter chapter, Timing). Its worst path then runs from the registered part bounds of the search to the first stage of the delivered map (409.9 ps at 48 cells), and the FIFO pops have 413.0 ps.
 
 The flow's ABC step did not finish ``sfh_out_walk`` of the RTL of commit 11e4654. An earlier unit run was stopped after ABC had run for about 17 minutes on it, and the walk synthesized as a design of its own was stopped after 10 minutes of ABC at full use of one core. That walk indexed its 4,096 pending and walk bits by symbol number to set and clear a pending bit, to clear a loaded group, to load a group and to read the pending bit of a retried symbol. Commit 8897c20 decodes each symbol into a group and a bit and builds every vector group by group with constant indices, and the walk behaves as before. With it, ``make syn-units-default`` took 16.0 minutes for the flow's synthesis of ``sfh_out`` on a loaded host and 4.2 minutes for buffering and timing. The unit's worst path runs from ``paddr`` to the read data register of ``u_regs``, 35 cells with 554.4 ps.
 
-With the present constraints, on the RTL of commit 6761d2f, the ``default`` block as stitched fails setup by 1,574.5 ps at 2,278 endpoints, again through nets between units that no unit run buffers (worst ``fvi_sym``). It fails hold at the fast corner by 10.0 ps at 8 endpoints (total -74.2 ps). Every one of them is reached from a block input port with at most one cell between: ``s_a_tuser``, ``s_a_tlast`` and the same inputs of line B and the recovery stream into the first stage of their ingress, and ``m_gap_tready`` into ``m_gap_tvalid`` of ``u_arb`` (-4.3 ps). The input minimum of 0 ps leaves nothing to cover the 10 ps hold time of those flops. Every other endpoint has at least 2.1 ps. The block repair does not repair hold, and in a unit layout the flow's hold repair adds the delay.
+With the present constraints, on the RTL of commit a4e87bb, the ``default`` block as stitched fails setup by 1,577.2 ps at 2,286 endpoints, again through nets between units that no unit run buffers (worst into ``u_fv``). It fails hold at the fast corner by 10.0 ps at 8 endpoints (total -74.2 ps). Every one of them is reached from a block input port with at most one cell between: ``s_a_tuser``, ``s_a_tlast`` and the same inputs of line B and the recovery stream into the first stage of their ingress, and ``m_gap_tready`` into ``m_gap_tvalid`` of ``u_arb`` (-4.4 ps). The input minimum of 0 ps leaves nothing to cover the 10 ps hold time of those flops. Every other endpoint has at least 1.9 ps. The block repair does not repair hold, and in a unit layout the flow's hold repair adds the delay.
 
-After the block repair, which took 22.4 minutes at a peak of 6.3 GB, the same block meets setup by 18.1 ps with no failing endpoint and no slew or capacitance violation (974,635 cells, 326,142.1 um2). Hold is unchanged at -10.0 ps on the same eight port endpoints, because the repair does not touch hold. The worst hold path between two units has 30.8 ps (``u_fv/rec_valid`` to ``u_out/rec_valid_s1``), and ``fvi_valid`` from ``u_spc`` into ``u_fv`` has 35.7 ps. Recovery at the slow corner has 2,283.0 ps and removal at the fast corner 88.7 ps. The synchronized reset reaches the last asynchronously reset flop 284.4 ps after the clock at the slow corner and the first 105.9 ps after it at the fast corner. A unit's ``rst_n`` keeps the data budget of 768 ps maximum and 0 ps minimum, which encloses both figures, so the recovery and removal checks of a unit run are never less strict than the block's.
+After the block repair (17.4 minutes for loading, repair and timing at a peak of 7.3 GB), the same block meets setup by 387.2 ps with no failing endpoint and no slew or capacitance violation (1,139,572 cells, 348,270.8 um2, 617 macros). Its worst path is the worst path of ``u_arb``, and the worst path between two units has 501.6 ps (``u_arb`` into the frame FIFO of ``u_ing_r``). Hold is unchanged at -10.0 ps on the same eight port endpoints, because the repair does not touch hold. The worst hold path between two units has 30.8 ps (``u_fv/rec_valid`` to ``u_out/rec_valid_s1``). Recovery at the slow corner has 2,283.0 ps and removal at the fast corner 89.5 ps. The synchronized reset reaches the last asynchronously reset flop 284.4 ps after the clock at the slow corner and the first 106.2 ps after it at the fast corner. A unit's ``rst_n`` keeps the data budget of 768 ps maximum and 0 ps minimum, which encloses both figures, so the recovery and removal checks of a unit run are never less strict than the block's.
 
-On the RTL of commit f7d8517 with the earlier constraints, both stitched blocks met setup by 16.3 ps after the block repair, with no slew or capacitance violation. Their worst path is the chase path of ``u_spc`` (59 cells), and the worst path between units, from ``paddr`` through ``u_out`` to ``pready``, has 495.2 ps. As stitched, before the block repair, both failed by 1,574.5 ps at 2,278 endpoints through nets between units that no unit run buffers, the worst being ``fvi_sym``, which leaves one flop of ``u_spc`` and reaches its loads in ``u_fv``. The block repair closes all of them without an RTL change. It took 58.2 minutes at a peak of 5.2 GB for ``default`` and 49.8 minutes at 5.7 GB for ``no_lineb``.
+On the RTL of commit f7d8517 with the earlier constraints, the stitched ``no_lineb`` block met setup by 16.3 ps after the block repair, with no slew or capacitance violation, on the chase path of ``u_spc`` that has since been changed. As stitched, before the block repair, it failed by 1,574.5 ps at 2,278 endpoints through nets between units that no unit run buffers, the worst being ``fvi_sym``, which leaves one flop of ``u_spc`` and reaches its loads in ``u_fv``. The block repair closed all of them without an RTL change, in 49.8 minutes at a peak of 5.7 GB.
 
 The flat synthesis of the whole ``default`` block was started twice on an earlier RTL and stopped both times inside the flow's Yosys step, after 47 and 21 minutes. The flow's ABC mapping runs one module at a time, and ``sfh_spc_state`` alone took about 20 minutes in an earlier run. ``make synth`` therefore runs the stitched block.
 
@@ -498,10 +482,6 @@ Not run
 
 * ``make pnr-ing_r``, ``make pnr-sym`` and ``make pnr-msx`` were not run, because ``make pnr-ing`` held the host's layout capacity for the whole session. ``sfh_msx`` has about 93,000 cells after buffering, so by the tool notes its routing needs more memory than the host has.
 * ``make pnr-spc``, ``make pnr-fv`` and ``make pnr-out`` (placement and timing with placement parasitics) were not run.
-* The block repair of ``make syn-top-no_spec`` was stopped at the end of this work, after the unit run of ``sfh_spc`` in ``no_spec``.
+* ``make syn-top-no_spec`` has not run to its end, and ``make syn-top-no_lineb`` was not run on this RTL.
 * ``make synth`` and ``make pnr`` have not been run end to end.
-* The stitched blocks were built from the units of the RTL of commit 6761d2f, before the repairs of DR-28 and DR-74 to DR-82, and were not built again.
-* ``sfh_arb`` was left out of the unit run on the RTL of commit 11e4654, so the unit with the delivered map of DR-28 has no timing figure.
-* ``sfh_out`` of the RTL of commit 11e4654 itself has no timing figure, because the flow's ABC step did not finish its pending walk (see `Synthesis`_).
-* ``make syn-top-no_lineb`` and ``make syn-units-no_spec`` were not run with the present constraints.
 * Placement and routing of the stitched block were not run, so the block has no hold figure with a clock tree. The block has about 970,000 cells, far beyond what this host routes.

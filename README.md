@@ -80,17 +80,16 @@ Each figure was measured on this repository by the make target named beside it. 
 | Speculation pipeline model with the walk chase and the read-ahead check, two configurations | no error, under 5 minutes each | 234,827 states in 10 s and 5,045,618 states in 145 s (loaded machine) | `make model` |
 | Arbiter ordering, nothing lost, nothing duplicated | proved at small sizes | bounded proofs at depths 20, 18 and 18 (3-bit sequence numbers, three or two sessions, the design's four gap entries, a delivered map of 16 rows) passed in 63, 129 and 78 s at a load average of 7 to 11, after the tests of the test command | `make formal` (`order`, `lost`, `dup`) |
 | Gap closed or declared lost after its first request, formal | within timeout x (retries + 1) + 64 cycles | timeout x (retries + 1) + 25: the request scheduler by k-induction at timeout 1 to 7 and 0 to 3 retries (passes on this RTL), and the gap table keeps to the scheduler's contract in a bounded proof of depth 24 | `make formal` (`sched`, `progress`) |
-| Setup slack after buffering and sizing, units out of context at the slow corner, recovery checked after `repair_design`, input minimum 0 ps | at least 0 ps at 2,560 ps | `sfh_ing` +580.5, recovery `sfh_ing` +356.3, `sfh_sym` +880.6, `sfh_msx` +609.6, `sfh_fv` +870.9, `sfh_out` +554.4 (142,023 cells, 122 macros), `sfh_spc` +9.2 ps (426,236 cells, 112,800 um2, 99 macros, worst path the chase row register to `p1_seq_q` of `u_replay`, 59 cells); RTL of commit 11e4654 with the pending walk of `sfh_out` built group by group, before this RTL's scan end of `sfh_spc` without speculation and the shared cut-through count of `sfh_msx` and `sfh_sym`. `sfh_arb` see the known issues | `make syn-units-default` |
+| Setup slack after buffering and sizing, units out of context at the slow corner, recovery checked after `repair_design`, input minimum 0 ps | at least 0 ps at 2,560 ps | `sfh_ing` +580.5, recovery `sfh_ing` +356.3, `sfh_arb` +409.9 (181,278 cells, worst path the registered part bounds to the delivered map, the FIFO pops +413.0), `sfh_sym` +880.6, `sfh_msx` +602.3, `sfh_fv` +870.9, `sfh_out` +554.4 (142,023 cells, 122 macros), `sfh_spc` +351.0 (429,529 cells, 113,130 um2, 99 macros, worst path the input `out_accept` to the version bits of `u_state`, 42 cells); this RTL, `sfh_arb` and `sfh_spc` run on their own (see `doc/synthesis.rst`, Results) | `make syn-units-default` (`sfh_spc` by the rules of `make syn-units-tagged`) |
 | Setup slack of the `SFH_NO_LINEB` block stitched from the units' buffered netlists (RTL of commit f7d8517, earlier constraints: input minimum 128 ps, recovery not checked), then buffered and sized as a whole, slow corner, no wire delay | at least 0 ps at 2,560 ps | +16.3 ps, no failing endpoint, no slew or capacitance violation; 948,578 cells, 317,075 um2, 587 macros; worst path inside `sfh_spc`, the chase row register to `crow_seq_q` (the path of DR-73), 59 cells; worst between units +495 ps (`paddr` to `pready` through `u_out`). Before the block-level buffering -1,574.5 ps with 2,278 failing endpoints, from nets between units that no unit run buffers | `make syn-top-no_lineb` |
-| Setup slack of the default block stitched from the units' buffered netlists (RTL of commit f7d8517, earlier constraints: input minimum 128 ps, recovery not checked), then buffered and sized as a whole, slow corner, no wire delay | at least 0 ps at 2,560 ps | +16.3 ps, no failing endpoint, no slew or capacitance violation; 973,714 cells, 326,065 um2, 609 macros; worst path inside `sfh_spc`, the chase row register to `crow_seq_q` (the path of DR-73), 59 cells; worst between units +495 ps (`paddr` to `pready` through `u_out`). Before the block-level buffering -1,574.5 ps with 2,278 failing endpoints, from nets between units that no unit run buffers | `make syn-top-default` |
-| Setup, hold, recovery and removal of the default block stitched from the units' buffered netlists, then buffered and sized as a whole, ideal clock, present constraints (RTL of commit 6761d2f) | at least 0 ps at 2,560 ps, setup and recovery at the slow corner, hold and removal at the fast corner | setup +18.1 ps, no failing endpoint, no slew or capacitance violation, 974,635 cells, 326,142 um2, 609 macros; hold -10.0 ps at 8 endpoints (total -74.2 ps), every one a block input port straight into a flop (`s_*_tuser`, `s_*_tlast`, `m_gap_tready` -4.3 ps), worst between two units +30.8 ps; recovery +2,283.0 ps, removal +88.7 ps | `make syn-top-default` |
-| Setup slack of `sfh_spc` in the `SFH_NO_SPEC` build, out of context after buffering and sizing | at least 0 ps at 2,560 ps | +190.8 ps on the RTL of commit f7d8517 (284,440 cells, 78,378 um2, 33 macros, depth 37), +190.7 ps with the change of DR-73 (`make syn-units-tagged`); neither has the `SFH_NO_SPEC` hunk of DR-61 | `make syn-units-no_spec` |
+| Setup, hold, recovery and removal of the default block stitched from the units' buffered netlists, then buffered and sized as a whole, ideal clock, present constraints, this RTL | at least 0 ps at 2,560 ps, setup and recovery at the slow corner, hold and removal at the fast corner | setup +387.2 ps, no failing endpoint, no slew or capacitance violation, 1,139,572 cells, 348,271 um2, 617 macros, worst path that of `u_arb`, worst between two units +501.6 ps; hold -10.0 ps at 8 endpoints (total -74.2 ps), every one a block input port straight into a flop (`s_*_tuser`, `s_*_tlast`, `m_gap_tready` -4.4 ps), worst between two units +30.8 ps; recovery +2,283.0 ps, removal +89.5 ps. Before the block-level buffering -1,577.2 ps at 2,286 endpoints, from nets between units that no unit run buffers | `make syn-top-default` |
+| Setup slack of `sfh_spc` in the `SFH_NO_SPEC` build, out of context after buffering and sizing, present constraints | at least 0 ps at 2,560 ps | +214.9 ps on this RTL (284,231 cells, 78,616 um2, 33 macros, depth 35) | `make syn-units-tagged` (the recipe of `make syn-units-no_spec`) |
 | Layout of `sfh_ing` in the stock flow, estimated wires, before detailed routing | no negative setup (slow corner) or hold (fast corner) slack after routing, every net routed, no DRC violation | after global routing +106.8 ps setup and +16.9 ps hold (worst over both corners), 26,352 cells, 22 macros, 9,003 um2, 41.8% utilization; detailed routing stopped in its first optimization iteration with 7,459 violations after the first pass (see the known issues); input minimum 128 ps, before the present constraints, not run again | `make pnr-ing` |
 | Line coverage per unit, branch arms counted (toggle coverage in brackets) | at least 90% of each unit's lines | `arb` 93.0% (96.6%), `ing` 94.9% (97.6%), `msx` 95.5% (96.8%), `sym` 93.2% (82.6%), `spc` 92.4% (92.3%), `fv` 92.3% (98.8%), `out` 98.2% (97.5%), `common` 100% (98.7%); 197 of 267 functional bins hit, 22 waived; from 11 default tests in a separate coverage build of the RTL of commit e86f704, not from `make coverage` (see the known issues) | coverage build of `make coverage`'s flags |
 | Unit-bench mutant rows (deliberate test bugs) | every row killed, proved equivalent or waived (at most two) | m09, m10, m11, m25 and m27 killed, m28 and m14 waived, m13 open | `make mutants-ci` |
 | Top-level mutant rows (deliberate test bugs), one schema bench | every row killed, proved equivalent or waived (at most two) | RTL of commit e86f704: 14 killed, m02 proved equivalent, m14 waived, m06, m08, m17, m20, m32, m33 and m34 open; not run on this RTL | `make mutants-top` |
 
-Not measured: detailed routing to its end of any unit, layout of `ing_r`, `sym`, `arb` and `msx`, placement of `sfh_spc`, `sfh_fv` and `sfh_out`, the units of this RTL after the changes named in the table, the stitched blocks of this RTL, the `SFH_NO_SPEC` `sfh_spc` with the present constraints, `make coverage` to its end, the top-level mutant rows on this RTL, and the netlist test from X. The `SFH_NO_LINEB` build changes only `sfh_top`, so its units are those of the default build.
+Not measured: detailed routing to its end of any unit, layout of `ing_r`, `sym`, `arb` and `msx`, placement of `sfh_spc`, `sfh_fv` and `sfh_out`, the stitched `SFH_NO_LINEB` and `SFH_NO_SPEC` blocks of this RTL, `make coverage` to its end, the top-level mutant rows on this RTL, and the netlist test from X. The `SFH_NO_LINEB` build changes only `sfh_top`, so its units are those of the default build.
 
 ## Known issues
 
@@ -99,10 +98,11 @@ Each line names what does not work or was not done, and why. Tests listed in `dv
 - DR-26 is open. While a walk closes, the held message of its symbol blocks every item behind it for up to 2n + 40 cycles, and a `FILL` message of a lagging symbol blocks them until its walk flips, with no bound when the walk trails its symbol. A line B fill behind either hold can be suppressed past the lag plus 32 cycles when the lag is shorter than the close, or at any lag behind a trailing walk. This was found by reasoning and no test shows it: `lineb_fill_behind_close` (seed 46, worst 419 cycles against 422) and `lineb_fill_close_short_lag` (seed 48, lags 20, 60 and 120) pass, and whether a fill waited behind a closing hold is not visible at the ports. Both tests charge a hole from the later of its reveal and the `COMMIT` of a requested gap below it, up to its last record that is not a `REPLAY` record, so holes applied only by the replay of an older gap are not measured against the lag (4 of 33 at seed 46). At seed 1 the test finds no hole behind a walk, and its worst hole is 3 cycles inside the limit at every seed run.
 - The model takes a lost interval of messages that were offered in good frames as a window loss only for the oldest gap and only after a good frame that ended more than 8,192 past the interval's first number, because `C` is not visible at the ports. A legal window loss with `C` below that number (after a fill of the gap's bottom, or a second gap lost for one frame while the scan runs) would be refused, a false failure rather than a missed fault. `dr28_walk_window_long` (seed 47) passes with one window loss of the range dropped under walks (18,774 to 24,080).
 - DR-30 has no test that fails on the RTL before its fix. The arbiter holds its window limit at `N + 8,193` from the dispatch of a snapshot frame until `sfh_spc` has taken that frame (`spc_taken`), and `dr30_ignored_snapshot_hold` passes. `dr30_restore_behind_stall` and `dr30_restore_reach` (seed 80) are listed. Both require a line A decision while each of three restores (8,191, 8,190 and 8,000 below `expected`) is on its way. `dr30_restore_reach` reaches the second and third, but the first restore follows the dispatch of its snapshot frame by 12 cycles, before any line A frame is decided, because every symbol is still stale and the record path is empty. Committed state equals the model and no checker fires in either. Their reach check counts the cycles in which a waiting frame is decided rather than frames. During a hold, a frame beyond `expected` waits rather than opening a gap past the hold, but that this protects the rows of a rescan rests on reasoning.
-- Timing margin is thin, and the aim of 250 ps and 40 cells for `sfh_spc` is missed after two attempts. Out of context after buffering and sizing, with no wire delay and recovery checked, `sfh_spc` meets 2,560 ps by 9.2 ps (`make syn-units-default`, RTL of commit 11e4654), where it met it by 52.2 ps before the repairs of DR-74 to DR-82. Its worst path runs from the row register of the chase link store through the increment of the upper sequence bits in `u_walk` (24 cells and 18 buffers) into `p1_seq_q` of `u_replay`, 59 cells, with the paths to `crow_seq_q` 2 ps behind (DR-73). Precomputing the increment for every value the upper bits can be loaded from would take the adder off the RAM output; it is not written. Wire delay will very likely make this path fail. Recovery of a unit out of context always shows about 1,804 ps, because `rst_n` enters as an ideal input port at its 768 ps budget, so only the stitched block times the real reset net.
+- The timing figures carry no wire delay, and no unit of this RTL has been placed. `sfh_spc` meets 2,560 ps by 351.0 ps out of context, above the aim of 250 ps that its design review set, but its worst path has 42 cells against the aim of 40. Recovery of a unit out of context always shows about 1,804 ps, because `rst_n` enters as an ideal input port at its 768 ps budget, so only the stitched block times the real reset net.
 - Hold of the stitched block at the fast corner, with the ideal clock, fails by 10.0 ps at 8 endpoints, before and after the block repair. Block inputs (`s_*_tuser`, `s_*_tlast`, `m_gap_tready`) go straight into a flop, and the 0 ps input minimum that makes the unit budgets compose leaves nothing to cover the flops' 10 ps hold time. The block repair does not repair hold and the block is not laid out. Hold between units is checked only with the ideal clock, so the difference in clock insertion delay between units laid out one by one is not budgeted.
 - `make pnr` has not passed, after two attempts at the layout. Detailed routing of `sfh_ing` did not finish in either: in the first it reached 787 violations in its second optimization iteration, in the second, on a machine running test builds and block synthesis, its first pass left 7,459 violations after about 85 minutes and the run was stopped in the first optimization iteration. `sfh_arb` reached 14,820 violations after the first pass of the first attempt and was not run again. `ing_r`, `sym` and `msx` were never run, `sfh_spc`, `sfh_fv` and `sfh_out` were never placed, and the netlist test from X was not run.
 - `sfh_spc_decide.v` is 604 lines, at the 600-line guide.
+- The speculation unit testbench never chases a link to a lower slot, where the walk raises the upper sequence bits by one (`lk_high_up_q`). The top-level tests reach it (35 links in 7 tests, among them `dr28_walk_window` and `replay_rate_one_chain`, counted by a probe outside the repository), and the bound checker compares the sequence number of every row a walk reads with the one the row was written with.
 - `spc_hold_during_close` (DR-41) makes the walk of the leading symbol reach the end of its rows below a real gap while post-gap frames append rows of it, and checks the flip at the gap. Whether the walk starts to close at a post-gap frame's end cannot be seen at the ports, so that part of the case is not shown to occur there. The unit testbench reaches it (`spc_dr41_closing_gap`).
 - A cut-through frame whose messages are all no-ops does not mark itself active in `sfh_spc`, so the scan can end inside it (DR-50). `noop_cut_bad` (speculation unit testbench) and `noop_frame_bad_fcs` (top level, all three builds) show no effect on records, symbol states or counters, but whether the scan ended inside such a frame is not visible at the ports.
 - The retry of the upper part of a split gap is bounded from the split rather than from its parent's last accepted request, so its wait can add to its parent's. The gap life limit still applies.
@@ -117,7 +117,6 @@ Each line names what does not work or was not done, and why. Tests listed in `dv
 - A frame over the window limit, or beyond `expected` and over it, waits at the head of its FIFO while the limit can still rise (a session or snapshot hold, or a lost report on its way to `sfh_spc`). The picker keeps choosing it, so the other lines' frames wait as long, which a stalled record stream lengthens. If a dispatched frame never reached the `FRAME_END` decision of `sfh_spc`, a hold would never end. The checkers assert that the in-flight counts never underflow or overflow, but not that every hold ends.
 - A range dropped by the window limit is opened as a gap only by a later frame beyond it, so with no later line A or B frame (or heartbeat) it is never requested. This was found by reasoning and no test shows it.
 - A fill frame that reaches a gap holding delivered messages is taken in parts, each free of delivered messages. Every decision of such a frame takes seven more cycles for the map searches, and the frame is dispatched once per part and read again from the FIFO each time.
-- `sfh_arb` misses 2,560 ps after two attempts. With the map in 256 words of 32 bits and each map change applied one cycle after its cause, out of context after buffering and sizing at the slow corner, it fails by 208.6 ps at 8 endpoints (total -996.6 ps, 181,166 cells, 21,725 um2, `make build/syn/units/default/arb/summary.txt`, the arbiter RTL of this change). The worst paths run from `sel_count` of the selected frame through the frame decision to the FIFO pops (`a_hd_pop`, `b_hd_pop`, `r_hd_pop`, 51 cells, -352.5 ps before sizing) and to the state of the part search (`u_run/state_q`, 69 cells). The first attempt, with the map change in the decision cycle, failed by 1,034 ps after buffering and its sizing was stopped at -834 ps. Registering the pops and starting the part search from a registered decision are not written.
 - The hedge gate holds a pending decision while an item of its symbol sent to `sfh_fv` in the last 19 cycles is on its way, a constant that must equal the depth of `sfh_fv`; only a checker assertion ties the two. Its per-symbol tag flags are cleared only by a `COMMIT` record, not by `LOST` or `SESSION`, which is correct only because a stale symbol receives no value record before its `RESTORE`. A symbol whose records keep arriving is picked again every round of the pending walk, a case outside the pending bound. A decision stamp written 65,536 or more records ago can look queued and delays its symbol by at most one queue drain.
 - The messages of a good cut-through frame reach `MESSAGES`, `UNKNOWN_TYPE` and `UNKNOWN_LOC` up to a frame's messages after its `VERDICT` record, later while the line keeps sending. A first request accepted just before its gap's life runs out restarts the life, so such a gap can live almost two bounds from the end of its B-wait (interface specification, Gaps).
 - The scoreboard's gap-life invariant adds the cycles a request waited on `m_gap_tready` to its limit, so only `gap_sink_never_ready` checks a sink that never accepts, and the end-of-run checks of `UNKNOWN_TYPE`, `UNKNOWN_LOC`, `MESSAGES` and `DROPPED` run only in line A tests without gaps. The hedge check looks back 24 cycles from a `COMMIT` record, so a long record stall lets an older hedge through, and the first hedge after a restore is not checked against the band.
