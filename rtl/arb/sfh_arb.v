@@ -185,6 +185,7 @@ module sfh_arb (
   wire session_mark;
   wire [SFH_SEQ_W-1:0] spc_lim;
   wire spc_wait;
+  wire walk_hold;
   wire held_close_now;
   wire expire_now;
   wire dropped_passed;
@@ -293,6 +294,7 @@ module sfh_arb (
   wire issue_session;
   wire issue_end;
   wire end_good;
+  wire end_slot;
   wire ctx_cut;
   wire [SFH_LINE_W-1:0] ctx_line;
   wire [SFH_NUM_GAPS-1:0] ctx_fill;
@@ -347,6 +349,7 @@ module sfh_arb (
       .lost_valid    (lost_valid),
       .spc_lim       (spc_lim),
       .spc_wait      (spc_wait),
+      .walk_hold     (walk_hold),
       .dropped_end   (dropped_end),
       .decide        (decide),
       .out_clear     (out_clear),
@@ -490,6 +493,7 @@ module sfh_arb (
       .report_take   (report_take),
       .issue_session (issue_session),
       .issue_end     (issue_end),
+      .end_slot      (end_slot),
       .end_good      (end_good),
       .ctx_cut       (ctx_cut),
       .ctx_line      (ctx_line),
@@ -603,6 +607,7 @@ module sfh_arb (
       .session_mark    (session_mark),
       .spc_lim         (spc_lim),
       .spc_wait        (spc_wait),
+      .walk_hold       (walk_hold),
       .line_evt        (line_evt),
       .block_evt       (block_evt),
       .gap_active      (gap_active)
@@ -612,7 +617,7 @@ module sfh_arb (
   assign open_end = dropped_open_now ? dropped_end : sel_first;
   assign gap_held_close = held_close_now;
   assign gap_expire = expire_now;
-  assign gap_fill_apply = issue_end && !ctx_cut && (|ctx_fill);
+  assign gap_fill_apply = end_slot && !ctx_cut && (|ctx_fill);
   assign gap_kill_oldest = d_kill;
   assign gap_kill_all = session_change;
   assign gap_freeze = (idle ? {SFH_NUM_GAPS{1'b0}} : ctx_fill) |
