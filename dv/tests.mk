@@ -140,7 +140,8 @@ TOP_TESTS_GAPS := \
   fill_straddle_delivered:1 \
   fill_straddle_lineb:1 \
   window_jump_no_gap:86 \
-  window_gap_past_oldest:87
+  window_gap_past_oldest:87 \
+  window_fill_in_flight:88
 
 TOP_TESTS_default := $(TOP_TESTS) $(TOP_TESTS_RECOVERY) $(TOP_TESTS_LOAD) $(TOP_TESTS_OPERATION) \
   $(TOP_TESTS_SPC) $(TOP_TESTS_REVIEW) $(TOP_TESTS_MUTANTS) $(TOP_TESTS_COVER) $(TOP_TESTS_GATE) \

@@ -7,6 +7,8 @@
   localparam longint unsigned JUMP_SESSION_START = 51484;
   localparam longint unsigned JUMP_LOSS = 9028;
   localparam longint unsigned OLDEST_SESSION_START = 68800;
+  localparam longint unsigned FLIGHT_SESSION_START = 42370;
+  localparam int unsigned FLIGHT_OFFSET_MAX = 60;
 
   longint unsigned bad_verdict_firsts[$];
 
@@ -14,6 +16,21 @@
     if (monitors_on && m_rec_tvalid && m_rec_tready &&
         m_rec_tdata[SFH_REC_KIND_LSB+:SFH_RK_W] == SFH_RK_VERDICT && !m_rec_tdata[SFH_REC_FV_LSB+47])
       bad_verdict_firsts.push_back(m_rec_tdata[SFH_REC_SEQ_LSB+:SFH_SEQ_W]);
+
+  // COMMITTED and REPLAY records as they leave, for the tests that ask for them
+  bit keep_final_records = 1'b0;
+  longint unsigned kept_seqs[$];
+  int unsigned kept_symbols[$];
+  longint unsigned kept_values[$];
+
+  always @(posedge clk)
+    if (keep_final_records && monitors_on && m_rec_tvalid && m_rec_tready &&
+        (m_rec_tdata[SFH_REC_KIND_LSB+:SFH_RK_W] == SFH_RK_MSG_COMMITTED ||
+         m_rec_tdata[SFH_REC_KIND_LSB+:SFH_RK_W] == SFH_RK_MSG_REPLAY)) begin
+      kept_seqs.push_back(m_rec_tdata[SFH_REC_SEQ_LSB+:SFH_SEQ_W]);
+      kept_symbols.push_back(m_rec_tdata[SFH_REC_SYM_LSB+:SFH_SYM_W]);
+      kept_values.push_back(m_rec_tdata[SFH_REC_FV_LSB+:SFH_FV_W]);
+    end
 
   task automatic check_counter_value(input string name, input bit block, input int line, input int c,
                                 input logic [31:0] expect_value);
@@ -586,6 +603,200 @@
     end_checks();
   endtask
 
+  // beats of the frame a line is receiving, from its IPv4 total length, 0 until that is in
+  function automatic int unsigned receiving_beats(input int line);
+    int unsigned ip = 14, length;
+    if (frame_bytes[line].size() > 14 && frame_bytes[line][12] == 8'h81 && frame_bytes[line][13] == 8'h00)
+      ip = 18;
+    if (!frame_open[line] || frame_bytes[line].size() < ip + 4) return 0;
+    length = ip + {frame_bytes[line][ip+2], frame_bytes[line][ip+3]};
+    if (length < 60) length = 60;
+    return (length + 7) / 8;
+  endfunction
+
+  // Gap 1 (20 ordinary messages) is requested and held while line A runs on to 8,140 past the
+  // session start and then loses 200 messages. The recovery stream carries gap 1 in one frame, and
+  // frame F, which ends past C + 8192, ends 0 to 60 cycles after the fill. Line A goes on 3,000
+  // cycles after the fill, and every later request is answered in full.
+  task automatic test_window_fill_in_flight();
+    longint unsigned gap1_first = FLIGHT_SESSION_START + 40;
+    longint unsigned gap2_first = FLIGHT_SESSION_START + 8140;
+    longint unsigned f_first = FLIGHT_SESSION_START + 8340;
+    longint unsigned f_end = f_first + 40;
+    longint unsigned feed_end = FLIGHT_SESSION_START + 8740;
+    longint unsigned session, start, f_last, fill_last = 0, f_seen_last = 0, reach;
+    int unsigned fill_beats, f_beats, offset, asked_frames = 0, wrong = 0;
+    bit f_asked = 1'b0, placed = 1'b1;
+    bit filled[longint unsigned];
+    logic [31:0] lo, hi, commit_lo, commit_hi;
+    int rc;
+    venue_directed(10, 1'b0);
+    knob("first_seq", FLIGHT_SESSION_START);
+    knob("heartbeat_ppm", 0);
+    knob("idle_ppm", 0);
+    knob("unknown_type_ppm", 0);
+    knob("unknown_loc_ppm", 0);
+    knob("cond_miss_ppm", 0);
+    knob("empty_ppm", 700000);
+    extra_addr = '{SFH_REG_BWAIT, SFH_REG_REQ_TIMEOUT, SFH_REG_RETRY_LIMIT};
+    extra_data = '{30, 4000000, 0};
+    expect_tail = 1'b1;
+    keep_final_records = 1'b1;
+    u_agent.mode = AG_SCRIPT;
+    u_agent.script_sizes.push_back(1);
+    u_agent.script_order.push_back(0);
+    u_agent.script_styles.push_back(AS_NEVER);
+
+    // Answers draw their frame sizes from the venue, so they are built after the last line A
+    // frame. Every build then sends the same messages.
+    u_agent.delay_min = 1000;
+    bring_up();
+
+    while (sfh_dpi_venue_next_seq() < gap1_first) send_frame(gap1_first, 5, 40);
+    knob("empty_ppm", 0);
+    send_frame(gap1_first + 20, 20, 0, 1'b1);
+    knob("empty_ppm", 700000);
+    while (sfh_dpi_venue_next_seq() < gap2_first) send_frame(gap2_first, 700, 800);
+    while (sfh_dpi_venue_next_seq() < f_first) send_frame(f_first, 100, 0, 1'b1);
+    repeat (1000) @(posedge clk);
+    apb_read(SFH_REG_EXPECTED_LO, lo);
+    apb_read(SFH_REG_EXPECTED_HI, hi);
+    apb_read(SFH_REG_COMMIT_LO, commit_lo);
+    apb_read(SFH_REG_COMMIT_HI, commit_hi);
+    if ({hi, lo} != gap2_first || {commit_hi, commit_lo} != gap1_first)
+      fail($sformatf("before the fill EXPECTED reads %0d and COMMIT %0d, expected %0d and %0d",
+                     {hi, lo}, {commit_hi, commit_lo}, gap2_first, gap1_first));
+    if (u_sb.request_log.size() != 1 || u_sb.request_log[0].first != gap1_first ||
+        u_sb.request_log[0].count != 20)
+      fail($sformatf("%0d gap requests before the fill, one for %0d+20 expected", u_sb.request_log.size(),
+                     gap1_first));
+    if (!sfh_dpi_session_started(session, start)) begin
+      fail("the model has no session before the fill");
+      return;
+    end
+
+    // the fill up to its last beat
+    rc = sfh_dpi_venue_build_exact(2, session, gap1_first, 20);
+    if (rc != 1) fail($sformatf("venue cannot build gap 1 in one frame (code %0d)", rc));
+    fill_beats = 0;
+    while (fill_beats == 0) begin
+      @(negedge clk);
+      fill_beats = receiving_beats(2);
+    end
+    while (frame_bytes[2].size() < 8 * (fill_beats - 2)) @(negedge clk);
+    r_on = 1'b0;
+    while (s_r_tvalid) @(negedge clk);
+    if (frame_bytes[2].size() != 8 * (fill_beats - 1))
+      fail($sformatf("the fill holds %0d bytes before its last beat, %0d beats expected",
+                     frame_bytes[2].size(), fill_beats));
+
+    // The last beat of the fill waits until F's length is known, then goes out so that F ends
+    // the drawn number of cycles later. A short F leaves less room than 60 cycles.
+    send_frame(f_end, 40, 0);
+    f_beats = 0;
+    while (f_beats == 0) begin
+      @(negedge clk);
+      f_beats = receiving_beats(0);
+    end
+    f_last = frame_first_beat[0] + f_beats - 1;
+    reach = f_last - cycle - 1;
+    offset = $urandom_range(reach < FLIGHT_OFFSET_MAX ? int'(reach) : FLIGHT_OFFSET_MAX, 0);
+    $display("window_fill_in_flight: F ends %0d cycles after the fill, drawn from 0 to %0d", offset,
+             reach < FLIGHT_OFFSET_MAX ? reach : FLIGHT_OFFSET_MAX);
+    while (cycle < f_last - offset - 1) @(negedge clk);
+    r_on = 1'b1;
+    while (cycle <= f_last + 1) @(posedge clk);
+
+    foreach (u_sb.frames[i]) begin
+      if (u_sb.frames[i].verdict != 0) continue;
+      if (u_sb.frames[i].line == 2 && u_sb.frames[i].first == gap1_first && u_sb.frames[i].count == 20)
+        fill_last = u_sb.frames[i].last_beat;
+      if (u_sb.frames[i].line == 0 && u_sb.frames[i].first == f_first && u_sb.frames[i].count == 40)
+        f_seen_last = u_sb.frames[i].last_beat;
+    end
+    $display("window_fill_in_flight: fill %0d+20 ends at %0d, F %0d+40 ends at %0d", gap1_first,
+             fill_last, f_first, f_seen_last);
+    if (fill_last == 0 || f_seen_last == 0) fail("the fill or F is missing from the good frames");
+    else if (f_seen_last != fill_last + offset)
+      fail($sformatf("F ends %0d cycles after the fill, %0d planned", longint'(f_seen_last) -
+                     longint'(fill_last), offset));
+
+    // line A again
+    while (cycle < fill_last + 3000) @(posedge clk);
+    while (sfh_dpi_venue_next_seq() < feed_end) send_frame(feed_end, 40, 60);
+    sfh_dpi_venue_set_limit(sfh_dpi_venue_frames());
+    wait_quiet(2000);
+
+    // every request is answered in full and none can time out, so nothing is lost
+    expect_window = 0;
+    foreach (u_sb.lost_log[i])
+      fail($sformatf("LOST %0d+%0d at cycle %0d", u_sb.lost_log[i].first, u_sb.lost_log[i].length,
+                     u_sb.lost_log[i].cycle));
+    end_checks();
+
+    apb_read(SFH_REG_EXPECTED_LO, lo);
+    apb_read(SFH_REG_EXPECTED_HI, hi);
+    apb_read(SFH_REG_COMMIT_LO, commit_lo);
+    apb_read(SFH_REG_COMMIT_HI, commit_hi);
+    if (sfh_dpi_venue_next_seq() != feed_end)
+      fail($sformatf("the venue ends at %0d, not %0d", sfh_dpi_venue_next_seq(), feed_end));
+    if ({hi, lo} != feed_end || {commit_hi, commit_lo} != feed_end)
+      fail($sformatf("after the feed EXPECTED reads %0d and COMMIT %0d, expected %0d", {hi, lo},
+                     {commit_hi, commit_lo}, feed_end));
+
+    // a line A frame past the loss whose whole range was asked for again was dropped
+    foreach (u_sb.frames[i]) begin
+      bit asked = 1'b0;
+      if (u_sb.frames[i].line != 0 || u_sb.frames[i].verdict != 0 || u_sb.frames[i].count == 0 ||
+          u_sb.frames[i].first < gap2_first)
+        continue;
+      foreach (u_sb.request_log[r])
+        if (u_sb.request_log[r].first <= u_sb.frames[i].first &&
+            u_sb.frames[i].first + u_sb.frames[i].count <= u_sb.request_log[r].first + u_sb.request_log[r].count)
+          asked = 1'b1;
+      if (!asked) continue;
+      asked_frames++;
+      if (u_sb.frames[i].first == f_first) f_asked = 1'b1;
+    end
+    foreach (u_sb.frames[i])
+      if (u_sb.frames[i].line == 2 && u_sb.frames[i].verdict == 0 && !u_sb.frames[i].snapshot &&
+          u_sb.frames[i].first_beat > f_seen_last)
+        for (longint unsigned s = u_sb.frames[i].first; s < u_sb.frames[i].first + u_sb.frames[i].count; s++)
+          if (s >= f_first && s < f_end) filled[s] = 1'b1;
+    foreach (u_sb.request_log[r])
+      $display("window_fill_in_flight: request %0d+%0d attempt %0d at %0d", u_sb.request_log[r].first,
+               u_sb.request_log[r].count, u_sb.request_log[r].attempt, u_sb.request_log[r].cycle);
+    $display("window_fill_in_flight: %0d line A frames asked for again, %0d of F's messages filled",
+             asked_frames, filled.size());
+    if (!f_asked) fail($sformatf("F (%0d+40) was not asked for again as a gap", f_first));
+    if (filled.size() != f_end - f_first)
+      fail($sformatf("%0d of F's 40 messages came on the recovery stream", filled.size()));
+    check_counter_value("line A DROPPED", 1'b0, 0, SFH_LC_DROPPED, asked_frames);
+    check_counter_value("recovery DROPPED", 1'b0, 2, SFH_LC_DROPPED, 0);
+
+    // every COMMITTED or REPLAY record carries a message the model commits, for its symbol
+    foreach (kept_seqs[i]) begin
+      int has_record, symbol;
+      longint unsigned value;
+      rc = sfh_dpi_expect(kept_seqs[i], has_record, symbol, value);
+      if (rc != SFH_M_OK) begin
+        placed = 1'b0;
+        fail($sformatf("the model cannot place the record of seq %0d (code %0d)", kept_seqs[i], rc));
+        break;
+      end
+      if (!has_record || symbol != kept_symbols[i] || value != kept_values[i]) begin
+        wrong++;
+        if (wrong == 1)
+          fail($sformatf("record of seq %0d for sym %0d value %h, model %s sym %0d value %h",
+                         kept_seqs[i], kept_symbols[i], kept_values[i],
+                         has_record ? "commits" : "has no record for", symbol, value));
+      end
+    end
+    $display("window_fill_in_flight: %0d COMMITTED and REPLAY records, %0d wrong", kept_seqs.size(),
+             wrong);
+    if (placed && kept_seqs.size() == 0) fail("no COMMITTED or REPLAY record");
+  endtask
+
   `SFH_TOP_TEST(fill_out_of_order)
   `SFH_TOP_TEST(session_start_high)
   `SFH_TOP_TEST(window_trigger_frame)
@@ -595,6 +806,7 @@
   `SFH_TOP_TEST(fill_straddle_delivered)
   `SFH_TOP_TEST(window_jump_no_gap)
   `SFH_TOP_TEST(window_gap_past_oldest)
+  `SFH_TOP_TEST(window_fill_in_flight)
 `ifndef SFH_NO_LINEB
   `SFH_TOP_TEST(fill_straddle_lineb)
 `endif
