@@ -37,6 +37,7 @@ module sfh_arb_seq (
     evt_lost,
     spc_commit,
     spc_walk_low,
+    spc_walks_pending,
     spc_taken,
     decide,
     held_close_now,
@@ -109,6 +110,7 @@ module sfh_arb_seq (
 
   input wire [SFH_SEQ_W-1:0] spc_commit;
   input wire [SFH_SEQ_W-1:0] spc_walk_low;
+  input wire spc_walks_pending;
   input wire [SFH_TAKEN_W-1:0] spc_taken;
 
   output wire decide;
@@ -312,14 +314,26 @@ module sfh_arb_seq (
     spc_lim_q  <= spc_sum[SFH_SEQ_W] ? {SFH_SEQ_W{1'b1}} : spc_sum[SFH_SEQ_W-1:0];
   end
 
-  // a scan or a walk holds the base below C
+  // controller still to catch up, and the scan or walk hold
+  //
+  // The controller has applied everything sent ahead once no frame is in flight and, with no real
+  // gap open, C has reached expected. Until then the fill of the last gap may still start a scan
+  // or walks that hold the base, so the wait is read beside the hold from the same cycle. While
+  // the hold is on the frame is dropped rather than kept waiting, because a scan without
+  // speculation can last for most of the window.
+  reg fly_wait_q;
+  reg catch_up_q;
   reg walk_hold_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      fly_wait_q  <= 1'b0;
+      catch_up_q  <= 1'b0;
       walk_hold_q <= 1'b0;
     end else begin
-      walk_hold_q <= spc_walk_low < spc_commit;
+      fly_wait_q  <= d_dispatch || (fly_q != FLY_ZERO);
+      catch_up_q  <= !real_open && (spc_commit != expected_q);
+      walk_hold_q <= spc_walks_pending || (spc_walk_low < spc_commit);
     end
   end
 
@@ -327,8 +341,9 @@ module sfh_arb_seq (
 
   wire [SFH_SEQ_W-1:0] base_lim = sess_on ? sess_lim_q : spc_lim_q;
 
-  assign spc_lim  = (snap_on && snap_lim_q < base_lim) ? snap_lim_q : base_lim;
-  assign spc_wait = snap_on || sess_on || (lost_fly_q != LOST_FLY_ZERO);
+  assign spc_lim = (snap_on && snap_lim_q < base_lim) ? snap_lim_q : base_lim;
+  assign spc_wait = snap_on || sess_on || (lost_fly_q != LOST_FLY_ZERO) || fly_wait_q ||
+      (catch_up_q && !walk_hold_q);
 
   // counter events
   reg [SFH_NUM_LINES*SFH_LINE_CNT-1:0] line_evt_q;
