@@ -216,7 +216,7 @@ Window limit
 
 For a good frame that would move ``expected`` to its frame end ``E``, the limit is checked in two steps. If any real entry has first + 8,192 below ``E``, the oldest real entry is declared lost and the frame is decided again. Otherwise, if ``E`` is above the window limit, the frame is popped and counted in ``DROPPED``, unless the limit can still rise for what went ahead of it, in which case the frame waits at its head. The first step uses the gap table itself, so several gaps are not declared lost while the commit point is still catching up. Every limit saturates at 2^64 - 1, so a limit past 2^64 can never be passed.
 
-A frame whose first sequence number lies beyond ``expected`` takes both steps before it opens its gap, because the gap moves ``expected`` to that number when it leaves B-wait, and its fills are written below it. The first step declares the real entries it passes lost, so the new gap lies within 8,192 of every open gap. When ``E`` is then above the window limit, the frame waits at its head while the limit can still rise (see below). It is popped and counted in ``DROPPED`` without opening a gap while a scan or a walk holds the base below ``C`` (``spc_walk_low`` below ``spc_commit``, registered as ``walk_hold_q``), and the range up to it is opened later by a frame that fits. Otherwise a walk would count its head back from an ``expected`` more than 8,192 above it, and a fill would overwrite a row that a walk has still to read. With the base at ``C`` the frame opens its gap. That gap is the only real entry when it leaves B-wait, so the first step declares it lost at the frame's next decision, and the frame is then delivered.
+A frame whose first sequence number lies beyond ``expected`` takes both steps before it opens its gap, because the gap moves ``expected`` to that number when it leaves B-wait, and its fills are written below it. The first step declares the real entries it passes lost, so the new gap lies within 8,192 of every open gap. When ``E`` is then above the window limit, the frame waits at its head while the limit can still rise (see below). It is popped and counted in ``DROPPED`` without opening a gap while a scan or a walk holds the base (``walk_hold_q``, see below), and the range up to it is opened later by a frame that fits. Otherwise a walk would count its head back from an ``expected`` more than 8,192 above it, and a fill would overwrite a row that a walk has still to read. With the base at ``C`` the frame opens its gap. That gap is the only real entry when it leaves B-wait, so the first step declares it lost at the frame's next decision, and the frame is then delivered.
 
 A frame that keeps only fills takes the second step too, because ``expected`` can lie above the window limit while a gap is in B-wait or after it has left it. It waits while the limit can still rise, and is otherwise popped and counted in ``DROPPED``.
 
@@ -246,15 +246,24 @@ The window base from ``sfh_spc`` is min(``spc_commit``, ``spc_walk_low``). It is
    * - ``snap_lim_q``
      - 64
      - lowest ``N`` + 8,193 of the snapshot frames held
+   * - ``fly_wait_q``
+     - 1
+     - a frame was dispatched in the last cycle or ``fly_q`` is not zero
+   * - ``catch_up_q``
+     - 1
+     - no entry is real and ``spc_commit`` differs from ``expected``
+   * - ``walk_hold_q``
+     - 1
+     - ``spc_walks_pending``, or ``spc_walk_low`` below ``spc_commit``
 
-``spc_taken`` carries two pulses from ``sfh_spc``. The end pulse comes two cycles after ``sfh_spc`` takes a ``FRAME_END``, when its commit point and scan pointer show that frame. The lost pulse comes once a lost report has been taken and its effect on the base has settled (see the speculation controller chapter, section "Markers"). Both are registered once more here, so that a count falls in the cycle in which the registered limit shows the item. Frames end in the order they are dispatched, so a hold that counts the frames in flight at its dispatch ends exactly when its own frame has been taken.
+``spc_taken`` carries two pulses from ``sfh_spc``. The end pulse comes two cycles after ``sfh_spc`` takes a ``FRAME_END``, when its commit point and scan pointer show that frame, but not yet the scan that the gap report after a fill of the last gap starts. The lost pulse comes once a lost report has been taken and its effect on the base has settled (see the speculation controller chapter, section "Markers"). Both are registered once more here, so that a count falls in the cycle in which the registered limit shows the item. Frames end in the order they are dispatched, so a hold that counts the frames in flight at its dispatch ends exactly when its own frame has been taken.
 
 The limit in force is the lowest of these:
 
 * ``sess_lim_q`` while a session hold is on, and the limit from ``sfh_spc`` otherwise,
 * ``snap_lim_q`` while a snapshot hold is on.
 
-A frame over the limit waits while a session or snapshot hold is on, while ``lost_fly_q`` is not zero, or while a gap entry is lost and its report has not been issued. The waits are bounded by the message path, because every item they wait for has already been issued. A lost report shows on the base once the scan it started has ended, or at once while that scan has rows to read. After the last gap has been declared lost every symbol is stale and the scan has nothing to read, so in every build it ends once the frame on the message path has ended, and the base moves to ``expected``. The frame that triggered the window limit is then decided against that base.
+A frame over the limit waits while a session or snapshot hold is on, while ``lost_fly_q`` is not zero, while a gap entry is lost and its report has not been issued, while ``fly_wait_q`` is set, or while ``catch_up_q`` is set and ``walk_hold_q`` is not. With no real entry ``spc_commit`` equals ``expected`` exactly when ``sfh_spc`` has applied every frame and gap report sent ahead. The fill of the last gap needs the last wait, because its gap report and the scan that report starts follow its ``FRAME_END``, and the walks of its symbols show on the base only when that scan ends, which ``fly_q`` does not see. ``catch_up_q`` and ``walk_hold_q`` are registered from the same cycle of ``sfh_spc``, so in the cycle in which ``spc_commit`` reaches ``expected`` at the scan end the hold of the new walks is already set. ``spc_walks_pending`` is the scan that has to end in the ``SFH_NO_SPEC`` build, where the scan pointer equals ``C``, so there a frame over the limit is dropped during that scan rather than kept waiting for most of the window. The waits are bounded by the message path, because every item they wait for has already been issued. A lost report shows on the base once the scan it started has ended, or at once while that scan has rows to read. After the last gap has been declared lost every symbol is stale and the scan has nothing to read, so in every build it ends once the frame on the message path has ended, and the base moves to ``expected``. The frame that triggered the window limit is then decided against that base.
 
 Session hold
 ------------
@@ -283,7 +292,7 @@ Status and counters
 Reset
 =====
 
-Every control flop, the sequence state, the gap table, the request state and the lost intervals are reset by ``rst_n``. Frame context and pipeline data flops have no reset and are qualified by the idle state and the pipeline valid bits, which are reset. Decisions wait for ``sweep_done``. ``cfg_enable`` and ``spc_walks_pending`` are not used: frames are enabled at the ingress, and a gap in B-wait becomes real on time whether or not walks are pending.
+Every control flop, the sequence state, the gap table, the request state and the lost intervals are reset by ``rst_n``. Frame context and pipeline data flops have no reset and are qualified by the idle state and the pipeline valid bits, which are reset. Decisions wait for ``sweep_done``. ``cfg_enable`` is not used, because frames are enabled at the ingress. A gap in B-wait becomes real on time whether or not walks are pending.
 
 Timing
 ======
