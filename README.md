@@ -114,7 +114,10 @@ Each line names what does not work or was not done, and why. Tests listed in `dv
 - Coverage is measured in part, and `make coverage` has not run to its end. Started on this RTL beside the other builds of this change, its three coverage testbenches had not finished compiling after 50 minutes and it was stopped. The figures of the measured-results table come from a separate coverage build of the default testbench (the flags of `make coverage`, C++ at -O0) with 11 tests on the RTL of commit e86f704, so the `SFH_NO_SPEC`, `SFH_NO_LINEB` and unit-bench runs are not in them. There 197 of 267 functional bins were hit, 22 are waived with a reason of the design in `dv/coverage/waivers.txt`, and 48 reachable bins are open, so `make coverage` fails until a run hits them. Still open with no test: `lagging_to_poisoned`, `lagging_to_stale`, `restoring_to_stale`, line A duplicate and retired drops, line B dropped and unknown-locator drops, line R duplicate drops. A test that stops at an assertion writes no coverage data.
 - `.ci/run` was timed on a clean clone of this change with an empty `HOME` on an otherwise idle machine: 9.3 minutes, the proofs 120 s of it. The compiler cache was warm from earlier builds of nearly the same RTL, so with an empty cache the three testbench builds take longer (about 49 minutes at a load average of 20 to 30 in an earlier run).
 - The speculation protocol model's earlier `CLOSE_MAX` results were measured before the read-ahead stage was added and were not run again.
-- A frame over the window limit, or beyond `expected` and over it, waits at the head of its FIFO while the limit can still rise (a session or snapshot hold, or a lost report on its way to `sfh_spc`). The picker keeps choosing it, so the other lines' frames wait as long, which a stalled record stream lengthens. If a dispatched frame never reached the `FRAME_END` decision of `sfh_spc`, a hold would never end. The checkers assert that the in-flight counts never underflow or overflow, but not that every hold ends.
+- A frame over the window limit, or beyond `expected` and over it, waits at the head of its FIFO while the limit can still rise (a session or snapshot hold, a frame or lost report on its way to `sfh_spc`, or, with no real gap open, a commit point that has not reached `expected` while no scan or walk holds the base). The picker keeps choosing it, so the other lines' frames wait as long, which a stalled record stream lengthens. If a dispatched frame never reached the `FRAME_END` decision of `sfh_spc`, a hold would never end. The checkers assert that the in-flight counts never underflow or overflow, but not that every hold ends.
+- A gap opened with the base at `C` becomes real when its B-wait ends, whether or not walks are pending. If a snapshot restores a symbol during that B-wait, the scan of the restore ends with the symbol lagging, and the gap is wider than 8,192, then `expected` moves more than 8,192 above the walk bound until the next decision of the frame behind the gap declares the gap lost. This was found by reasoning and no test shows it.
+- A snapshot frame takes no window hold when its `N + 8,193` lies below `expected`, while `sfh_spc` judges the snapshot late against the highest row written. After a gap has left B-wait, `expected` lies above that row by the width of the gap, so a record in that band restores without a hold, and a frame passed on behind it against the earlier limit could overwrite rows the restore scan reads. This was found by reasoning and no test shows it.
+- For two cycles after the scan that follows the last fill, `spc_walks_pending` is set even when no symbol lags, so a frame over the window limit decided then is dropped instead of opening its gap, and its range is requested only once a later frame reveals it. This was found by reasoning.
 - A range dropped by the window limit is opened as a gap only by a later frame beyond it, so with no later line A or B frame (or heartbeat) it is never requested. This was found by reasoning and no test shows it.
 - A fill frame that reaches a gap holding delivered messages is taken in parts, each free of delivered messages. Every decision of such a frame takes seven more cycles for the map searches, and the frame is dispatched once per part and read again from the FIFO each time.
 - The hedge gate holds a pending decision while an item of its symbol sent to `sfh_fv` in the last 19 cycles is on its way, a constant that must equal the depth of `sfh_fv`; only a checker assertion ties the two. Its per-symbol tag flags are cleared only by a `COMMIT` record, not by `LOST` or `SESSION`, which is correct only because a stale symbol receives no value record before its `RESTORE`. A symbol whose records keep arriving is picked again every round of the pending walk, a case outside the pending bound. A decision stamp written 65,536 or more records ago can look queued and delays its symbol by at most one queue drain.
