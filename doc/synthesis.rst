@@ -240,14 +240,14 @@ The wrappers do not rely on a macro holding its output. A fakeram output changes
      - 512 x 180
      - 6 x ``fakeram_256x64`` each
 
-The ``default`` block stitched from the units of the RTL of commit a4e87bb holds 617 macros after the block repair (see `Results`_), 8 of them in the stamp table of ``u_out``.
+The ``default`` block stitched from the units of this RTL holds 617 macros after the block repair (see `Results`_), 8 of them in the stamp table of ``u_out``.
 
 ``syn/asap7/sim/run_ram_check.sh`` (``make syn-ram-check``) simulates both wrappers in Icarus against the generic ones for twelve sizes, covering every branch (flops, single and multiple rows and columns, folded words, a depth that is not a power of two, each register-file type). The first ``DEPTH`` cycles write every word, and 6,000 random cycles follow, with same-address reads and writes forced on a quarter of the register-file reads. The read data of every cycle must match, at least 4,000 cycles must return defined data, and the macro type and count must equal the expected ones in the script. The macro models are written by ``syn/asap7/sim/gen_macro_models.py`` from the platform's macro list, because the platform's own Verilog views have a different pin list and write by OR. The models drive X wherever the macro output is not defined. Three deliberate test bugs applied to copies of the wrappers (no output hold, wrong write-lane mask, hold select on writes) each made the check fail. ``make syn-ram-check`` passes on the RTL of commit 439b0ac.
 
 Results
 =======
 
-The target for a release is every net routed, no violation from the detailed router, and no negative setup slack at the slow corner (``WC``) or hold slack at the fast corner (``BC``), with the 2,560 ps clock and the port budgets above. Figures without placement carry no wire delay, and a hold figure without placement is taken with the ideal clock. The unit rows and the stitched ``default`` block were made on the RTL of commit a4e87bb with the present constraints, so their slack includes recovery from ``repair_design`` on. ``sfh_arb`` was synthesized from that RTL by ``make build/syn/units/default/arb/summary.txt`` and ``sfh_spc`` of both builds by the rules of ``make syn-units-tagged``, each in a copy of the repository. ``sfh_ing``, ``ing_r``, ``sfh_sym``, ``sfh_msx``, ``sfh_fv`` and ``sfh_out`` come from ``make syn-units-default`` on commit f171b4f, whose files of those units are the same. ``make syn-top-default`` then stitched the block from these unit runs. The stitched ``no_lineb`` block was made on the RTL of commit f7d8517 with the earlier constraints (input minimum 128 ps, recovery and removal not checked). ``sfh_ing`` was laid out on the RTL of commit f7d8517, ``sfh_arb`` on that of commit 71957f7, before its snapshot hold, both with an input minimum delay of 128 ps, which the present constraints lower to 0 ps. Setup and hold figures before detailed routing are the worst over both corners, from the flow's own metrics.
+The target for a release is every net routed, no violation from the detailed router, and no negative setup slack at the slow corner (``WC``) or hold slack at the fast corner (``BC``), with the 2,560 ps clock and the port budgets above. Figures without placement carry no wire delay, and a hold figure without placement is taken with the ideal clock. The unit rows and the stitched ``default`` block were made on this RTL with the present constraints, so their slack includes recovery from ``repair_design`` on. ``sfh_arb`` was synthesized from this RTL by ``make build/syn/units/default/arb/summary.txt``. The other units of the ``default`` build come from ``make syn-units-default`` on commit 706a0f7, whose files of those units are the same, and gave the same figures as the runs before it. ``sfh_spc`` of the ``no_spec`` build comes from the rules of ``make syn-units-tagged`` on commit a4e87bb, whose files of that unit are the same. ``make syn-top-default`` then stitched the block from the ``default`` unit runs. The stitched ``no_lineb`` block was made on the RTL of commit f7d8517 with the earlier constraints (input minimum 128 ps, recovery and removal not checked). ``sfh_ing`` was laid out on the RTL of commit f7d8517, ``sfh_arb`` on that of commit 71957f7, before its snapshot hold, both with an input minimum delay of 128 ps, which the present constraints lower to 0 ps. Setup and hold figures before detailed routing are the worst over both corners, from the flow's own metrics.
 
 .. list-table::
    :header-rows: 1
@@ -356,8 +356,8 @@ The target for a release is every net routed, no violation from the detailed rou
      - Buffered
      - 409.9
      -
-     - 21,855.0
-     - 181,278
+     - 21,852.7
+     - 181,287
      - 0
      - ``syn-units-default``
    * - ``sfh_sym``
@@ -428,8 +428,8 @@ The target for a release is every net routed, no violation from the detailed rou
      - Buffered as a whole
      - 387.2
      - -10.0
-     - 348,270.8
-     - 1,139,572
+     - 348,267.2
+     - 1,139,559
      - 617
      - ``syn-top-default``
    * - ``sfh_top`` stitched, RTL of commit f7d8517
@@ -465,13 +465,13 @@ Every unit meets the target after buffering and sizing without wires. The worst 
 
 ``u_walk`` of ``sfh_spc`` keeps the increment of the upper sequence bits of the returning link in a register of its own (``lk_high_up_q``), next to the bits themselves, so the link store's higher-slot bit only selects between two registers and the arriving sequence number joins ``walk_seq`` through the last multiplexer. Synthesis had folded that choice into a 51-bit adder with the bit as its carry input, which put the carry chain between the chase row register and ``p1_seq_q`` of ``u_replay`` (9.2 ps at 59 cells on the RTL of commit 11e4654). The read-ahead stage registers the offsets of both replay candidates and chooses after the flops, because synthesis had moved the choice, which follows ``out_accept``, ahead of the subtracts. The sample of ``CTRL.INIT_STALE`` is formed from ``in_valid`` and ``run_q`` rather than from the load, which also follows ``out_accept``. With these changes the unit meets 2,560 ps by 351.0 ps at 42 cells, on paths from the input ``out_accept`` to the version bits of ``u_state``, and by 214.9 ps in ``no_spec``.
 
-The arbiter registers in its pick stage, for every gap entry, whether the entry's first and end offsets reach the frame's message count and whether the entry overlaps the frame, and it forms the decision for both possible parts of a frame at once (arbiter chapter, Timing). Its worst path then runs from the registered part bounds of the search to the first stage of the delivered map (409.9 ps at 48 cells), and the FIFO pops have 413.0 ps.
+The arbiter registers in its pick stage, for every gap entry, whether the entry's first and end offsets reach the frame's message count and whether the entry overlaps the frame, and it forms the decision for both possible parts of a frame at once (arbiter chapter, Timing). Its worst path then runs from the registered part bounds of the search to the first stage of the delivered map (409.9 ps at 48 cells), and the FIFO pops have 487.2 ps. The waits of a frame over the window limit add three flops fed by a 64-bit equality and the walk bound compare, which the pick stage registers again, and leave the worst path unchanged.
 
 The flow's ABC step did not finish ``sfh_out_walk`` of the RTL of commit 11e4654. An earlier unit run was stopped after ABC had run for about 17 minutes on it, and the walk synthesized as a design of its own was stopped after 10 minutes of ABC at full use of one core. That walk indexed its 4,096 pending and walk bits by symbol number to set and clear a pending bit, to clear a loaded group, to load a group and to read the pending bit of a retried symbol. Commit 8897c20 decodes each symbol into a group and a bit and builds every vector group by group with constant indices, and the walk behaves as before. With it, ``make syn-units-default`` took 16.0 minutes for the flow's synthesis of ``sfh_out`` on a loaded host and 4.2 minutes for buffering and timing. The unit's worst path runs from ``paddr`` to the read data register of ``u_regs``, 35 cells with 554.4 ps.
 
-With the present constraints, on the RTL of commit a4e87bb, the ``default`` block as stitched fails setup by 1,577.2 ps at 2,286 endpoints, again through nets between units that no unit run buffers (worst into ``u_fv``). It fails hold at the fast corner by 10.0 ps at 8 endpoints (total -74.2 ps). Every one of them is reached from a block input port with at most one cell between: ``s_a_tuser``, ``s_a_tlast`` and the same inputs of line B and the recovery stream into the first stage of their ingress, and ``m_gap_tready`` into ``m_gap_tvalid`` of ``u_arb`` (-4.4 ps). The input minimum of 0 ps leaves nothing to cover the 10 ps hold time of those flops. Every other endpoint has at least 1.9 ps. The block repair does not repair hold, and in a unit layout the flow's hold repair adds the delay.
+With the present constraints, on this RTL, the ``default`` block as stitched fails setup by 1,577.2 ps at 2,286 endpoints, again through nets between units that no unit run buffers (worst into ``u_fv``). It fails hold at the fast corner by 10.0 ps at 8 endpoints (total -74.2 ps). Every one of them is reached from a block input port with at most one cell between: ``s_a_tuser``, ``s_a_tlast`` and the same inputs of line B and the recovery stream into the first stage of their ingress, and ``m_gap_tready`` into ``m_gap_tvalid`` of ``u_arb`` (-4.4 ps). The input minimum of 0 ps leaves nothing to cover the 10 ps hold time of those flops. Every other endpoint has at least 1.9 ps. The block repair does not repair hold, and in a unit layout the flow's hold repair adds the delay.
 
-After the block repair (17.4 minutes for loading, repair and timing at a peak of 7.3 GB), the same block meets setup by 387.2 ps with no failing endpoint and no slew or capacitance violation (1,139,572 cells, 348,270.8 um2, 617 macros). Its worst path is the worst path of ``u_arb``, and the worst path between two units has 501.6 ps (``u_arb`` into the frame FIFO of ``u_ing_r``). Hold is unchanged at -10.0 ps on the same eight port endpoints, because the repair does not touch hold. The worst hold path between two units has 30.8 ps (``u_fv/rec_valid`` to ``u_out/rec_valid_s1``). Recovery at the slow corner has 2,283.0 ps and removal at the fast corner 89.5 ps. The synchronized reset reaches the last asynchronously reset flop 284.4 ps after the clock at the slow corner and the first 106.2 ps after it at the fast corner. A unit's ``rst_n`` keeps the data budget of 768 ps maximum and 0 ps minimum, which encloses both figures, so the recovery and removal checks of a unit run are never less strict than the block's.
+After the block repair (15.1 minutes for loading, repair and timing at a peak of 7.3 GB), the same block meets setup by 387.2 ps with no failing endpoint and no slew or capacitance violation (1,139,559 cells, 348,267.2 um2, 617 macros). Its worst path is the worst path of ``u_arb``, and the worst path between two units has 530.4 ps (``u_arb`` into the frame FIFO of ``u_ing_r``). Hold is unchanged at -10.0 ps on the same eight port endpoints, because the repair does not touch hold. The worst hold path between two units has 30.8 ps (``u_fv/rec_valid`` to ``u_out/rec_valid_s1``). Recovery at the slow corner has 2,283.0 ps and removal at the fast corner 89.5 ps. The synchronized reset reaches the last asynchronously reset flop 284.4 ps after the clock at the slow corner and the first 106.2 ps after it at the fast corner. A unit's ``rst_n`` keeps the data budget of 768 ps maximum and 0 ps minimum, which encloses both figures, so the recovery and removal checks of a unit run are never less strict than the block's.
 
 On the RTL of commit f7d8517 with the earlier constraints, the stitched ``no_lineb`` block met setup by 16.3 ps after the block repair, with no slew or capacitance violation, on the chase path of ``u_spc`` that has since been changed. As stitched, before the block repair, it failed by 1,574.5 ps at 2,278 endpoints through nets between units that no unit run buffers, the worst being ``fvi_sym``, which leaves one flop of ``u_spc`` and reaches its loads in ``u_fv``. The block repair closed all of them without an RTL change, in 49.8 minutes at a peak of 5.7 GB.
 

@@ -80,9 +80,9 @@ Each figure was measured on this repository by the make target named beside it. 
 | Speculation pipeline model with the walk chase and the read-ahead check, two configurations | no error, under 5 minutes each | 234,827 states in 10 s and 5,045,618 states in 145 s (loaded machine) | `make model` |
 | Arbiter ordering, nothing lost, nothing duplicated | proved at small sizes | bounded proofs at depths 20, 18 and 18 (3-bit sequence numbers, three or two sessions, the design's four gap entries, a delivered map of 16 rows) passed in 33, 69 and 44 s at a load average of 3 to 4, after the tests of the test command | `make formal` (`order`, `lost`, `dup`) |
 | Gap closed or declared lost after its first request, formal | within timeout x (retries + 1) + 64 cycles | timeout x (retries + 1) + 25: the request scheduler by k-induction at timeout 1 to 7 and 0 to 3 retries (passes on this RTL), and the gap table keeps to the scheduler's contract in a bounded proof of depth 24 | `make formal` (`sched`, `progress`) |
-| Setup slack after buffering and sizing, units out of context at the slow corner, recovery checked after `repair_design`, input minimum 0 ps | at least 0 ps at 2,560 ps | `sfh_ing` +580.5, recovery `sfh_ing` +356.3, `sfh_arb` +409.9 (181,278 cells, worst path the registered part bounds to the delivered map, the FIFO pops +413.0), `sfh_sym` +880.6, `sfh_msx` +602.3, `sfh_fv` +870.9, `sfh_out` +554.4 (142,023 cells, 122 macros), `sfh_spc` +351.0 (429,529 cells, 113,130 um2, 99 macros, worst path the input `out_accept` to the version bits of `u_state`, 42 cells); this RTL, `sfh_arb` and `sfh_spc` run on their own (see `doc/synthesis.rst`, Results) | `make syn-units-default` (`sfh_spc` by the rules of `make syn-units-tagged`) |
+| Setup slack after buffering and sizing, units out of context at the slow corner, recovery checked after `repair_design`, input minimum 0 ps | at least 0 ps at 2,560 ps | `sfh_ing` +580.5, recovery `sfh_ing` +356.3, `sfh_arb` +409.9 (181,287 cells, worst path the registered part bounds to the delivered map, the FIFO pops +487.2), `sfh_sym` +880.6, `sfh_msx` +602.3, `sfh_fv` +870.9, `sfh_out` +554.4 (142,023 cells, 122 macros), `sfh_spc` +351.0 (429,529 cells, 113,130 um2, 99 macros, worst path the input `out_accept` to the version bits of `u_state`, 42 cells); `sfh_arb` on this RTL by its own unit target, the other units by `make syn-units-default` on the RTL before the arbiter's last change, which they share with this RTL (see `doc/synthesis.rst`, Results) | `make syn-units-default` (`sfh_arb` by `make build/syn/units/default/arb/summary.txt`) |
 | Setup slack of the `SFH_NO_LINEB` block stitched from the units' buffered netlists (RTL of commit f7d8517, earlier constraints: input minimum 128 ps, recovery not checked), then buffered and sized as a whole, slow corner, no wire delay | at least 0 ps at 2,560 ps | +16.3 ps, no failing endpoint, no slew or capacitance violation; 948,578 cells, 317,075 um2, 587 macros; worst path inside `sfh_spc`, the chase row register to `crow_seq_q` (the path of DR-73), 59 cells; worst between units +495 ps (`paddr` to `pready` through `u_out`). Before the block-level buffering -1,574.5 ps with 2,278 failing endpoints, from nets between units that no unit run buffers | `make syn-top-no_lineb` |
-| Setup, hold, recovery and removal of the default block stitched from the units' buffered netlists, then buffered and sized as a whole, ideal clock, present constraints, this RTL | at least 0 ps at 2,560 ps, setup and recovery at the slow corner, hold and removal at the fast corner | setup +387.2 ps, no failing endpoint, no slew or capacitance violation, 1,139,572 cells, 348,271 um2, 617 macros, worst path that of `u_arb`, worst between two units +501.6 ps; hold -10.0 ps at 8 endpoints (total -74.2 ps), every one a block input port straight into a flop (`s_*_tuser`, `s_*_tlast`, `m_gap_tready` -4.4 ps), worst between two units +30.8 ps; recovery +2,283.0 ps, removal +89.5 ps. Before the block-level buffering -1,577.2 ps at 2,286 endpoints, from nets between units that no unit run buffers | `make syn-top-default` |
+| Setup, hold, recovery and removal of the default block stitched from the units' buffered netlists, then buffered and sized as a whole, ideal clock, present constraints, this RTL | at least 0 ps at 2,560 ps, setup and recovery at the slow corner, hold and removal at the fast corner | setup +387.2 ps, no failing endpoint, no slew or capacitance violation, 1,139,559 cells, 348,267 um2, 617 macros, worst path that of `u_arb`, worst between two units +530.4 ps; hold -10.0 ps at 8 endpoints (total -74.2 ps), every one a block input port straight into a flop (`s_*_tuser`, `s_*_tlast`, `m_gap_tready` -4.4 ps), worst between two units +30.8 ps; recovery +2,283.0 ps, removal +89.5 ps. Before the block-level buffering -1,577.2 ps at 2,286 endpoints, from nets between units that no unit run buffers | `make syn-top-default` |
 | Setup slack of `sfh_spc` in the `SFH_NO_SPEC` build, out of context after buffering and sizing, present constraints | at least 0 ps at 2,560 ps | +214.9 ps on this RTL (284,231 cells, 78,616 um2, 33 macros, depth 35) | `make syn-units-tagged` (the recipe of `make syn-units-no_spec`) |
 | Layout of `sfh_ing` in the stock flow, estimated wires, before detailed routing | no negative setup (slow corner) or hold (fast corner) slack after routing, every net routed, no DRC violation | after global routing +106.8 ps setup and +16.9 ps hold (worst over both corners), 26,352 cells, 22 macros, 9,003 um2, 41.8% utilization; detailed routing stopped in its first optimization iteration with 7,459 violations after the first pass (see the known issues); input minimum 128 ps, before the present constraints, not run again | `make pnr-ing` |
 | Line coverage per unit, branch arms counted (toggle coverage in brackets) | at least 90% of each unit's lines | `arb` 93.0% (96.6%), `ing` 94.9% (97.6%), `msx` 95.5% (96.8%), `sym` 93.2% (82.6%), `spc` 92.4% (92.3%), `fv` 92.3% (98.8%), `out` 98.2% (97.5%), `common` 100% (98.7%); 197 of 267 functional bins hit, 22 waived; from 11 default tests in a separate coverage build of the RTL of commit e86f704, not from `make coverage` (see the known issues) | coverage build of `make coverage`'s flags |
