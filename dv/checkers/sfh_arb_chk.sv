@@ -792,4 +792,30 @@ module sfh_arb_chk (
   else $error("sfh_arb: frame dropped for the window with a hold %b, a lost entry %b or %0d lost reports on their way",
               window_hold, lost_declared, lost_way_q);
 
+  // with no real gap, a frame opens its gap over the window limit only once the controller has
+  // applied every frame sent ahead and no scan or walk holds the base
+  logic [7:0] frame_way_q;
+  logic real_any;
+  wire window_open = sfh_arb.d_open && sfh_arb.u_sel.sel_over_spc;
+
+  always_comb begin
+    real_any = 1'b0;
+    for (int g = 0; g < SFH_NUM_GAPS; g++)
+      if (gap_state[g*SFH_GAP_STATE_W+:SFH_GAP_STATE_W] == SFH_GAP_REAL) real_any = 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_way_q <= '0;
+    end else begin
+      frame_way_q <= frame_way_q + 8'(d_dispatch) - 8'(sfh_arb.spc_taken[SFH_TAKEN_END]);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    window_open && !real_any |-> frame_way_q == '0 && sfh_arb.spc_commit == expected_q &&
+        !sfh_arb.spc_walks_pending && sfh_arb.spc_walk_low >= sfh_arb.spc_commit)
+  else $error("sfh_arb: frame opened its gap over the window limit with %0d frames on their way, C %0d, expected %0d, walk bound %0d, walks pending %b",
+              frame_way_q, sfh_arb.spc_commit, expected_q, sfh_arb.spc_walk_low, sfh_arb.spc_walks_pending);
+
 endmodule
