@@ -327,4 +327,4 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - Line A only. Gap 1 (20 messages) is requested and not answered while line A sends 8,080 messages beyond it. The recovery stream then carries gap 1 in one frame, and line A loses 200 messages and sends frame F, whose end lies past ``C + 8192`` and arrives up to 60 cycles after the fill. F was decided while ``sfh_spc`` was still applying the fill, so no walk showed in the hold and F opened its gap. The walks of the filled symbols then held the base at gap 1's end, and when F's gap left B-wait ``expected`` moved more than 8,192 above it, so a walk counted its head back from ``expected`` and took a row 8,192 too high.
      - wrong committed records, buffered messages never replayed
      - A frame over the window limit waits while a frame is on its way to ``sfh_spc`` and, with no real gap open, while ``C`` has not reached ``expected`` and no scan or walk holds the base, so it is decided against the base that results once the fill, its gap report and the scan that report starts have been applied (interface specification, Window limit and gap entries). The hold includes every pending walk, and in the ``SFH_NO_SPEC`` build the scan that has to end.
-     - ``window_fill_in_flight`` (seed 88) stops on the RTL before the fix at the ``sfh_spc`` bound checker ("expected 50710 more than 8,192 above the walk bound 42430") in the default and ``SFH_NO_LINEB`` builds, at seeds 88 to 97, and passes after it in all three builds and at those seeds: F is dropped, its range is requested again as a gap and filled, no ``LOST`` record, and every ``COMMITTED`` and ``REPLAY`` record carries a message the model commits. The committed records of the default and ``SFH_NO_SPEC`` builds are equal.
+     - ``window_fill_in_flight`` (seed 88) stops on the RTL before the fix at the ``sfh_spc`` bound checker ("expected 50710 more than 8,192 above the walk bound 42430") in the default and ``SFH_NO_LINEB`` builds, at seeds 88 to 97, and passes after it in all three builds and at those seeds: F is dropped, its range is requested again as a gap and filled, no ``LOST`` record, and every ``COMMITTED`` and ``REPLAY`` record carries a message the model commits. The committed records of the default and ``SFH_NO_SPEC`` builds are equal. The arbiter's checker asserts that a frame opens its gap over the window limit with no real gap only when no frame is on its way, ``C`` equals ``expected`` and no scan or walk holds the base, and it fires on the RTL before the fix.

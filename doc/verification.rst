@@ -618,6 +618,9 @@ Tests
    * - ``window_gap_past_oldest``
      - 87
      - DR-84. Ten symbols, line A only, session starting at 68,800, 70% empty messages and every other message known, ``BWAIT`` 1,000, ``REQ_TIMEOUT`` 4,000,000, ``RETRY_LIMIT`` 0. Frames of up to five messages 40 cycles apart reach 39 past the start. Gap 1 (40 to 44) is dropped on both lines and its request is never answered. Line A goes on to 8,139 in frames of up to 700 messages, 800 cycles apart, gap 2 (8,140 to 8,339) is dropped, and frame F (8,340 to 8,379) follows 200 cycles later and ends past ``C + 8192``. The upper half of gap 2 comes on the recovery stream 150 cycles after F in frames of up to 100 messages, and gap 1 comes 700 cycles after F. From 1,600 cycles after F line A sends 200 more messages in frames of up to five, and the request for the rest of gap 2 is answered whole after 300 cycles. The first request must be for gap 1, and F and the 100 recovery messages of the upper half must have reached the ports. ``COMMIT`` must equal ``EXPECTED`` at the end, every ``LOST`` record must lie inside gap 1, and ``WINDOW`` must equal the number of ``LOST`` records, because no gap can time out. The bound checker of ``sfh_spc`` stops the run at any row written over one that a gap, the scan or a walk still needs.
+   * - ``window_fill_in_flight``
+     - 88
+     - DR-85. Ten symbols, line A only, session starting at 42,370, 70% empty messages except in gap 1, ``BWAIT`` 30, ``REQ_TIMEOUT`` 4,000,000, ``RETRY_LIMIT`` 0. Frames of up to five messages 40 cycles apart reach 39 past the start, and gap 1 (40 to 59) is requested and not answered while line A goes on to 8,139 in frames of up to 700 messages, 800 cycles apart. The recovery stream then carries gap 1 in one frame, line A loses 8,140 to 8,339 and sends frame F (8,340 to 8,379), whose last beat follows the fill's last beat by a number of cycles drawn from the seed (0 to at most 60), and line A goes on to 8,739 in frames of 40 messages from 3,000 cycles after the fill. Later requests are answered in full. ``EXPECTED`` and ``COMMIT`` must read the start plus 8,140 and plus 40 before the fill and plus 8,740 at the end, with exactly one request before the fill and no ``LOST`` record. F's range must be requested again and all its messages filled, line A ``DROPPED`` must equal the line A frames whose whole range was requested later, and every ``COMMITTED`` and ``REPLAY`` record must carry a message that the model commits, with the model's symbol and value.
    * - ``window_near_top``
      - 83
      - DR-82. 16 symbols, line A only, session starting at 2^64 - 1,001, four messages per frame, 250 frames, so the venue ends at 2^64 - 1. The lines pause 300 cycles after the first frame. Frame 2 is dropped and answered whole after 300 cycles. The first request must be for the four messages of frame 2, and no ``LOST`` record may go out.
