@@ -621,6 +621,27 @@ Tests
    * - ``window_fill_in_flight``
      - 88
      - DR-85. Ten symbols, line A only, session starting at 42,370, 70% empty messages except in gap 1, ``BWAIT`` 30, ``REQ_TIMEOUT`` 4,000,000, ``RETRY_LIMIT`` 0. Frames of up to five messages 40 cycles apart reach 39 past the start, and gap 1 (40 to 59) is requested and not answered while line A goes on to 8,139 in frames of up to 700 messages, 800 cycles apart. The recovery stream then carries gap 1 in one frame, line A loses 8,140 to 8,339 and sends frame F (8,340 to 8,379), whose last beat follows the fill's last beat by a number of cycles drawn from the seed (0 to at most 60), and line A goes on to 8,739 in frames of 40 messages from 3,000 cycles after the fill. Later requests are answered in full. ``EXPECTED`` and ``COMMIT`` must read the start plus 8,140 and plus 40 before the fill and plus 8,740 at the end, with exactly one request before the fill and no ``LOST`` record. F's range must be requested again and all its messages filled, line A ``DROPPED`` must equal the line A frames whose whole range was requested later, and every ``COMMITTED`` and ``REPLAY`` record must carry a message that the model commits, with the model's symbol and value.
+   * - ``window_fill_on_lineb``
+     - 89
+     - DR-85. The input of ``window_fill_in_flight`` with the fill of gap 1 on line B and F on line A, F's last beat 5 to 55 cycles after the fill's, drawn from the seed. The test records when F is decided against the dispatch of the fill and the cycle its end is taken. Not in the ``SFH_NO_LINEB`` and ``SFH_NO_SPEC`` lists.
+   * - ``window_frame_on_lineb``
+     - 90
+     - DR-85. As ``window_fill_on_lineb`` with the fill on the recovery stream and F on line B. Not in the ``SFH_NO_LINEB`` and ``SFH_NO_SPEC`` lists.
+   * - ``window_fill_records_held``
+     - 91
+     - DR-85. As ``window_fill_in_flight``, with a backlog of 80 post-gap messages before the loss whose records wait on a record stream at 2% until 200 cycles after F is decided, so the fill is still on its way over a wide range of offsets (0 to 400). Not in the ``SFH_NO_SPEC`` list.
+   * - ``window_fill_records_slow``
+     - 92
+     - DR-85. As ``window_fill_in_flight`` with a loss of 400 ahead of F and the record stream at 2% from the release of the fill until 2,000 cycles after F is decided, so the walks, or without speculation the scan, hold the window base near gap 1 while line A goes on.
+   * - ``window_lost_ahead``
+     - 93
+     - DR-85. Gap 1 runs out of retries while line A waits past the loss, and F's last beat comes up to 12 cycles after the retry times out, so gap 1 is lost before F is decided. F is over the window limit of the commit point at gap 1 and fits once gap 1 is lost, so it must be delivered.
+   * - ``window_restore_ahead``
+     - 94
+     - DR-85. Gap 1 is lost and every symbol stale, then line A runs past the replay buffer. A restore of four symbols as of 8,000 below ``expected`` goes ahead of F, which ends 405 past ``expected`` and 2 to 26 cycles after the snapshot frame, so F is decided before the restore is taken or a few cycles after it.
+   * - ``window_ignored_snapshot_ahead``
+     - 95
+     - DR-85. As ``window_restore_ahead`` with no symbol stale, so the snapshot's records are ignored. F waits for them and then fits the window at the commit point.
    * - ``window_near_top``
      - 83
      - DR-82. 16 symbols, line A only, session starting at 2^64 - 1,001, four messages per frame, 250 frames, so the venue ends at 2^64 - 1. The lines pause 300 cycles after the first frame. Frame 2 is dropped and answered whole after 300 cycles. The first request must be for the four messages of frame 2, and no ``LOST`` record may go out.

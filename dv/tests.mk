@@ -143,21 +143,33 @@ TOP_TESTS_GAPS := \
   window_gap_past_oldest:87 \
   window_fill_in_flight:88
 
+# window limit: a frame past the window decided while what lies ahead is on its way to sfh_spc
+TOP_TESTS_WINDOW := \
+  window_fill_on_lineb:89 \
+  window_frame_on_lineb:90 \
+  window_fill_records_held:91 \
+  window_fill_records_slow:92 \
+  window_lost_ahead:93 \
+  window_restore_ahead:94 \
+  window_ignored_snapshot_ahead:95
+
 TOP_TESTS_default := $(TOP_TESTS) $(TOP_TESTS_RECOVERY) $(TOP_TESTS_LOAD) $(TOP_TESTS_OPERATION) \
   $(TOP_TESTS_SPC) $(TOP_TESTS_REVIEW) $(TOP_TESTS_MUTANTS) $(TOP_TESTS_COVER) $(TOP_TESTS_GATE) \
-  $(TOP_TESTS_GAPS)
+  $(TOP_TESTS_GAPS) $(TOP_TESTS_WINDOW)
 
 # tests of the gate and gap lists that also run without speculation
 TOP_TESTS_GATE_no_spec := \
   init_stale_after_sweep:83
 
-TOP_TESTS_GAPS_no_spec := $(TOP_TESTS_GAPS)
+TOP_TESTS_GAPS_no_spec := $(TOP_TESTS_GAPS) \
+  $(filter-out window_fill_on_lineb:% window_frame_on_lineb:% window_fill_records_held:%,$(TOP_TESTS_WINDOW))
 
 # tests of the gate and gap lists that also run on the single-line build
 TOP_TESTS_GATE_no_lineb := \
   init_stale_after_sweep:83
 
-TOP_TESTS_GAPS_no_lineb := $(filter-out unknown_in_bad_cut:% fill_straddle_lineb:%,$(TOP_TESTS_GAPS))
+TOP_TESTS_GAPS_no_lineb := $(filter-out unknown_in_bad_cut:% fill_straddle_lineb:%,$(TOP_TESTS_GAPS)) \
+  $(filter-out window_fill_on_lineb:% window_frame_on_lineb:%,$(TOP_TESTS_WINDOW))
 
 # without speculation: every test that needs no SPECULATIVE, REPLAY or SYM_COMMIT record, same seeds
 TOP_TESTS_no_spec := \

@@ -1743,6 +1743,7 @@ module sfh_tb;
   `include "sfh_tb_tests_cover.svh"
   `include "sfh_tb_tests_gate.svh"
   `include "sfh_tb_tests_gaps.svh"
+  `include "sfh_tb_tests_window.svh"
 
   `SFH_TOP_TEST(smoke)
   `SFH_TOP_TEST(random_a)

@@ -118,7 +118,7 @@ Each line names what does not work or was not done, and why. Tests listed in `dv
 - A gap opened with the base at `C` becomes real when its B-wait ends, whether or not walks are pending. If a snapshot restores a symbol during that B-wait, the scan of the restore ends with the symbol lagging, and the gap is wider than 8,192, then `expected` moves more than 8,192 above the walk bound until the next decision of the frame behind the gap declares the gap lost. This was found by reasoning and no test shows it.
 - A snapshot frame takes no window hold when its `N + 8,193` lies below `expected`, while `sfh_spc` judges the snapshot late against the highest row written. After a gap has left B-wait, `expected` lies above that row by the width of the gap, so a record in that band restores without a hold, and a frame passed on behind it against the earlier limit could overwrite rows the restore scan reads. This was found by reasoning and no test shows it.
 - For two cycles after the scan that follows the last fill, `spc_walks_pending` is set even when no symbol lags, so a frame over the window limit decided then is dropped instead of opening its gap, and its range is requested only once a later frame reveals it. This was found by reasoning.
-- A range dropped by the window limit is opened as a gap only by a later frame beyond it, so with no later line A or B frame (or heartbeat) it is never requested. This was found by reasoning and no test shows it.
+- A range dropped by the window limit is opened as a gap only by a later frame beyond it, so with no later line A or B frame (or heartbeat) it is never requested. `window_fill_records_slow` (seed 92, listed in the default and `SFH_NO_LINEB` builds) shows it: with the record stream at 2%, the walks hold the base past the end of line A's feed, every frame after the loss is dropped, and the run ends with `EXPECTED` at the loss and no request for it. `window_fill_records_held` fails the same way at seed 101, outside the list, and passes at its listed seed 91.
 - A fill frame that reaches a gap holding delivered messages is taken in parts, each free of delivered messages. Every decision of such a frame takes seven more cycles for the map searches, and the frame is dispatched once per part and read again from the FIFO each time.
 - The hedge gate holds a pending decision while an item of its symbol sent to `sfh_fv` in the last 19 cycles is on its way, a constant that must equal the depth of `sfh_fv`; only a checker assertion ties the two. Its per-symbol tag flags are cleared only by a `COMMIT` record, not by `LOST` or `SESSION`, which is correct only because a stale symbol receives no value record before its `RESTORE`. A symbol whose records keep arriving is picked again every round of the pending walk, a case outside the pending bound. A decision stamp written 65,536 or more records ago can look queued and delays its symbol by at most one queue drain.
 - The messages of a good cut-through frame reach `MESSAGES`, `UNKNOWN_TYPE` and `UNKNOWN_LOC` up to a frame's messages after its `VERDICT` record, later while the line keeps sending. A first request accepted just before its gap's life runs out restarts the life, so such a gap can live almost two bounds from the end of its B-wait (interface specification, Gaps).
