@@ -52,7 +52,7 @@ The test command is `make -j"$(nproc)" -O lint test elab mutants-ci && make form
 | `make syn-top-BUILD` | The block of one build stitched from the units' buffered netlists and timed as a whole (outside CI) |
 | `make pnr-UNIT`, `make pnr` | Layout of one unit, or all, in the stock OpenROAD flow: `ing`, `ing_r`, `arb`, `sym` and `msx` to detailed routing, `spc`, `fv` and `out` to placement; setup at the slow and hold at the fast corner, DRC, unrouted nets and the ten worst paths (outside CI) |
 
-The test builds carry no coverage instrumentation, and every generated C++ file of a testbench is its own compile unit, because the coverage builds doubled the generated code and a concatenated compile unit of the `SFH_NO_SPEC` testbench took over 80 minutes alone. `.ci/run` took 9.3 minutes on a clean clone with a warm compiler cache (see the known issues).
+The test builds carry no coverage instrumentation, and every generated C++ file of a testbench is its own compile unit, because the coverage builds doubled the generated code and a concatenated compile unit of the `SFH_NO_SPEC` testbench took over 80 minutes alone. `.ci/run` took 15.7 minutes on a clean clone with a compiler cache warm from earlier builds (see the known issues).
 
 ## Measured results
 
@@ -78,7 +78,7 @@ Each figure was measured on this repository by the make target named beside it. 
 | Decay after a quiet spell, one symbol quiet for more than 2^32 ticks next to one quiet for just under 2^30 | full decay from 2^30 ticks on, as the model | symbols quiet for 4,296,015,876 and 1,071,644,675 ticks, records equal to the model | `make test` (`tick_wrap`) |
 | Gap protocol model | no error, under 5 minutes | 1,594,391 states, 35 s on a quiet machine, 255 s at a load average of 15 to 30 | `make model` |
 | Speculation pipeline model with the walk chase and the read-ahead check, two configurations | no error, under 5 minutes each | 234,827 states in 10 s and 5,045,618 states in 145 s (loaded machine) | `make model` |
-| Arbiter ordering, nothing lost, nothing duplicated | proved at small sizes | bounded proofs at depths 20, 18 and 18 (3-bit sequence numbers, three or two sessions, the design's four gap entries, a delivered map of 16 rows) passed in 33, 69 and 44 s at a load average of 3 to 4, after the tests of the test command | `make formal` (`order`, `lost`, `dup`) |
+| Arbiter ordering, nothing lost, nothing duplicated | proved at small sizes | bounded proofs at depths 20, 18 and 18 (3-bit sequence numbers, three or two sessions, the design's four gap entries, a delivered map of 16 rows) passed in 40, 83 and 55 s at a load average of 3 to 6, after the tests of the test command | `make formal` (`order`, `lost`, `dup`) |
 | Gap closed or declared lost after its first request, formal | within timeout x (retries + 1) + 64 cycles | timeout x (retries + 1) + 25: the request scheduler by k-induction at timeout 1 to 7 and 0 to 3 retries (passes on this RTL), and the gap table keeps to the scheduler's contract in a bounded proof of depth 24 | `make formal` (`sched`, `progress`) |
 | Setup slack after buffering and sizing, units out of context at the slow corner, recovery checked after `repair_design`, input minimum 0 ps | at least 0 ps at 2,560 ps | `sfh_ing` +580.5, recovery `sfh_ing` +356.3, `sfh_arb` +409.9 (181,287 cells, worst path the registered part bounds to the delivered map, the FIFO pops +487.2), `sfh_sym` +880.6, `sfh_msx` +602.3, `sfh_fv` +870.9, `sfh_out` +554.4 (142,023 cells, 122 macros), `sfh_spc` +351.0 (429,529 cells, 113,130 um2, 99 macros, worst path the input `out_accept` to the version bits of `u_state`, 42 cells); `sfh_arb` on this RTL by its own unit target, the other units by `make syn-units-default` on the RTL before the arbiter's last change, which they share with this RTL (see `doc/synthesis.rst`, Results) | `make syn-units-default` (`sfh_arb` by `make build/syn/units/default/arb/summary.txt`) |
 | Setup slack of the `SFH_NO_LINEB` block stitched from the units' buffered netlists (RTL of commit f7d8517, earlier constraints: input minimum 128 ps, recovery not checked), then buffered and sized as a whole, slow corner, no wire delay | at least 0 ps at 2,560 ps | +16.3 ps, no failing endpoint, no slew or capacitance violation; 948,578 cells, 317,075 um2, 587 macros; worst path inside `sfh_spc`, the chase row register to `crow_seq_q` (the path of DR-73), 59 cells; worst between units +495 ps (`paddr` to `pready` through `u_out`). Before the block-level buffering -1,574.5 ps with 2,278 failing endpoints, from nets between units that no unit run buffers | `make syn-top-no_lineb` |
@@ -108,11 +108,11 @@ Each line names what does not work or was not done, and why. Tests listed in `dv
 - The retry of the upper part of a split gap is bounded from the split rather than from its parent's last accepted request, so its wait can add to its parent's. The gap life limit still applies.
 - A replayed message is completed to a 64-bit tick from the newest whole tick, so it must be replayed within 2^31 ticks of that tick (an operating condition of the interface specification, section "Decay"). No top-level test has a symbol quiet for more than 2^32 ticks whose next message is replayed; `unit-fv` covers that case.
 - Arbiter progress is proved in two parts: the request scheduler by k-induction, and the gap table keeping to the scheduler's contract by a bounded proof of 24 cycles only. Within that depth the longest freeze is 5 cycles against the assumed limit of 8, and back-to-back fill frames of one gap lie beyond it.
-- `make formal` runs in CI after the tests and alone. Beside the three testbench builds and test lists, at a load average of about 30, the `lost`, `dup`, `order` and `progress` bounded runs went past their guards of 1,500, 1,200, 900 and 600 s in an earlier run, while every cover and both `sched` proofs passed. After the tests of the test command on this RTL, the whole target passed in 120 s at a load average of 3 to 4.
+- `make formal` runs in CI after the tests and alone. Beside the three testbench builds and test lists, at a load average of about 30, the `lost`, `dup`, `order` and `progress` bounded runs went past their guards of 1,500, 1,200, 900 and 600 s in an earlier run, while every cover and both `sched` proofs passed. After the tests of the test command on this RTL, the whole target passed in 133 s at a load average of 3 to 6.
 - The bounded proofs on the arbiter reach three or four frame decisions (depths 18 to 20). Several gaps open at once with retries, or a gap filled and then opened again, lie beyond them.
 - The mutant table has 30 rows. `make mutants-ci` passes in CI: m09, m10, m11, m25 and m27 are killed, m28 and m14 are waived (the two allowed; m14 changes a condition whose two terms always agree, which `make mutants-proofs` proves for `sfh_spc_decide`), and m13 is an open survivor (a reset value that is never read before it is loaded again, which `eqy` cannot prove). The top-level rows ran on one schema bench (`make mutants-top`) on the RTL of commit e86f704 only, before the RTL changes of DR-61, DR-70 and DR-73: 14 killed, m02 proved equivalent, and m06, m08, m17, m20, m32, m33 and m34 survive, each listed in `dv/mutants/known_survivors.txt` with the test or proof it needs and none written yet. `make mutants-top-check` finished only for m01, m02, m06, m07 and m08, because the proofs of `sfh_out_gate` ran for more than 20 minutes each.
 - Coverage is measured in part, and `make coverage` has not run to its end. Started on this RTL beside the other builds of this change, its three coverage testbenches had not finished compiling after 50 minutes and it was stopped. The figures of the measured-results table come from a separate coverage build of the default testbench (the flags of `make coverage`, C++ at -O0) with 11 tests on the RTL of commit e86f704, so the `SFH_NO_SPEC`, `SFH_NO_LINEB` and unit-bench runs are not in them. There 197 of 267 functional bins were hit, 22 are waived with a reason of the design in `dv/coverage/waivers.txt`, and 48 reachable bins are open, so `make coverage` fails until a run hits them. Still open with no test: `lagging_to_poisoned`, `lagging_to_stale`, `restoring_to_stale`, line A duplicate and retired drops, line B dropped and unknown-locator drops, line R duplicate drops. A test that stops at an assertion writes no coverage data.
-- `.ci/run` was timed on a clean clone of this change with an empty `HOME` on an otherwise idle machine: 9.3 minutes, the proofs 120 s of it. The compiler cache was warm from earlier builds of nearly the same RTL, so with an empty cache the three testbench builds take longer (about 49 minutes at a load average of 20 to 30 in an earlier run).
+- `.ci/run` was timed on a clean clone of this change with an empty `HOME` on an otherwise idle machine: 15.7 minutes, the proofs 133 s of it. The compiler cache was warm from earlier builds of the same RTL and testbench, so with an empty cache the three testbench builds take longer (about 49 minutes at a load average of 20 to 30 in an earlier run).
 - The speculation protocol model's earlier `CLOSE_MAX` results were measured before the read-ahead stage was added and were not run again.
 - A frame over the window limit, or beyond `expected` and over it, waits at the head of its FIFO while the limit can still rise (a session or snapshot hold, a frame or lost report on its way to `sfh_spc`, or, with no real gap open, a commit point that has not reached `expected` while no scan or walk holds the base). The picker keeps choosing it, so the other lines' frames wait as long, which a stalled record stream lengthens. If a dispatched frame never reached the `FRAME_END` decision of `sfh_spc`, a hold would never end. The checkers assert that the in-flight counts never underflow or overflow, but not that every hold ends.
 - A gap opened with the base at `C` becomes real when its B-wait ends, whether or not walks are pending. If a snapshot restores a symbol during that B-wait, the scan of the restore ends with the symbol lagging, and the gap is wider than 8,192, then `expected` moves more than 8,192 above the walk bound until the next decision of the frame behind the gap declares the gap lost. This was found by reasoning and no test shows it.
