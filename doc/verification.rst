@@ -1021,7 +1021,7 @@ These 11 runs alone reach the line target in every unit. Line points are counted
 Continuous integration
 ======================
 
-``.ci/run`` installs what is missing (after one ``apt-get update``) and runs ``make -j"$(nproc)" -O lint test elab mutants-ci`` and then ``make formal``. The three testbenches build side by side and share the job slots with lint, elaboration and the unit benches. The compiler cache is used when ``ccache`` is present. Coverage (``make coverage``) and the proofs (``make formal``) run outside CI.
+``.ci/run`` installs what is missing (after one ``apt-get update``) and runs ``make -j"$(nproc)" -O lint test elab mutants-ci`` and then ``make formal``. The three testbenches build side by side and share the job slots with lint, elaboration and the unit benches. The compiler cache is used when ``ccache`` is present. ``mutants-ci`` runs every row of the mutant table, the rows of the unit benches each on its own copy and the top-level rows on one schema bench, and prints the counts of the whole table (see the chapter on planted RTL faults). Coverage (``make coverage``) runs outside CI.
 
 Most of the run is the C++ compile of the three top-level testbenches. More than half of the generated code comes from ``sfh_spc_state``, whose per-symbol processes Verilator emits once for each of the 4,096 symbols, and its elaboration also takes most of Verilator's own time. The model's evaluation code (``OPT_FAST``) and the runtime library (``OPT_GLOBAL``) are compiled at ``-O1`` and the construction and settle code (``OPT_SLOW``), which runs once, at ``-O0``, in place of Verilator's ``-Os``. ``--hierarchical`` is not used, because the bound checkers reach into ``sfh_spc_state`` and a hierarchical block hides its internals.
 

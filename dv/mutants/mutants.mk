@@ -4,7 +4,7 @@
 MUTANTS_UNITS ?= ing arb msx sym spc fv out
 MUTANTS_JOBS ?= 3
 
-# rows whose test is on a unit bench, run in CI
+# rows whose test is on a unit bench, each built on its own copy
 MUTANTS_CI_BENCHES := fv spc
 MUTANTS_CI_JOBS ?= 2
 MUTANTS_CI_BUILD_JOBS ?= 2
@@ -36,10 +36,15 @@ mutants-proofs:
 	    echo "PASS hold_class $${defines:-default}"; \
 	  else echo "FAIL hold_class $${defines:-default}, see $$log"; exit 1; fi; done
 
+# the whole table: the unit-bench rows each on its own copy, the top-level rows in one schema build,
+# then every row's result, the counts and the checks of the survivor list and the waiver limit
 mutants-ci: mutants-proofs
-	@mkdir -p build/mutants_ci
+	@mkdir -p build/mutants_ci build/mutants_top
+	@rm -f build/mutants_ci/*/result build/mutants_top/*/result
 	@MUTANT_BUILD=$(CURDIR)/build/mutants_ci MUTANT_BUILD_JOBS=$(MUTANTS_CI_BUILD_JOBS) \
-	  dv/mutants/run.sh -c -j $(MUTANTS_CI_JOBS) -b "$(MUTANTS_CI_BENCHES)" all
+	  dv/mutants/run.sh -j $(MUTANTS_CI_JOBS) -b "$(MUTANTS_CI_BENCHES)" all
+	@MUTANT_BUILD=$(CURDIR)/build/mutants_top dv/mutants/schema.sh -j $(MUTANTS_TOP_JOBS) run
+	@dv/mutants/run.sh -c tally $(CURDIR)/build/mutants_ci $(CURDIR)/build/mutants_top
 
 mutants-top:
 	@mkdir -p build/mutants_top

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# usage: dv/mutants/run.sh [-c] [-j JOBS] [-u "UNITS"] [-b "BENCHES"] all | baseline | ID...
+# usage: dv/mutants/run.sh [-c] [-j JOBS] [-u "UNITS"] [-b "BENCHES"] all | baseline | ID... | tally DIR...
 set -u
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -65,7 +65,8 @@ build_bench() {
 }
 
 # KILLED or SURVIVED from a test result; a survivor noted as equivalent counts only with a passing
-# eqy proof of the named module in the mutated tree given
+# proof, by eqy of the named module in the mutated tree given, or by the row's own proof
+# (equivalent: proofs/ID, run by prove.sh)
 verdict() {
   local status=$1 note=$2 tree=$3 dir=$4 unit=$5 top proof
   case $status in
@@ -76,11 +77,20 @@ verdict() {
     top=${note#equivalent:}
     top=${top# }
     top=${top%% *}
-    proof=$(prove_equivalent "$tree" "$dir" "$unit" "$top")
-    if [ "$proof" = PASS ]; then
-      status="EQUIVALENT eqy proves $top unchanged"
+    if [[ $top == proofs/* ]]; then
+      proof=$(MUTANT_PROOF_BUILD=$dir/proof "$root/dv/mutants/prove.sh" -j 1 "${top#proofs/}" 2>&1 | tail -n 1)
+      if [[ $proof == PROVED* ]]; then
+        status="EQUIVALENT ${proof#PROVED * equivalent }"
+      else
+        status="$status, $proof"
+      fi
     else
-      status="$status, $proof"
+      proof=$(prove_equivalent "$tree" "$dir" "$unit" "$top")
+      if [ "$proof" = PASS ]; then
+        status="EQUIVALENT eqy proves $top unchanged"
+      else
+        status="$status, $proof"
+      fi
     fi
   fi
   echo "$status"
@@ -297,6 +307,14 @@ main() {
     return 0
   fi
 
+  # every row of the table, from the results of the bench runs in the folders given
+  if [ "$1" = tally ]; then
+    shift
+    result_dirs="$*"
+    tally
+    return $?
+  fi
+
   need_base=0
   if [ "$1" = all ]; then
     ids=$(selected)
@@ -323,16 +341,30 @@ main() {
   summarize $ids
 }
 
+# result of a row, from the first of the result folders that holds one
+result_dirs=""
+result_of() {
+  local dir
+  for dir in ${result_dirs:-$out}; do
+    if [ -f "$dir/$1/result" ]; then
+      cat "$dir/$1/result"
+      return
+    fi
+  done
+  echo "$1 NOT-RUN no result written"
+}
+
 # one line per row, the totals, and the check of the survivor list
 summarize() {
   local id result note known listed reason
   killed=0
   equivalent=0
   survived=0
+  waived=0
   notrun=0
   failing=0
   for id in "$@"; do
-    result=$(cat "$out/$id/result" 2>/dev/null || echo "$id NOT-RUN no result written")
+    result=$(result_of "$id")
     note=$(rows | awk -F '\t' -v id="$id" '$1 == id { print $10 }')
     known=$(awk -v id="$id" '$1 == id' "$known_list" 2>/dev/null)
     case $(echo "$result" | cut -d' ' -f2) in
@@ -347,6 +379,7 @@ summarize() {
       SURVIVED)
         survived=$((survived + 1))
         if [[ $note == waived:* ]]; then
+          waived=$((waived + 1))
           result="$result ($note)"
         elif [ -n "$known" ]; then
           result="$result (known survivor)"
@@ -359,7 +392,7 @@ summarize() {
     esac
     echo "$result"
   done
-  echo "$killed killed, $equivalent proved equivalent, $survived survived, $notrun not run"
+  echo "$killed killed, $equivalent proved equivalent, $survived survived ($waived waived), $notrun not run"
 
   # every line of the list names a table row and gives a reason
   if [ ! -f "$known_list" ]; then
@@ -383,6 +416,24 @@ summarize() {
   fi
 }
 
+# the whole table with its counts, and the limit of two waived rows
+tally() {
+  local all total status=0 limit_failing=0 listed
+  all=$(rows | cut -f 1)
+  total=$(printf '%s\n' $all | grep -c .)
+  summarize $all || status=1
+  if [ "$waived" -gt 2 ]; then
+    echo "mutants: $waived rows are waived, at most 2 may be"
+    limit_failing=1
+  fi
+  listed=$(grep -v -e '^#' -e '^[[:space:]]*$' "$known_list" 2>/dev/null | grep -c .)
+  echo "whole table: $total rows, $killed killed, $equivalent proved equivalent, $((survived - waived)) survived ($listed listed as known), $waived waived, $notrun not run"
+  if [ $check -eq 1 ] && [ $limit_failing -eq 1 ]; then
+    status=1
+  fi
+  return $status
+}
+
 # the schema runner takes the functions above without running anything
 if [ "${BASH_SOURCE[0]}" = "$0" ]; then
   while getopts "cj:u:b:" option; do
@@ -395,7 +446,7 @@ if [ "${BASH_SOURCE[0]}" = "$0" ]; then
     esac
   done
   shift $((OPTIND - 1))
-  [ $# -gt 0 ] || { echo "usage: $0 [-c] [-j JOBS] [-u UNITS] [-b BENCHES] all | baseline | ID..."; exit 2; }
+  [ $# -gt 0 ] || { echo "usage: $0 [-c] [-j JOBS] [-u UNITS] [-b BENCHES] all | baseline | ID... | tally DIR..."; exit 2; }
   main "$@"
   exit $?
 fi
