@@ -555,7 +555,7 @@ These tests cover rows of the design review document. They are listed in ``TOP_T
 Hedge gate and gap-table tests
 ==============================
 
-These tests cover the pending decisions and values of the hedge gate, ``CTRL.INIT_STALE``, the gap table and the window limit. They are listed in ``TOP_TESTS_GATE`` and ``TOP_TESTS_GAPS`` of ``dv/tests.mk`` and run in the default build with the rest of ``make test-top``. ``init_stale_after_sweep`` also runs in the ``SFH_NO_SPEC`` and ``SFH_NO_LINEB`` builds, every gap-table test runs in the ``SFH_NO_SPEC`` build, and every gap-table test but ``unknown_in_bad_cut`` and ``fill_straddle_lineb`` runs in the ``SFH_NO_LINEB`` build.
+These tests cover the pending decisions and values of the hedge gate, ``CTRL.INIT_STALE``, the gap table and the window limit. They are listed in ``TOP_TESTS_GATE``, ``TOP_TESTS_GAPS`` and ``TOP_TESTS_SPLIT`` of ``dv/tests.mk`` and run in the default build with the rest of ``make test-top``. ``init_stale_after_sweep`` also runs in the ``SFH_NO_SPEC`` and ``SFH_NO_LINEB`` builds, every gap-table test runs in the ``SFH_NO_SPEC`` build, and every gap-table test but ``unknown_in_bad_cut`` and ``fill_straddle_lineb`` runs in the ``SFH_NO_LINEB`` build. The two split tests of ``TOP_TESTS_SPLIT`` run in all three builds.
 
 Venue knobs
 -----------
@@ -606,6 +606,12 @@ Tests
    * - ``fill_straddle_lineb``
      - 1
      - DR-76. As ``fill_straddle_delivered``, with the answer frames sent on line B. Not in the ``SFH_NO_LINEB`` list.
+   * - ``split_gap_below_open_gaps``
+     - 96
+     - Eight symbols, line A only, two messages per frame, no heartbeats and no unknown messages, 80 frames. Frames 10 to 12, 16 to 18 and 22 to 24 are dropped (``BWAIT`` 100, ``REQ_TIMEOUT`` 20,000, ``RETRY_LIMIT`` 2), and the agent answers nothing until the test has the three first requests, which must name entries 0, 1 and 2 in sequence order. The middle third of the lowest gap is then sent in one recovery frame, and ``STATUS`` must show four open entries. One recovery frame from the start of the upper third to the end of the second gap follows, which covers the upper part, the delivered numbers between them and the second gap, and ``STATUS`` must then show two open entries. The lower third and the third gap are sent last, and later requests are answered whole. The bound checker of ``sfh_arb`` requires the keep intervals of the spanning frame in sequence order. Every number of the three losses must have a final record, exactly three requests and no retry, no ``LOST`` record, ``GAPS`` three, and recovery ``DUPLICATE`` and ``DROPPED`` and ``NO_ENTRY`` zero.
+   * - ``split_gap_between_open_gaps``
+     - 97
+     - As ``split_gap_below_open_gaps``, with the second gap (entry 1) split between the open gaps in entries 0 and 2, and the spanning frame running from its upper third to the end of the third gap. The lowest gap is sent whole with the lower third.
    * - ``session_start_high``
      - 81
      - DR-80. 16 symbols, line A only, session starting at 435,245, no heartbeats, no idle cycles and ``no_ifg`` set, 40 frames, exact counters and hedges. The first two line A frames must be good and back to back. No gap request may go out, and line A ``DROPPED``, ``GAPS`` and ``SUPPRESSED`` must read zero.
