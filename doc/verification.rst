@@ -608,7 +608,7 @@ Tests
      - DR-76. As ``fill_straddle_delivered``, with the answer frames sent on line B. Not in the ``SFH_NO_LINEB`` list.
    * - ``split_gap_below_open_gaps``
      - 96
-     - Eight symbols, line A only, two messages per frame, no heartbeats and no unknown messages, 80 frames. Frames 10 to 12, 16 to 18 and 22 to 24 are dropped (``BWAIT`` 100, ``REQ_TIMEOUT`` 20,000, ``RETRY_LIMIT`` 2), and the agent answers nothing until the test has the three first requests, which must name entries 0, 1 and 2 in sequence order. The middle third of the lowest gap is then sent in one recovery frame, and ``STATUS`` must show four open entries. One recovery frame from the start of the upper third to the end of the second gap follows, which covers the upper part, the delivered numbers between them and the second gap, and ``STATUS`` must then show two open entries. The lower third and the third gap are sent last, and later requests are answered whole. The bound checker of ``sfh_arb`` requires the keep intervals of the spanning frame in sequence order. Every number of the three losses must have a final record, exactly three requests and no retry, no ``LOST`` record, ``GAPS`` three, and recovery ``DUPLICATE`` and ``DROPPED`` and ``NO_ENTRY`` zero.
+     - Eight symbols, line A only, two messages per frame, no heartbeats, no unknown messages and no condition misses, 80 frames. Frames 10 to 12, 16 to 18 and 22 to 24 are dropped (``BWAIT`` 100, ``REQ_TIMEOUT`` 20,000, ``RETRY_LIMIT`` 2), and the agent answers nothing until the test has the three first requests, which must name entries 0, 1 and 2 in sequence order. The middle third of the lowest gap is then sent in one recovery frame, and ``STATUS`` must show four open entries within 20,000 cycles. One recovery frame from the start of the upper third to the end of the second gap follows, which covers the upper part, the delivered numbers between them and the second gap, and ``STATUS`` must then show two open entries within the same time. The lower third and the third gap are sent last, and later requests are answered whole. The bound checker of ``sfh_arb`` requires the keep intervals of the spanning frame in sequence order. Every number of the three losses must have a final record, exactly three requests and no retry, no ``LOST`` record, ``GAPS`` three, and recovery ``DUPLICATE`` and ``DROPPED`` and ``NO_ENTRY`` zero.
    * - ``split_gap_between_open_gaps``
      - 97
      - As ``split_gap_below_open_gaps``, with the second gap (entry 1) split between the open gaps in entries 0 and 2, and the spanning frame running from its upper third to the end of the third gap. The lowest gap is sent whole with the lower third.
