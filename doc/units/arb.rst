@@ -100,7 +100,7 @@ A new frame is dispatched only once the output queue holds no word of the previo
 Markers
 =======
 
-The issue slot takes, in this order: a pending gap report, a pending ``SESSION`` marker, ``FRAME_END``, and the next frame word. A marker can therefore go between two words of a frame. A gap report is one ``GAP_SET`` for the current state of its entry. An entry reported lost is freed and recorded as the newest lost interval in the cycle its report is issued. The new upper entry of a split is reported after its parent.
+The issue slot takes, in this order: a pending gap report, a pending ``SESSION`` marker, ``FRAME_END``, and the next frame word. A marker can therefore go between two words of a frame. A gap report is one ``GAP_SET`` for the current state of its entry. An entry in B-wait is never reported. It is opened and freed without a report, and its first report is sent when it becomes real. An entry reported lost is freed and recorded as the newest lost interval in the cycle its report is issued. The new upper entry of a split is reported after its parent.
 
 Gap table
 =========
@@ -306,7 +306,7 @@ Synthesized out of context and then buffered and sized at the slow corner (``mak
 Checks
 ======
 
-The bound checker ``sfh_arb_chk`` asserts the ``frm_*`` and ``m_gap_*`` handshakes, the ingress port rules (pop and read only with a valid head, one read at a time), that the output queue never overflows, word byte counts and marker kinds. It checks that a frame starts with ``frm_first`` only after the previous frame's ``FRAME_END``, that every frame is closed by a ``frm_last`` word before its ``FRAME_END`` unless that marker is a bad cut-through verdict, and that a cut-through frame ends only after every word written has been read. It also asserts that at most one cut-through frame is in flight, that keep intervals are disjoint and ascending, that ``expected`` moves back only on a bad verdict or a session change, that every real entry lies below ``expected``, that the session changes only at a verified frame, and that a cut-through frame changes no gap entry except to report it lost. Each ordering property is also written as a clocked ``assert property`` of one expression. It asserts that a frame is dropped for the window only while no session or snapshot hold is on, no gap entry is lost and no lost report is on its way to ``sfh_spc``, counted from the issue of the report to its pulse on ``spc_taken``. The stability of a head descriptor is an assumption on the ingress.
+The bound checker ``sfh_arb_chk`` asserts the ``frm_*`` and ``m_gap_*`` handshakes, the ingress port rules (pop and read only with a valid head, one read at a time), that the output queue never overflows, word byte counts and marker kinds, and that no entry in B-wait has a report pending and no ``GAP_SET`` marker carries the held state. It checks that a frame starts with ``frm_first`` only after the previous frame's ``FRAME_END``, that every frame is closed by a ``frm_last`` word before its ``FRAME_END`` unless that marker is a bad cut-through verdict, and that a cut-through frame ends only after every word written has been read. It also asserts that at most one cut-through frame is in flight, that keep intervals are disjoint and ascending, that ``expected`` moves back only on a bad verdict or a session change, that every real entry lies below ``expected``, that the session changes only at a verified frame, and that a cut-through frame changes no gap entry except to report it lost. Each ordering property is also written as a clocked ``assert property`` of one expression. It asserts that a frame is dropped for the window only while no session or snapshot hold is on, no gap entry is lost and no lost report is on its way to ``sfh_spc``, counted from the issue of the report to its pulse on ``spc_taken``. The stability of a head descriptor is an assumption on the ingress.
 
 For fills in parts it asserts that a frame held for another part is not popped at its ``FRAME_END`` and stays at the head of its line, that the next part of that frame starts at or above the cursor left by the last one, and that a part with nothing kept moves the cursor forward. It also asserts that no fill interval of a part covers a delivered row, that the first of a real entry holding delivered rows is never a delivered row, and that the summary bits of every map word match the word.
 

@@ -230,6 +230,34 @@ module sfh_arb_chk (
     frm_valid && frm_marker |-> !frm_first && !frm_last &&
       frm_data[3:0] inside {SFH_MK_FRAME_END, SFH_MK_GAP_SET, SFH_MK_SESSION});
 
+  // an entry in B-wait is never reported
+  wire [SFH_NUM_GAPS-1:0] report_pending = sfh_arb.u_gaps.report_q;
+  logic held_reported;
+  logic [1:0] held_reported_id;
+
+  always_comb begin
+    held_reported = 1'b0;
+    held_reported_id = '0;
+    for (int g = 0; g < SFH_NUM_GAPS; g++) begin
+      if (gap_state[g*SFH_GAP_STATE_W+:SFH_GAP_STATE_W] == SFH_GAP_HELD && report_pending[g]) begin
+        held_reported = 1'b1;
+        held_reported_id = 2'(g);
+      end
+    end
+  end
+
+  a_held_unreported :
+  assert property (@(posedge clk) disable iff (!rst_n) !held_reported)
+  else $error("sfh_arb: gap entry %0d in B-wait has a report pending", held_reported_id);
+
+  wire [1:0] marker_gap = frm_data[SFH_MK_GAP_ID_LSB+:SFH_GAP_ID_W];
+  wire [1:0] marker_gap_state = frm_data[SFH_MK_GAP_STATE_LSB+:SFH_GAP_STATE_W];
+
+  a_gap_set_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    frm_valid && frm_marker && frm_data[3:0] == SFH_MK_GAP_SET |-> marker_gap_state != SFH_GAP_HELD)
+  else $error("sfh_arb: GAP_SET marker for gap entry %0d in B-wait", marker_gap);
+
   // frame boundaries on the message path
   localparam logic [1:0] FR_NONE = 2'd0;
   localparam logic [1:0] FR_OPEN = 2'd1;
