@@ -233,7 +233,7 @@ module sfh_arb_chk (
   // an entry in B-wait is never reported
   wire [SFH_NUM_GAPS-1:0] report_pending = sfh_arb.u_gaps.report_q;
   logic held_reported;
-  logic [1:0] held_reported_id;
+  logic [SFH_GAP_ID_W-1:0] held_reported_id;
 
   always_comb begin
     held_reported = 1'b0;
@@ -241,7 +241,7 @@ module sfh_arb_chk (
     for (int g = 0; g < SFH_NUM_GAPS; g++) begin
       if (gap_state[g*SFH_GAP_STATE_W+:SFH_GAP_STATE_W] == SFH_GAP_HELD && report_pending[g]) begin
         held_reported = 1'b1;
-        held_reported_id = 2'(g);
+        held_reported_id = SFH_GAP_ID_W'(g);
       end
     end
   end
@@ -250,8 +250,8 @@ module sfh_arb_chk (
   assert property (@(posedge clk) disable iff (!rst_n) !held_reported)
   else $error("sfh_arb: gap entry %0d in B-wait has a report pending", held_reported_id);
 
-  wire [1:0] marker_gap = frm_data[SFH_MK_GAP_ID_LSB+:SFH_GAP_ID_W];
-  wire [1:0] marker_gap_state = frm_data[SFH_MK_GAP_STATE_LSB+:SFH_GAP_STATE_W];
+  wire [SFH_GAP_ID_W-1:0] marker_gap = frm_data[SFH_MK_GAP_ID_LSB+:SFH_GAP_ID_W];
+  wire [SFH_GAP_STATE_W-1:0] marker_gap_state = frm_data[SFH_MK_GAP_STATE_LSB+:SFH_GAP_STATE_W];
 
   a_gap_set_not_held :
   assert property (@(posedge clk) disable iff (!rst_n)
