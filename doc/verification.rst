@@ -652,6 +652,36 @@ Tests
      - 85
      - DR-79. 16 symbols, lines A and B, line B lagging 150 cycles, no heartbeats and no random unknown messages, at least four messages per frame, 40 frames. ``mark_frame`` marks frame 20, which has a bad FCS on line A only. Line A's copy must end with a bad ``VERDICT`` inside its range, and line B's copy must hold one message of unknown type and one with an unknown locator. ``UNKNOWN_TYPE`` and ``UNKNOWN_LOC`` of lines A and B must equal the scoreboard's counts over the good frames of each line.
 
+Message layout and start-up tests
+=================================
+
+These tests cover a message that ends on the last byte lane of a beat and snapshots older than the first frame of a session. They are listed in ``TOP_TESTS_EDGES`` of ``dv/tests.mk`` and run in the default build with the rest of ``make test-top``.
+
+The knob below is off by default.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Knob
+     - Effect
+   * - ``lane_end_ppm``
+     - Share of messages built of unknown type with a body length chosen from the frame layout, so that the message ends on lane 7 of the beat that holds the end of its prefix, or of one of the two beats after it. The next length prefix then starts at lane 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - Test
+     - Seed
+     - Stimulus and checks beyond the invariants
+   * - ``message_end_last_lane``
+     - 96
+     - 16 symbols, line A only, 4 to 14 messages per frame with ``lane_end_ppm`` at 40%, tagged and untagged frames, 160 frames, exact counters. A monitor at the line A port walks the length prefixes of every good frame and counts the messages that end on lane 7 with another message behind them, by the number of beats from the prefix to the last byte. At least 40 are required at each distance of 0, 1 and 2 beats, and the messages one beat after their prefix must end in at least 8 different beats of a frame. A message of unknown type and a ``VERDICT`` record are required.
+   * - ``snapshot_before_first_frame``
+     - 97
+     - Eight symbols, line A only, ``CTRL.INIT_STALE`` set, no heartbeats, exact counters. The session starts at 20,000. After 12 frames symbols 0 to 2 get a snapshot as of 100 below the session start, which lies below the restore bound, and symbols 3 to 5 one as of ``EXPECTED`` less one. Three ``RESTORE`` records are required, and ``LATE_SNAPS`` must equal the model's count. Frame 60 starts a new session at 50,000, and 500 cycles after the ``SESSION`` record the same two snapshots are sent relative to it, with the same checks. The model must have counted six late records. The block is then reset while line A is inside a frame. On a fresh venue the session starts at 3,000 and frame 8 changes it to 7,000, the first session change after the reset. The snapshots and checks follow it as before, the model must count three late records, exactly one ``SESSION`` record is required, and the run ends with the end-of-run checks.
+
 Cover points
 ============
 

@@ -153,9 +153,14 @@ TOP_TESTS_WINDOW := \
   window_restore_ahead:94 \
   window_ignored_snapshot_ahead:95
 
+# a message ending on the last lane of a beat, snapshots older than the first frame after a reset
+TOP_TESTS_EDGES := \
+  message_end_last_lane:96 \
+  snapshot_before_first_frame:97
+
 TOP_TESTS_default := $(TOP_TESTS) $(TOP_TESTS_RECOVERY) $(TOP_TESTS_LOAD) $(TOP_TESTS_OPERATION) \
   $(TOP_TESTS_SPC) $(TOP_TESTS_REVIEW) $(TOP_TESTS_MUTANTS) $(TOP_TESTS_COVER) $(TOP_TESTS_GATE) \
-  $(TOP_TESTS_GAPS) $(TOP_TESTS_WINDOW)
+  $(TOP_TESTS_GAPS) $(TOP_TESTS_WINDOW) $(TOP_TESTS_EDGES)
 
 # tests of the gate and gap lists that also run without speculation
 TOP_TESTS_GATE_no_spec := \
@@ -208,7 +213,8 @@ TOP_TESTS_no_spec := \
   apb_in_reset:46 \
   tick_wrap:47 \
   $(TOP_TESTS_GATE_no_spec) \
-  $(TOP_TESTS_GAPS_no_spec)
+  $(TOP_TESTS_GAPS_no_spec) \
+  $(TOP_TESTS_EDGES)
 
 # single line: tests on line A and the recovery stream only
 TOP_TESTS_no_lineb := \
@@ -244,7 +250,8 @@ TOP_TESTS_no_lineb := \
   tick_wrap:47 \
   $(TOP_TESTS_SPC) \
   $(TOP_TESTS_GATE_no_lineb) \
-  $(TOP_TESTS_GAPS_no_lineb)
+  $(TOP_TESTS_GAPS_no_lineb) \
+  $(TOP_TESTS_EDGES)
 
 # builds with a top-level run, each with its own testbench binary
 TOP_BUILDS := default no_spec no_lineb

@@ -212,6 +212,7 @@ int sfh_venue_cfg_knob(sfh_venue_cfg_t *c, const char *name, uint64_t value) {
   else if (!strcmp(name, "time_jump")) c->time_jump = value;
   else if (!strcmp(name, "long_idle")) c->long_idle = u;
   else if (!strcmp(name, "empty_ppm")) c->empty_ppm = u;
+  else if (!strcmp(name, "lane_end_ppm")) c->lane_end_ppm = u;
   else if (!strcmp(name, "mark_frame")) c->mark_frame = u;
   else if (!strcmp(name, "no_ifg")) c->no_ifg = u;
   else if (!strcmp(name, "tau_ns")) c->tau_ns = u ? u : 1;
@@ -900,7 +901,15 @@ static void build_frame(sfh_venue_t *v) {
     uint16_t len;
     v->leading = count == 0;
     v->marked = c->mark_frame && v->frames + 1 == c->mark_frame ? (int)count + 1 : 0;
-    len = make_message(v, body, v->next_seq);
+    if (c->lane_end_ppm && chance(v, c->lane_end_ppm)) {
+      /* the message ends on lane 7 of the beat where its prefix ends, or one or two beats later */
+      size_t next = (vlan ? 18 : 14) + 28 + plen + 2;
+      unsigned j;
+      len = (uint16_t)((8 - next % 8) % 8 + 8 * rnd_below(v, 3));
+      for (j = 0; j < len; j++) body[j] = (uint8_t)rnd(v);
+      if (len) body[0] = TYPE_UNKNOWN;
+    } else
+      len = make_message(v, body, v->next_seq);
     v->leading = 0;
     v->marked = 0;
     if (plen + 2 + len > c->max_payload) break;

@@ -82,6 +82,7 @@ typedef struct {
   uint64_t time_jump;         /* added once to the timestamp of the next message */
   unsigned long_idle;         /* idle steps of up to 2^33 ns, for runs with no replay */
   unsigned empty_ppm;         /* message with an empty body, of unknown type */
+  unsigned lane_end_ppm;      /* message of unknown type sized to end on the last byte lane of a beat */
   unsigned mark_frame;        /* source frame index plus one whose first message is of unknown type and second has an unknown locator */
   unsigned no_ifg;            /* the next frame starts in the cycle after the last beat */
   unsigned tau_ns;            /* decay constant of the exp tables */

@@ -1744,6 +1744,7 @@ module sfh_tb;
   `include "sfh_tb_tests_gate.svh"
   `include "sfh_tb_tests_gaps.svh"
   `include "sfh_tb_tests_window.svh"
+  `include "sfh_tb_tests_edges.svh"
 
   `SFH_TOP_TEST(smoke)
   `SFH_TOP_TEST(random_a)
