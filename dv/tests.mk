@@ -158,9 +158,14 @@ TOP_TESTS_SPLIT := \
   split_gap_below_open_gaps:96 \
   split_gap_between_open_gaps:97
 
+# a message ending on the last lane of a beat, snapshots older than the first frame after a reset
+TOP_TESTS_EDGES := \
+  message_end_last_lane:96 \
+  snapshot_before_first_frame:97
+
 TOP_TESTS_default := $(TOP_TESTS) $(TOP_TESTS_RECOVERY) $(TOP_TESTS_LOAD) $(TOP_TESTS_OPERATION) \
   $(TOP_TESTS_SPC) $(TOP_TESTS_REVIEW) $(TOP_TESTS_MUTANTS) $(TOP_TESTS_COVER) $(TOP_TESTS_GATE) \
-  $(TOP_TESTS_GAPS) $(TOP_TESTS_WINDOW) $(TOP_TESTS_SPLIT)
+  $(TOP_TESTS_GAPS) $(TOP_TESTS_WINDOW) $(TOP_TESTS_SPLIT) $(TOP_TESTS_EDGES)
 
 # tests of the gate and gap lists that also run without speculation
 TOP_TESTS_GATE_no_spec := \
@@ -214,7 +219,8 @@ TOP_TESTS_no_spec := \
   tick_wrap:47 \
   $(TOP_TESTS_GATE_no_spec) \
   $(TOP_TESTS_GAPS_no_spec) \
-  $(TOP_TESTS_SPLIT)
+  $(TOP_TESTS_SPLIT) \
+  $(TOP_TESTS_EDGES)
 
 # single line: tests on line A and the recovery stream only
 TOP_TESTS_no_lineb := \
@@ -251,7 +257,8 @@ TOP_TESTS_no_lineb := \
   $(TOP_TESTS_SPC) \
   $(TOP_TESTS_GATE_no_lineb) \
   $(TOP_TESTS_GAPS_no_lineb) \
-  $(TOP_TESTS_SPLIT)
+  $(TOP_TESTS_SPLIT) \
+  $(TOP_TESTS_EDGES)
 
 # builds with a top-level run, each with its own testbench binary
 TOP_BUILDS := default no_spec no_lineb
