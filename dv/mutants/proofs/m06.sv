@@ -506,11 +506,44 @@ module m06_top (
     end
   end
 
-  // The fill mask comes from ctx_fill of sfh_arb_xfer, which rst_n clears and a dispatch loads
-  // from fill_keep of sfh_arb_keep, whose every bit needs the gap REAL in that cycle.
+  // a fill names only used entries, which the sfh_arb instance below shows for the product
   always @* begin
     if (init_q) assume (!rst_n);
     if (fill_apply) assume ((fill_mask & ~used) == 4'd0);
+  end
+
+  // The fill mask is ctx_fill of sfh_arb_xfer, which rst_n clears and a dispatch loads from
+  // fill_keep of sfh_arb_keep, whose every bit needs the gap REAL in that cycle. All other inputs
+  // of this instance are free.
+  wire [7:0] arb_gap_state;
+  wire [3:0] arb_fill_mask;
+  wire [3:0] arb_used_now;
+  reg [3:0] arb_used_q;
+  wire [3:0] arb_used = arb_used_q | arb_used_now;
+
+  m06_arb u_arb (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .\u_gaps.gap_state (arb_gap_state),
+      .\u_gaps.fill_mask (arb_fill_mask)
+  );
+
+  generate
+    for (g = 0; g < 4; g = g + 1) begin : g_arb_used
+      assign arb_used_now[g] = arb_gap_state[2*g+:2] != GAP_FREE;
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arb_used_q <= 4'd0;
+    end else begin
+      arb_used_q <= arb_used;
+    end
+  end
+
+  always @* begin
+    if (!init_q) assert ((arb_fill_mask & ~arb_used) == 4'd0);
   end
 
   // one property over every register and output, the order matrix only where an entry was used
