@@ -485,9 +485,9 @@ module m06_top (
   always @(posedge clk) init_q <= 1'b0;
 
   // entries allocated since reset
-  wire [3:0] used_now;
-  reg [3:0] used_q;
-  wire [3:0] used = used_q | used_now;
+  wire [ 3:0] used_now;
+  reg  [ 3:0] used_q;
+  wire [ 3:0] used = used_q | used_now;
   wire [15:0] gold_below = {gold_below_q_3, gold_below_q_2, gold_below_q_1, gold_below_q_0};
   wire [15:0] gate_below = {gate_below_q_3, gate_below_q_2, gate_below_q_1, gate_below_q_0};
 
@@ -518,7 +518,7 @@ module m06_top (
   wire [7:0] arb_gap_state;
   wire [3:0] arb_fill_mask;
   wire [3:0] arb_used_now;
-  reg [3:0] arb_used_q;
+  reg  [3:0] arb_used_q;
   wire [3:0] arb_used = arb_used_q | arb_used_now;
 
   m06_arb u_arb (
