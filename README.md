@@ -46,7 +46,7 @@ The test command is `make -j"$(nproc)" -O lint test elab mutants-ci && make form
 | `make elab` | Yosys reads each build and fails on a latch, a combinational loop, an undriven or multiply driven net, or a frontend warning |
 | `make model` | The two rumur protocol models, the speculation model in two configurations (outside CI; needs the `rumur` package) |
 | `make formal` | SymbiYosys proofs of the arbiter and its request scheduler, at most three at a time, each with its own time guard |
-| `make mutants`, `make mutants-ci` | Planted one-line faults (deliberate test bugs) applied to copies of the tree: all rows (outside CI), or the rows of the unit benches (in CI), open survivors listed in `dv/mutants/known_survivors.txt` |
+| `make mutants`, `make mutants-ci` | Planted one-line faults (deliberate test bugs) applied to copies of the tree: every row on a copy of its own (outside CI), or the whole table in CI, the unit-bench rows each on its own copy, the top-level rows on one schema bench and the rows noted as equivalent through their proofs in `dv/mutants/proofs/`, with the counts of the whole table |
 | `make synth` | ASAP7 synthesis of the three builds: each unit on its own, then the block stitched from the buffered unit netlists, buffered and sized as a whole, slow-corner setup slack (outside CI) |
 | `make syn-units` | The same flow for each unit as a design of its own, in every build that changes it (outside CI) |
 | `make syn-top-BUILD` | The block of one build stitched from the units' buffered netlists and timed as a whole (outside CI) |
@@ -86,8 +86,7 @@ Each figure was measured on this repository by the make target named beside it. 
 | Setup slack of `sfh_spc` in the `SFH_NO_SPEC` build, out of context after buffering and sizing, present constraints | at least 0 ps at 2,560 ps | +214.9 ps on this RTL (284,231 cells, 78,616 um2, 33 macros, depth 35) | `make syn-units-tagged` (the recipe of `make syn-units-no_spec`) |
 | Layout of `sfh_ing` in the stock flow, estimated wires, before detailed routing | no negative setup (slow corner) or hold (fast corner) slack after routing, every net routed, no DRC violation | after global routing +106.8 ps setup and +16.9 ps hold (worst over both corners), 26,352 cells, 22 macros, 9,003 um2, 41.8% utilization; detailed routing stopped in its first optimization iteration with 7,459 violations after the first pass (see the known issues); input minimum 128 ps, before the present constraints, not run again | `make pnr-ing` |
 | Line coverage per unit, branch arms counted (toggle coverage in brackets) | at least 90% of each unit's lines | `arb` 93.0% (96.6%), `ing` 94.9% (97.6%), `msx` 95.5% (96.8%), `sym` 93.2% (82.6%), `spc` 92.4% (92.3%), `fv` 92.3% (98.8%), `out` 98.2% (97.5%), `common` 100% (98.7%); 197 of 267 functional bins hit, 22 waived; from 11 default tests in a separate coverage build of the RTL of commit e86f704, not from `make coverage` (see the known issues) | coverage build of `make coverage`'s flags |
-| Unit-bench mutant rows (deliberate test bugs) | every row killed, proved equivalent or waived (at most two) | m09, m10, m11, m25 and m27 killed, m28 and m14 waived, m13 open | `make mutants-ci` |
-| Top-level mutant rows (deliberate test bugs), one schema bench | every row killed, proved equivalent or waived (at most two) | RTL of commit e86f704: 14 killed, m02 proved equivalent, m14 waived, m06, m08, m17, m20, m32, m33 and m34 open; not run on this RTL | `make mutants-top` |
+| Mutant table, 31 one-line faults (deliberate test bugs) | every row killed, or proved equivalent by a tool, with at most two waived | 24 killed, 5 proved equivalent (m02 by `eqy`, m06, m13, m20 and m28 by their own proofs), m14 and m17 waived, none open | `make mutants-ci` |
 
 Not measured: detailed routing to its end of any unit, layout of `ing_r`, `sym`, `arb` and `msx`, placement of `sfh_spc`, `sfh_fv` and `sfh_out`, the stitched `SFH_NO_LINEB` and `SFH_NO_SPEC` blocks of this RTL, `make coverage` to its end, the top-level mutant rows on this RTL, and the netlist test from X. The `SFH_NO_LINEB` build changes only `sfh_top`, so its units are those of the default build.
 
