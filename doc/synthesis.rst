@@ -432,14 +432,23 @@ The target for a release is every net routed, no violation from the detailed rou
      - 1,139,559
      - 617
      - ``syn-top-default``
-   * - ``sfh_top`` stitched, RTL of commit f7d8517
+   * - ``sfh_top`` stitched
+     - ``no_lineb``
+     - Stitched, before the block repair
+     - -1,577.2
+     - -10.0
+     - 336,931.8
+     - 1,071,521
+     - 595
+     - ``syn-top-no_lineb``
+   * - ``sfh_top`` stitched
      - ``no_lineb``
      - Buffered as a whole
-     - 16.3
-     -
-     - 317,075.0
-     - 948,578
-     - 587
+     - 387.2
+     - -10.0
+     - 339,279.0
+     - 1,114,422
+     - 595
      - ``syn-top-no_lineb``
    * - ``sfh_top`` stitched
      - ``no_spec``
@@ -473,7 +482,7 @@ With the present constraints, on this RTL, the ``default`` block as stitched fai
 
 After the block repair (15.1 minutes for loading, repair and timing at a peak of 7.3 GB), the same block meets setup by 387.2 ps with no failing endpoint and no slew or capacitance violation (1,139,559 cells, 348,267.2 um2, 617 macros). Its worst path is the worst path of ``u_arb``, and the worst path between two units has 530.4 ps (``u_arb`` into the frame FIFO of ``u_ing_r``). Hold is unchanged at -10.0 ps on the same eight port endpoints, because the repair does not touch hold. The worst hold path between two units has 30.8 ps (``u_fv/rec_valid`` to ``u_out/rec_valid_s1``). Recovery at the slow corner has 2,283.0 ps and removal at the fast corner 89.5 ps. The synchronized reset reaches the last asynchronously reset flop 284.4 ps after the clock at the slow corner and the first 106.2 ps after it at the fast corner. A unit's ``rst_n`` keeps the data budget of 768 ps maximum and 0 ps minimum, which encloses both figures, so the recovery and removal checks of a unit run are never less strict than the block's.
 
-On the RTL of commit f7d8517 with the earlier constraints, the stitched ``no_lineb`` block met setup by 16.3 ps after the block repair, with no slew or capacitance violation, on the chase path of ``u_spc`` that has since been changed. As stitched, before the block repair, it failed by 1,574.5 ps at 2,278 endpoints through nets between units that no unit run buffers, the worst being ``fvi_sym``, which leaves one flop of ``u_spc`` and reaches its loads in ``u_fv``. The block repair closed all of them without an RTL change, in 49.8 minutes at a peak of 5.7 GB.
+The stitched ``no_lineb`` block of this RTL, without ``u_ing_b``, fails setup as stitched by 1,577.2 ps at 2,286 endpoints, like the ``default`` block. After the block repair (17.8 minutes for loading, repair and timing at a peak of 7.1 GB) it meets setup by 387.2 ps with no failing endpoint and no slew or capacitance violation (1,114,422 cells, 339,279.0 um2, 595 macros), on the worst path of ``u_arb``. The worst path between two units has 530.4 ps (``u_arb`` into the frame FIFO of ``u_ing_r``). Hold fails at 6 endpoints, by 10.0 ps at the five port inputs of line A and the recovery stream and by 4.4 ps at ``m_gap_tready`` (total -54.2 ps), recovery has 2,272.6 ps and removal 94.9 ps. On the RTL of commit f7d8517 with the earlier constraints the same block had met setup by 16.3 ps.
 
 The flat synthesis of the whole ``default`` block was started twice on an earlier RTL and stopped both times inside the flow's Yosys step, after 47 and 21 minutes. The flow's ABC mapping runs one module at a time, and ``sfh_spc_state`` alone took about 20 minutes in an earlier run. ``make synth`` therefore runs the stitched block.
 
@@ -482,6 +491,6 @@ Not run
 
 * ``make pnr-ing_r``, ``make pnr-sym`` and ``make pnr-msx`` were not run, because ``make pnr-ing`` held the host's layout capacity for the whole session. ``sfh_msx`` has about 93,000 cells after buffering, so by the tool notes its routing needs more memory than the host has.
 * ``make pnr-spc``, ``make pnr-fv`` and ``make pnr-out`` (placement and timing with placement parasitics) were not run.
-* ``make syn-top-no_spec`` has not run to its end, and ``make syn-top-no_lineb`` was not run on this RTL.
+* ``make syn-top-no_spec`` has not run to its end.
 * ``make synth`` and ``make pnr`` have not been run end to end.
 * Placement and routing of the stitched block were not run, so the block has no hold figure with a clock tree. The block has about 970,000 cells, far beyond what this host routes.

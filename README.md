@@ -81,14 +81,14 @@ Each figure was measured on this repository by the make target named beside it. 
 | Arbiter ordering, nothing lost, nothing duplicated | proved at small sizes | bounded proofs at depths 20, 18 and 18 (3-bit sequence numbers, three or two sessions, the design's four gap entries, a delivered map of 16 rows) passed in 40, 83 and 55 s at a load average of 3 to 6, after the tests of the test command | `make formal` (`order`, `lost`, `dup`) |
 | Gap closed or declared lost after its first request, formal | within timeout x (retries + 1) + 64 cycles | timeout x (retries + 1) + 25: the request scheduler by k-induction at timeout 1 to 7 and 0 to 3 retries (passes on this RTL), and the gap table keeps to the scheduler's contract in a bounded proof of depth 24 | `make formal` (`sched`, `progress`) |
 | Setup slack after buffering and sizing, units out of context at the slow corner, recovery checked after `repair_design`, input minimum 0 ps | at least 0 ps at 2,560 ps | `sfh_ing` +580.5, recovery `sfh_ing` +356.3, `sfh_arb` +409.9 (181,287 cells, worst path the registered part bounds to the delivered map, the FIFO pops +487.2), `sfh_sym` +880.6, `sfh_msx` +602.3, `sfh_fv` +870.9, `sfh_out` +554.4 (142,023 cells, 122 macros), `sfh_spc` +351.0 (429,529 cells, 113,130 um2, 99 macros, worst path the input `out_accept` to the version bits of `u_state`, 42 cells); `sfh_arb` on this RTL by its own unit target, the other units by `make syn-units-default` on the RTL before the arbiter's last change, which they share with this RTL (see `doc/synthesis.rst`, Results) | `make syn-units-default` (`sfh_arb` by `make build/syn/units/default/arb/summary.txt`) |
-| Setup slack of the `SFH_NO_LINEB` block stitched from the units' buffered netlists (RTL of commit f7d8517, earlier constraints: input minimum 128 ps, recovery not checked), then buffered and sized as a whole, slow corner, no wire delay | at least 0 ps at 2,560 ps | +16.3 ps, no failing endpoint, no slew or capacitance violation; 948,578 cells, 317,075 um2, 587 macros; worst path inside `sfh_spc`, the chase row register to `crow_seq_q` (the path of DR-73), 59 cells; worst between units +495 ps (`paddr` to `pready` through `u_out`). Before the block-level buffering -1,574.5 ps with 2,278 failing endpoints, from nets between units that no unit run buffers | `make syn-top-no_lineb` |
+| Setup, hold, recovery and removal of the `SFH_NO_LINEB` block stitched from the units' buffered netlists, then buffered and sized as a whole, ideal clock, present constraints, this RTL | at least 0 ps at 2,560 ps, setup and recovery at the slow corner, hold and removal at the fast corner | setup +387.2 ps, no failing endpoint, no slew or capacitance violation, 1,114,422 cells, 339,279 um2, 595 macros, worst path that of `u_arb`, worst between two units +530.4 ps; hold -10.0 ps at 6 endpoints (total -54.2 ps), the block inputs of line A and the recovery stream and `m_gap_tready`; recovery +2,272.6 ps, removal +94.9 ps. Before the block-level buffering -1,577.2 ps at 2,286 endpoints | `make syn-top-no_lineb` |
 | Setup, hold, recovery and removal of the default block stitched from the units' buffered netlists, then buffered and sized as a whole, ideal clock, present constraints, this RTL | at least 0 ps at 2,560 ps, setup and recovery at the slow corner, hold and removal at the fast corner | setup +387.2 ps, no failing endpoint, no slew or capacitance violation, 1,139,559 cells, 348,267 um2, 617 macros, worst path that of `u_arb`, worst between two units +530.4 ps; hold -10.0 ps at 8 endpoints (total -74.2 ps), every one a block input port straight into a flop (`s_*_tuser`, `s_*_tlast`, `m_gap_tready` -4.4 ps), worst between two units +30.8 ps; recovery +2,283.0 ps, removal +89.5 ps. Before the block-level buffering -1,577.2 ps at 2,286 endpoints, from nets between units that no unit run buffers | `make syn-top-default` |
 | Setup slack of `sfh_spc` in the `SFH_NO_SPEC` build, out of context after buffering and sizing, present constraints | at least 0 ps at 2,560 ps | +214.9 ps on this RTL (284,231 cells, 78,616 um2, 33 macros, depth 35) | `make syn-units-tagged` (the recipe of `make syn-units-no_spec`) |
 | Layout of `sfh_ing` in the stock flow, estimated wires, before detailed routing | no negative setup (slow corner) or hold (fast corner) slack after routing, every net routed, no DRC violation | after global routing +106.8 ps setup and +16.9 ps hold (worst over both corners), 26,352 cells, 22 macros, 9,003 um2, 41.8% utilization; detailed routing stopped in its first optimization iteration with 7,459 violations after the first pass (see the known issues); input minimum 128 ps, before the present constraints, not run again | `make pnr-ing` |
 | Line coverage per unit, branch arms counted (toggle coverage in brackets) | at least 90% of each unit's lines | `arb` 93.0% (96.6%), `ing` 94.9% (97.6%), `msx` 95.5% (96.8%), `sym` 93.2% (82.6%), `spc` 92.4% (92.3%), `fv` 92.3% (98.8%), `out` 98.2% (97.5%), `common` 100% (98.7%); 197 of 267 functional bins hit, 22 waived; from 11 default tests in a separate coverage build of the RTL of commit e86f704, not from `make coverage` (see the known issues) | coverage build of `make coverage`'s flags |
 | Mutant table, 31 one-line faults (deliberate test bugs) | every row killed, or proved equivalent by a tool, with at most two waived | 24 killed, 5 proved equivalent (m02 by `eqy`, m06, m13, m20 and m28 by their own proofs), m14 and m17 waived, none open | `make mutants-ci` |
 
-Not measured: detailed routing to its end of any unit, layout of `ing_r`, `sym`, `arb` and `msx`, placement of `sfh_spc`, `sfh_fv` and `sfh_out`, the stitched `SFH_NO_LINEB` and `SFH_NO_SPEC` blocks of this RTL, `make coverage` to its end, the top-level mutant rows on this RTL, and the netlist test from X. The `SFH_NO_LINEB` build changes only `sfh_top`, so its units are those of the default build.
+Not measured: detailed routing to its end of any unit, layout of `ing_r`, `sym`, `arb` and `msx`, placement of `sfh_spc`, `sfh_fv` and `sfh_out`, the stitched `SFH_NO_SPEC` block of this RTL, `make coverage` to its end, and the netlist test from X. The `SFH_NO_LINEB` build changes only `sfh_top`, so its units are those of the default build.
 
 ## Known issues
 
@@ -98,7 +98,7 @@ Each line names what does not work or was not done, and why. Tests listed in `dv
 - The model takes a lost interval of messages that were offered in good frames as a window loss only for the oldest gap and only after a good frame that ended more than 8,192 past the interval's first number, because `C` is not visible at the ports. A legal window loss with `C` below that number (after a fill of the gap's bottom, or a second gap lost for one frame while the scan runs) would be refused, a false failure rather than a missed fault. `dr28_walk_window_long` (seed 47) passes with one window loss of the range dropped under walks (18,774 to 24,080).
 - DR-30 has no test that fails on the RTL before its fix. The arbiter holds its window limit at `N + 8,193` from the dispatch of a snapshot frame until `sfh_spc` has taken that frame (`spc_taken`), and `dr30_ignored_snapshot_hold` passes. `dr30_restore_behind_stall` and `dr30_restore_reach` (seed 80) are listed. Both require a line A decision while each of three restores (8,191, 8,190 and 8,000 below `expected`) is on its way. `dr30_restore_reach` reaches the second and third, but the first restore follows the dispatch of its snapshot frame by 12 cycles, before any line A frame is decided, because every symbol is still stale and the record path is empty. Committed state equals the model and no checker fires in either. Their reach check counts the cycles in which a waiting frame is decided rather than frames. During a hold, a frame beyond `expected` waits rather than opening a gap past the hold, but that this protects the rows of a rescan rests on reasoning.
 - The timing figures carry no wire delay, and no unit of this RTL has been placed. `sfh_spc` meets 2,560 ps by 351.0 ps out of context, above the aim of 250 ps that its design review set, but its worst path has 42 cells against the aim of 40. Recovery of a unit out of context always shows about 1,804 ps, because `rst_n` enters as an ideal input port at its 768 ps budget, so only the stitched block times the real reset net.
-- Hold of the stitched block at the fast corner, with the ideal clock, fails by 10.0 ps at 8 endpoints, before and after the block repair. Block inputs (`s_*_tuser`, `s_*_tlast`, `m_gap_tready`) go straight into a flop, and the 0 ps input minimum that makes the unit budgets compose leaves nothing to cover the flops' 10 ps hold time. The block repair does not repair hold and the block is not laid out. Hold between units is checked only with the ideal clock, so the difference in clock insertion delay between units laid out one by one is not budgeted.
+- Hold of the stitched block at the fast corner, with the ideal clock, fails by 10.0 ps at 8 endpoints (6 in the `SFH_NO_LINEB` block), before and after the block repair. Block inputs (`s_*_tuser`, `s_*_tlast`, `m_gap_tready`) go straight into a flop, and the 0 ps input minimum that makes the unit budgets compose leaves nothing to cover the flops' 10 ps hold time. The block repair does not repair hold and the block is not laid out. Hold between units is checked only with the ideal clock, so the difference in clock insertion delay between units laid out one by one is not budgeted.
 - `make pnr` has not passed, after two attempts at the layout. Detailed routing of `sfh_ing` did not finish in either: in the first it reached 787 violations in its second optimization iteration, in the second, on a machine running test builds and block synthesis, its first pass left 7,459 violations after about 85 minutes and the run was stopped in the first optimization iteration. `sfh_arb` reached 14,820 violations after the first pass of the first attempt and was not run again. `ing_r`, `sym` and `msx` were never run, `sfh_spc`, `sfh_fv` and `sfh_out` were never placed, and the netlist test from X was not run.
 - `sfh_spc_decide.v` is 604 lines, at the 600-line guide.
 - The speculation unit testbench never chases a link to a lower slot, where the walk raises the upper sequence bits by one (`lk_high_up_q`). The top-level tests reach it (35 links in 7 tests, among them `dr28_walk_window` and `replay_rate_one_chain`, counted by a probe outside the repository), and the bound checker compares the sequence number of every row a walk reads with the one the row was written with.
