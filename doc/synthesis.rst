@@ -452,12 +452,21 @@ The target for a release is every net routed, no violation from the detailed rou
      - ``syn-top-no_lineb``
    * - ``sfh_top`` stitched
      - ``no_spec``
-     - not run
-     -
-     -
-     -
-     -
-     -
+     - Stitched, before the block repair
+     - -1,577.2
+     - -10.0
+     - 311,342.5
+     - 950,327
+     - 551
+     - ``syn-top-no_spec``
+   * - ``sfh_top`` stitched
+     - ``no_spec``
+     - Buffered as a whole
+     - 387.2
+     - -10.0
+     - 313,817.2
+     - 991,324
+     - 551
      - ``syn-top-no_spec``
 
 Layout runs
@@ -484,6 +493,8 @@ After the block repair (15.1 minutes for loading, repair and timing at a peak of
 
 The stitched ``no_lineb`` block of this RTL, without ``u_ing_b``, fails setup as stitched by 1,577.2 ps at 2,286 endpoints, like the ``default`` block. After the block repair (17.8 minutes for loading, repair and timing at a peak of 7.1 GB) it meets setup by 387.2 ps with no failing endpoint and no slew or capacitance violation (1,114,422 cells, 339,279.0 um2, 595 macros), on the worst path of ``u_arb``. The worst path between two units has 530.4 ps (``u_arb`` into the frame FIFO of ``u_ing_r``). Hold fails at 6 endpoints, by 10.0 ps at the five port inputs of line A and the recovery stream and by 4.4 ps at ``m_gap_tready`` (total -54.2 ps), recovery has 2,272.6 ps and removal 94.9 ps. On the RTL of commit f7d8517 with the earlier constraints the same block had met setup by 16.3 ps.
 
+The stitched ``no_spec`` block, whose ``u_spc`` is the unit of the ``SFH_NO_SPEC`` build, fails setup as stitched by the same 1,577.2 ps at 2,286 endpoints. After the block repair (12.0 minutes at a peak of 6.4 GB) it meets setup by 387.2 ps with no failing endpoint and no slew or capacitance violation (991,324 cells, 313,817.2 um2, 551 macros), again on the worst path of ``u_arb``, with 530.4 ps between two units and 573.4 ps inside ``u_spc``. Hold fails by 10.0 ps at the same 8 port endpoints as in the ``default`` block (total -74.2 ps), recovery has 2,286.3 ps and removal 87.8 ps.
+
 The flat synthesis of the whole ``default`` block was started twice on an earlier RTL and stopped both times inside the flow's Yosys step, after 47 and 21 minutes. The flow's ABC mapping runs one module at a time, and ``sfh_spc_state`` alone took about 20 minutes in an earlier run. ``make synth`` therefore runs the stitched block.
 
 Not run
@@ -491,6 +502,5 @@ Not run
 
 * ``make pnr-ing_r``, ``make pnr-sym`` and ``make pnr-msx`` were not run, because ``make pnr-ing`` held the host's layout capacity for the whole session. ``sfh_msx`` has about 93,000 cells after buffering, so by the tool notes its routing needs more memory than the host has.
 * ``make pnr-spc``, ``make pnr-fv`` and ``make pnr-out`` (placement and timing with placement parasitics) were not run.
-* ``make syn-top-no_spec`` has not run to its end.
 * ``make synth`` and ``make pnr`` have not been run end to end.
 * Placement and routing of the stitched block were not run, so the block has no hold figure with a clock tree. The block has about 970,000 cells, far beyond what this host routes.

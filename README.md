@@ -83,12 +83,13 @@ Each figure was measured on this repository by the make target named beside it. 
 | Setup slack after buffering and sizing, units out of context at the slow corner, recovery checked after `repair_design`, input minimum 0 ps | at least 0 ps at 2,560 ps | `sfh_ing` +580.5, recovery `sfh_ing` +356.3, `sfh_arb` +409.9 (181,287 cells, worst path the registered part bounds to the delivered map, the FIFO pops +487.2), `sfh_sym` +880.6, `sfh_msx` +602.3, `sfh_fv` +870.9, `sfh_out` +554.4 (142,023 cells, 122 macros), `sfh_spc` +351.0 (429,529 cells, 113,130 um2, 99 macros, worst path the input `out_accept` to the version bits of `u_state`, 42 cells); `sfh_arb` on this RTL by its own unit target, the other units by `make syn-units-default` on the RTL before the arbiter's last change, which they share with this RTL (see `doc/synthesis.rst`, Results) | `make syn-units-default` (`sfh_arb` by `make build/syn/units/default/arb/summary.txt`) |
 | Setup, hold, recovery and removal of the `SFH_NO_LINEB` block stitched from the units' buffered netlists, then buffered and sized as a whole, ideal clock, present constraints, this RTL | at least 0 ps at 2,560 ps, setup and recovery at the slow corner, hold and removal at the fast corner | setup +387.2 ps, no failing endpoint, no slew or capacitance violation, 1,114,422 cells, 339,279 um2, 595 macros, worst path that of `u_arb`, worst between two units +530.4 ps; hold -10.0 ps at 6 endpoints (total -54.2 ps), the block inputs of line A and the recovery stream and `m_gap_tready`; recovery +2,272.6 ps, removal +94.9 ps. Before the block-level buffering -1,577.2 ps at 2,286 endpoints | `make syn-top-no_lineb` |
 | Setup, hold, recovery and removal of the default block stitched from the units' buffered netlists, then buffered and sized as a whole, ideal clock, present constraints, this RTL | at least 0 ps at 2,560 ps, setup and recovery at the slow corner, hold and removal at the fast corner | setup +387.2 ps, no failing endpoint, no slew or capacitance violation, 1,139,559 cells, 348,267 um2, 617 macros, worst path that of `u_arb`, worst between two units +530.4 ps; hold -10.0 ps at 8 endpoints (total -74.2 ps), every one a block input port straight into a flop (`s_*_tuser`, `s_*_tlast`, `m_gap_tready` -4.4 ps), worst between two units +30.8 ps; recovery +2,283.0 ps, removal +89.5 ps. Before the block-level buffering -1,577.2 ps at 2,286 endpoints, from nets between units that no unit run buffers | `make syn-top-default` |
+| Setup, hold, recovery and removal of the `SFH_NO_SPEC` block stitched from the units' buffered netlists, then buffered and sized as a whole, ideal clock, present constraints, this RTL | at least 0 ps at 2,560 ps, setup and recovery at the slow corner, hold and removal at the fast corner | setup +387.2 ps, no failing endpoint, no slew or capacitance violation, 991,324 cells, 313,817 um2, 551 macros, worst path that of `u_arb`, worst between two units +530.4 ps; hold -10.0 ps at the 8 endpoints of the default block (total -74.2 ps); recovery +2,286.3 ps, removal +87.8 ps. Before the block-level buffering -1,577.2 ps at 2,286 endpoints | `make syn-top-no_spec` |
 | Setup slack of `sfh_spc` in the `SFH_NO_SPEC` build, out of context after buffering and sizing, present constraints | at least 0 ps at 2,560 ps | +214.9 ps on this RTL (284,231 cells, 78,616 um2, 33 macros, depth 35) | `make syn-units-tagged` (the recipe of `make syn-units-no_spec`) |
 | Layout of `sfh_ing` in the stock flow, estimated wires, before detailed routing | no negative setup (slow corner) or hold (fast corner) slack after routing, every net routed, no DRC violation | after global routing +106.8 ps setup and +16.9 ps hold (worst over both corners), 26,352 cells, 22 macros, 9,003 um2, 41.8% utilization; detailed routing stopped in its first optimization iteration with 7,459 violations after the first pass (see the known issues); input minimum 128 ps, before the present constraints, not run again | `make pnr-ing` |
 | Line coverage per unit, branch arms counted (toggle coverage in brackets) | at least 90% of each unit's lines | `arb` 93.0% (96.6%), `ing` 94.9% (97.6%), `msx` 95.5% (96.8%), `sym` 93.2% (82.6%), `spc` 92.4% (92.3%), `fv` 92.3% (98.8%), `out` 98.2% (97.5%), `common` 100% (98.7%); 197 of 267 functional bins hit, 22 waived; from 11 default tests in a separate coverage build of the RTL of commit e86f704, not from `make coverage` (see the known issues) | coverage build of `make coverage`'s flags |
 | Mutant table, 31 one-line faults (deliberate test bugs) | every row killed, or proved equivalent by a tool, with at most two waived | 24 killed, 5 proved equivalent (m02 by `eqy`, m06, m13, m20 and m28 by their own proofs), m14 and m17 waived, none open | `make mutants-ci` |
 
-Not measured: detailed routing to its end of any unit, layout of `ing_r`, `sym`, `arb` and `msx`, placement of `sfh_spc`, `sfh_fv` and `sfh_out`, the stitched `SFH_NO_SPEC` block of this RTL, `make coverage` to its end, and the netlist test from X. The `SFH_NO_LINEB` build changes only `sfh_top`, so its units are those of the default build.
+Not measured: detailed routing to its end of any unit, layout of `ing_r`, `sym`, `arb` and `msx`, placement of `sfh_spc`, `sfh_fv` and `sfh_out`, `make coverage` to its end, and the netlist test from X. The `SFH_NO_LINEB` build changes only `sfh_top`, so its units are those of the default build.
 
 ## Known issues
 
@@ -98,7 +99,7 @@ Each line names what does not work or was not done, and why. Tests listed in `dv
 - The model takes a lost interval of messages that were offered in good frames as a window loss only for the oldest gap and only after a good frame that ended more than 8,192 past the interval's first number, because `C` is not visible at the ports. A legal window loss with `C` below that number (after a fill of the gap's bottom, or a second gap lost for one frame while the scan runs) would be refused, a false failure rather than a missed fault. `dr28_walk_window_long` (seed 47) passes with one window loss of the range dropped under walks (18,774 to 24,080).
 - DR-30 has no test that fails on the RTL before its fix. The arbiter holds its window limit at `N + 8,193` from the dispatch of a snapshot frame until `sfh_spc` has taken that frame (`spc_taken`), and `dr30_ignored_snapshot_hold` passes. `dr30_restore_behind_stall` and `dr30_restore_reach` (seed 80) are listed. Both require a line A decision while each of three restores (8,191, 8,190 and 8,000 below `expected`) is on its way. `dr30_restore_reach` reaches the second and third, but the first restore follows the dispatch of its snapshot frame by 12 cycles, before any line A frame is decided, because every symbol is still stale and the record path is empty. Committed state equals the model and no checker fires in either. Their reach check counts the cycles in which a waiting frame is decided rather than frames. During a hold, a frame beyond `expected` waits rather than opening a gap past the hold, but that this protects the rows of a rescan rests on reasoning.
 - The timing figures carry no wire delay, and no unit of this RTL has been placed. `sfh_spc` meets 2,560 ps by 351.0 ps out of context, above the aim of 250 ps that its design review set, but its worst path has 42 cells against the aim of 40. Recovery of a unit out of context always shows about 1,804 ps, because `rst_n` enters as an ideal input port at its 768 ps budget, so only the stitched block times the real reset net.
-- Hold of the stitched block at the fast corner, with the ideal clock, fails by 10.0 ps at 8 endpoints (6 in the `SFH_NO_LINEB` block), before and after the block repair. Block inputs (`s_*_tuser`, `s_*_tlast`, `m_gap_tready`) go straight into a flop, and the 0 ps input minimum that makes the unit budgets compose leaves nothing to cover the flops' 10 ps hold time. The block repair does not repair hold and the block is not laid out. Hold between units is checked only with the ideal clock, so the difference in clock insertion delay between units laid out one by one is not budgeted.
+- Hold of the stitched block at the fast corner, with the ideal clock, fails by 10.0 ps at 8 endpoints (6 in the `SFH_NO_LINEB` block, which has no line B inputs), in all three builds, before and after the block repair. Block inputs (`s_*_tuser`, `s_*_tlast`, `m_gap_tready`) go straight into a flop, and the 0 ps input minimum that makes the unit budgets compose leaves nothing to cover the flops' 10 ps hold time. The block repair does not repair hold and the block is not laid out. Hold between units is checked only with the ideal clock, so the difference in clock insertion delay between units laid out one by one is not budgeted.
 - `make pnr` has not passed, after two attempts at the layout. Detailed routing of `sfh_ing` did not finish in either: in the first it reached 787 violations in its second optimization iteration, in the second, on a machine running test builds and block synthesis, its first pass left 7,459 violations after about 85 minutes and the run was stopped in the first optimization iteration. `sfh_arb` reached 14,820 violations after the first pass of the first attempt and was not run again. `ing_r`, `sym` and `msx` were never run, `sfh_spc`, `sfh_fv` and `sfh_out` were never placed, and the netlist test from X was not run.
 - `sfh_spc_decide.v` is 604 lines, at the 600-line guide.
 - The speculation unit testbench never chases a link to a lower slot, where the walk raises the upper sequence bits by one (`lk_high_up_q`). The top-level tests reach it (35 links in 7 tests, among them `dr28_walk_window` and `replay_rate_one_chain`, counted by a probe outside the repository), and the bound checker compares the sequence number of every row a walk reads with the one the row was written with.
@@ -109,7 +110,7 @@ Each line names what does not work or was not done, and why. Tests listed in `dv
 - Arbiter progress is proved in two parts: the request scheduler by k-induction, and the gap table keeping to the scheduler's contract by a bounded proof of 24 cycles only. Within that depth the longest freeze is 5 cycles against the assumed limit of 8, and back-to-back fill frames of one gap lie beyond it.
 - `make formal` runs in CI after the tests and alone. Beside the three testbench builds and test lists, at a load average of about 30, the `lost`, `dup`, `order` and `progress` bounded runs went past their guards of 1,500, 1,200, 900 and 600 s in an earlier run, while every cover and both `sched` proofs passed. After the tests of the test command on this RTL, the whole target passed in 133 s at a load average of 3 to 6.
 - The bounded proofs on the arbiter reach three or four frame decisions (depths 18 to 20). Several gaps open at once with retries, or a gap filled and then opened again, lie beyond them.
-- The mutant table has 30 rows. `make mutants-ci` passes in CI: m09, m10, m11, m25 and m27 are killed, m28 and m14 are waived (the two allowed; m14 changes a condition whose two terms always agree, which `make mutants-proofs` proves for `sfh_spc_decide`), and m13 is an open survivor (a reset value that is never read before it is loaded again, which `eqy` cannot prove). The top-level rows ran on one schema bench (`make mutants-top`) on the RTL of commit e86f704 only, before the RTL changes of DR-61, DR-70 and DR-73: 14 killed, m02 proved equivalent, and m06, m08, m17, m20, m32, m33 and m34 survive, each listed in `dv/mutants/known_survivors.txt` with the test or proof it needs and none written yet. `make mutants-top-check` finished only for m01, m02, m06, m07 and m08, because the proofs of `sfh_out_gate` ran for more than 20 minutes each.
+- The mutant table has 31 rows, m21 among them, restored on the line that now does its job after it had left the table with its line reworded while it survived. `make mutants-ci` runs every row in CI and prints `whole table: 31 rows, 24 killed, 5 proved equivalent, 0 survived (0 listed as known), 2 waived, 0 not run`. The two waived rows are the two the table allows. m14 changes a condition whose two terms always agree, which `make mutants-proofs` proves for `sfh_spc_decide`, while the path from there to `sfh_out_gate` rests on reasoning. M17_README The proofs of m06, m13 and m20 each compare the row's module together with part of its neighbours, under one assumption or comparison condition each that the chapter on planted faults states and, for m06, proves in the same run. The schema bench that runs the top-level rows is checked against plain copies by `make mutants-top-check`, outside CI. CHECK_README
 - Coverage is measured in part, and `make coverage` has not run to its end. Started on this RTL beside the other builds of this change, its three coverage testbenches had not finished compiling after 50 minutes and it was stopped. The figures of the measured-results table come from a separate coverage build of the default testbench (the flags of `make coverage`, C++ at -O0) with 11 tests on the RTL of commit e86f704, so the `SFH_NO_SPEC`, `SFH_NO_LINEB` and unit-bench runs are not in them. There 197 of 267 functional bins were hit, 22 are waived with a reason of the design in `dv/coverage/waivers.txt`, and 48 reachable bins are open, so `make coverage` fails until a run hits them. Still open with no test: `lagging_to_poisoned`, `lagging_to_stale`, `restoring_to_stale`, line A duplicate and retired drops, line B dropped and unknown-locator drops, line R duplicate drops. A test that stops at an assertion writes no coverage data.
 - `.ci/run` was timed on a clean clone of this change with an empty `HOME` on an otherwise idle machine: 15.7 minutes, the proofs 133 s of it. The compiler cache was warm from earlier builds of the same RTL and testbench, so with an empty cache the three testbench builds take longer (about 49 minutes at a load average of 20 to 30 in an earlier run).
 - The speculation protocol model's earlier `CLOSE_MAX` results were measured before the read-ahead stage was added and were not run again.
