@@ -84,7 +84,7 @@ Each figure was measured on this repository by the make target named beside it. 
 | Setup, hold, recovery and removal of the `SFH_NO_LINEB` block stitched from the units' buffered netlists, then buffered and sized as a whole, ideal clock, present constraints, this RTL | at least 0 ps at 2,560 ps, setup and recovery at the slow corner, hold and removal at the fast corner | setup +387.2 ps, no failing endpoint, no slew or capacitance violation, 1,114,422 cells, 339,279 um2, 595 macros, worst path that of `u_arb`, worst between two units +530.4 ps; hold -10.0 ps at 6 endpoints (total -54.2 ps), the block inputs of line A and the recovery stream and `m_gap_tready`; recovery +2,272.6 ps, removal +94.9 ps. Before the block-level buffering -1,577.2 ps at 2,286 endpoints | `make syn-top-no_lineb` |
 | Setup, hold, recovery and removal of the default block stitched from the units' buffered netlists, then buffered and sized as a whole, ideal clock, present constraints, this RTL | at least 0 ps at 2,560 ps, setup and recovery at the slow corner, hold and removal at the fast corner | setup +387.2 ps, no failing endpoint, no slew or capacitance violation, 1,139,559 cells, 348,267 um2, 617 macros, worst path that of `u_arb`, worst between two units +530.4 ps; hold -10.0 ps at 8 endpoints (total -74.2 ps), every one a block input port straight into a flop (`s_*_tuser`, `s_*_tlast`, `m_gap_tready` -4.4 ps), worst between two units +30.8 ps; recovery +2,283.0 ps, removal +89.5 ps. Before the block-level buffering -1,577.2 ps at 2,286 endpoints, from nets between units that no unit run buffers | `make syn-top-default` |
 | Setup, hold, recovery and removal of the `SFH_NO_SPEC` block stitched from the units' buffered netlists, then buffered and sized as a whole, ideal clock, present constraints, this RTL | at least 0 ps at 2,560 ps, setup and recovery at the slow corner, hold and removal at the fast corner | setup +387.2 ps, no failing endpoint, no slew or capacitance violation, 991,324 cells, 313,817 um2, 551 macros, worst path that of `u_arb`, worst between two units +530.4 ps; hold -10.0 ps at the 8 endpoints of the default block (total -74.2 ps); recovery +2,286.3 ps, removal +87.8 ps. Before the block-level buffering -1,577.2 ps at 2,286 endpoints | `make syn-top-no_spec` |
-| Setup slack of `sfh_spc` in the `SFH_NO_SPEC` build, out of context after buffering and sizing, present constraints | at least 0 ps at 2,560 ps | +214.9 ps on this RTL (284,231 cells, 78,616 um2, 33 macros, depth 35) | `make syn-units-tagged` (the recipe of `make syn-units-no_spec`) |
+| Setup slack of `sfh_spc` in the `SFH_NO_SPEC` build, out of context after buffering and sizing, present constraints | at least 0 ps at 2,560 ps | +214.9 ps on this RTL (284,231 cells, 78,616 um2, 33 macros, depth 35) | `make syn-units-no_spec` |
 | Layout of `sfh_ing` in the stock flow, estimated wires, before detailed routing | no negative setup (slow corner) or hold (fast corner) slack after routing, every net routed, no DRC violation | after global routing +106.8 ps setup and +16.9 ps hold (worst over both corners), 26,352 cells, 22 macros, 9,003 um2, 41.8% utilization; detailed routing stopped in its first optimization iteration with 7,459 violations after the first pass (see the known issues); input minimum 128 ps, before the present constraints, not run again | `make pnr-ing` |
 | Line coverage per unit, branch arms counted (toggle coverage in brackets) | at least 90% of each unit's lines | `arb` 93.0% (96.6%), `ing` 94.9% (97.6%), `msx` 95.5% (96.8%), `sym` 93.2% (82.6%), `spc` 92.4% (92.3%), `fv` 92.3% (98.8%), `out` 98.2% (97.5%), `common` 100% (98.7%); 197 of 267 functional bins hit, 22 waived; from 11 default tests in a separate coverage build of the RTL of commit e86f704, not from `make coverage` (see the known issues) | coverage build of `make coverage`'s flags |
 | Mutant table, 31 one-line faults (deliberate test bugs) | every row killed, or proved equivalent by a tool, with at most two waived | 24 killed, 5 proved equivalent (m02 by `eqy`, m06, m13, m20 and m28 by their own proofs), m14 and m17 waived, none open | `make mutants-ci` |
