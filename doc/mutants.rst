@@ -431,4 +431,4 @@ At most two survivors may be waived, each with its reason in the ``note`` column
    * - m14
      - The fault turns the hold bit of the gate from ``HEDGE_HOLD`` or ``PROVISIONAL`` into ``HEDGE_HOLD`` and ``PROVISIONAL``. The two give the same bit whenever the two terms agree. ``sfh_spc_decide`` assigns the kind ``PROVISIONAL`` and the class ``HEDGE_HOLD`` in the same branch and nowhere else, and ``make mutants-proofs`` proves with the SAT solver of Yosys that its outputs ``i_kind`` and ``i_hedge`` always agree on them, in both builds. The two fields then travel together through the issue register of ``sfh_spc`` (``fvi_kind``, ``fvi_hedge``, loaded on the same ``fire``), the stage registers of ``sfh_fv`` (``kind_q``, ``hedge_q``, shifted in the same loop) and the input register of ``sfh_out`` (``rec_kind_s1``, ``rec_hedge_s1``), and the gate only enqueues a record while ``rec_valid_s1`` is set. ``eqy`` cannot show this, because it cuts the design at the matched registers ``rec_kind_s1`` and ``rec_hedge_s1``, where the two fields are free. A miter of the whole path from ``sfh_spc_decide`` to ``sfh_out_gate`` was not tried, because ``sfh_spc`` and ``sfh_out`` hold their 4,096-symbol tables and queues in RAM.
    * - m17
-     - M17_WAIVER
+     - The fault writes ones rather than zeros into the bytes of a frame's last message-path word that lie past its last byte (the trailing group of ``sfh_ing_store``). At the ports of ``sfh_ing`` the row is not equivalent: a bounded proof outside the repository found ``rd_data`` differing in those bytes. In ``sfh_msx`` the bytes can reach only the value fields of an item flagged of unknown type (a field whose window runs past the message body, or a type byte past it), and the length, offset and window of marker tokens, which ``sfh_msx_ext`` does not read. ``sfh_spc`` writes such an item into its replay row with action ``NOOP`` (``s1_noop``), never links it into a symbol's chain (``do_append`` is set only for other items), and its scan issues no ``NOOP`` row (``!rp_noop``), so the value fields never reach ``sfh_fv``. The waiver rests on this reading of the RTL. A miter of two copies of ``sfh_msx`` whose inputs differed only in those bytes, with the frame rules that ``sfh_arb_chk`` asserts on ``frm_*`` as assumptions, did not decide with ``abc pdr`` or k-induction within 15 minutes, and miters of its walker and of its extraction stage alone did not decide either. These miters are not part of the repository.
