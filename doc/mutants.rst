@@ -410,7 +410,7 @@ Earlier results
 
 On commit f3e2b4f the first run of ``run.sh all`` gave 13 killed, 10 survived and 7 not run. The survivors m01 (no frame missed the group filter), m02, m06, m08, m14, m17, m20, m21, m22 and m28 were then open. On commit e86f704 the top-level rows ran on the schema bench with 14 killed, m02 proved equivalent and m06, m08, m17, m20, m32, m33 and m34 surviving. Two rows were compared with their run on a copy of their own then: m01 and m18 gave the same failure line on their own copies as on the schema bench.
 
-``make mutants-top-check`` on the RTL of commit 009c9e1 passed ``make lint-default`` on the copy and proved m01, m02, m06, m07 and m08 equal to their plain copies. Its proofs of the rows in ``sfh_out_gate`` did not finish, because that module holds the RAM of its decision queue, which ``memory_map`` turns into registers, and each of its proofs ran for more than 20 minutes. CHECK_TEXT
+``make mutants-top-check`` on the RTL of commit 009c9e1 passed ``make lint-default`` on the copy and proved m01, m02, m06, m07 and m08 equal to their plain copies. Its proofs of the rows in ``sfh_out_gate`` did not finish, because that module holds the RAM of its decision queue, which ``memory_map`` turns into registers, and each of its proofs ran for more than 20 minutes. On this RTL ``dv/mutants/schema.sh -j 3 check`` was run with the 21 top-level rows outside ``sfh_out_gate`` (m14, m15 and m29 were left out for that reason). It passed ``make lint-default`` on the copy and proved all 21 rows equal to their plain copies, m31 at the default ``LINE`` of ``sfh_ing``, and ``sfh_arb_gaps``, ``sfh_arb_sel``, ``sfh_ing_hdr``, ``sfh_ing_store``, ``sfh_ing_walk``, ``sfh_out_queue``, ``sfh_out_regs`` and ``sfh_spc_mirror`` with no select equal to ``rtl/``. The proofs of ``sfh_ing`` at ``LINE`` 2 for m31 and of ``sfh_ing`` with no select had not finished after an hour at a load average of about 10 and were not waited for.
 
 Open survivors
 --------------
