@@ -36,7 +36,7 @@ The block is written in Verilog-2005 for ASAP7 at one 390.625 MHz clock. The tes
 
 ## Use
 
-The test command is `make -j"$(nproc)" -O lint test elab mutants-ci && make formal`, which is what `.ci/run` runs. The proofs run after the rest and alone, because beside the three testbench builds their bounded runs ran past their time guards. Lint, elaboration, the testbench builds and the unit tests share the job slots of the one make, and `-O` keeps each target's output together. The proofs run beside them, at most three at a time. It needs Verilator 5, slang, Yosys with `read_slang` and ABC, SymbiYosys with yices, GCC and Python 3.
+The test command is `make -j"$(nproc)" -O lint test elab mutants-ci && make formal`, which is what `.ci/run` runs. The proofs run after the rest and alone, because beside the three testbench builds their bounded runs ran past their time guards. Lint, elaboration, the testbench builds and the unit tests share the job slots of the one make, and `-O` keeps each target's output together. The proofs run beside them, at most three at a time. It needs Verilator 5, slang, Yosys with `read_slang` and ABC, SymbiYosys with yices and boolector, eqy, GCC and Python 3.
 
 | Target | What it does |
 | --- | --- |
