@@ -108,7 +108,7 @@ Each line names what does not work or was not done, and why. Tests listed in `dv
 - The retry of the upper part of a split gap is bounded from the split rather than from its parent's last accepted request, so its wait can add to its parent's. The gap life limit still applies.
 - A replayed message is completed to a 64-bit tick from the newest whole tick, so it must be replayed within 2^31 ticks of that tick (an operating condition of the interface specification, section "Decay"). No top-level test has a symbol quiet for more than 2^32 ticks whose next message is replayed; `unit-fv` covers that case.
 - Arbiter progress is proved in two parts: the request scheduler by k-induction, and the gap table keeping to the scheduler's contract by a bounded proof of 24 cycles only. Within that depth the longest freeze is 5 cycles against the assumed limit of 8, and back-to-back fill frames of one gap lie beyond it.
-- `make formal` runs in CI after the tests and alone. Beside the three testbench builds and test lists, at a load average of about 30, the `lost`, `dup`, `order` and `progress` bounded runs went past their guards of 1,500, 1,200, 900 and 600 s in an earlier run, while every cover and both `sched` proofs passed. After the tests of the test command on this RTL, the whole target passed in 133 s at a load average of 3 to 6.
+- `make formal` runs in CI after the tests and alone. Beside the three testbench builds and test lists, at a load average of about 30, the `lost`, `dup`, `order` and `progress` bounded runs went past their guards of 1,500, 1,200, 900 and 600 s in an earlier run, while every cover and both `sched` proofs passed. After the tests of the test command on this RTL, the whole target passed in 103 s at a load average of 5 to 8.
 - The bounded proofs on the arbiter reach three or four frame decisions (depths 18 to 20). Several gaps open at once with retries, or a gap filled and then opened again, lie beyond them.
 - The mutant table has 31 rows, m21 among them, restored on the line that now does its job after it had left the table with its line reworded while it survived. `make mutants-ci` runs every row in CI and prints `whole table: 31 rows, 24 killed, 5 proved equivalent, 0 survived (0 listed as known), 2 waived, 0 not run`. The two waived rows are the two the table allows. m14 changes a condition whose two terms always agree, which `make mutants-proofs` proves for `sfh_spc_decide`, while the path from there to `sfh_out_gate` rests on reasoning. m17 writes ones rather than zeros into the bytes past a frame's last byte; it is not equivalent at `sfh_ing`, and that those bytes change nothing further down rests on reading `sfh_msx` and `sfh_spc`, because miters of `sfh_msx` did not decide within 15 minutes. The proofs of m06, m13 and m20 each compare the row's module together with part of its neighbours, under one assumption or comparison condition each that the chapter on planted faults states and, for m06, proves in the same run. The schema bench that runs the top-level rows is checked against plain copies by `make mutants-top-check`, outside CI. On this RTL it passed lint of the copy and proved the 21 rows outside `sfh_out_gate` equal to their plain copies and eight of the nine rewritten modules equal to `rtl/` with no select; `sfh_ing` at `LINE` 2 for m31 and with no select did not finish in an hour, and the rows m14, m15 and m29 of `sfh_out_gate` were left out, because that module's decision-queue RAM makes each proof run for more than 20 minutes.
 - Coverage is measured in part, and `make coverage` has not run to its end. Started on this RTL beside the other builds of this change, its three coverage testbenches had not finished compiling after 50 minutes and it was stopped. The figures of the measured-results table come from a separate coverage build of the default testbench (the flags of `make coverage`, C++ at -O0) with 11 tests on the RTL of commit e86f704, so the `SFH_NO_SPEC`, `SFH_NO_LINEB` and unit-bench runs are not in them. There 197 of 267 functional bins were hit, 22 are waived with a reason of the design in `dv/coverage/waivers.txt`, and 48 reachable bins are open, so `make coverage` fails until a run hits them. Still open with no test: `lagging_to_poisoned`, `lagging_to_stale`, `restoring_to_stale`, line A duplicate and retired drops, line B dropped and unknown-locator drops, line R duplicate drops. A test that stops at an assertion writes no coverage data.
