@@ -64,13 +64,18 @@ prove() {
   fi
 }
 
+# row, proof and folder of an entry ID or ID:PROOF
+parse() {
+  id=${1%%:*}
+  proof=${1#*:}
+  dir=$out/$id
+  [ "$proof" != "$1" ] && dir=$out/$id.control.$proof
+}
+
 # one line per row, a control passes when its proof fails
 one() {
-  local entry=$1 id proof dir result
-  id=${entry%%:*}
-  proof=${entry#*:}
-  dir=$out/$id
-  [ "$proof" != "$entry" ] && dir=$out/$id.control.$proof
+  local id proof dir result
+  parse "$1"
   result=$(prove "$id" "$proof" "$dir")
   if [ "$proof" = "$id" ]; then
     case $result in
@@ -96,11 +101,8 @@ wait
 
 status=0
 for entry in "$@"; do
-  id=${entry%%:*}
-  proof=${entry#*:}
-  file=$out/$id.result
-  [ "$proof" != "$entry" ] && file=$out/$id.control.$proof.result
-  cat "$file" 2>/dev/null || echo "UNPROVED $entry no result written"
-  grep -q '^PROVED\|^CONTROL' "$file" 2>/dev/null || status=1
+  parse "$entry"
+  cat "$dir.result" 2>/dev/null || echo "UNPROVED $entry no result written"
+  grep -q '^PROVED\|^CONTROL' "$dir.result" 2>/dev/null || status=1
 done
 exit $status
