@@ -576,7 +576,7 @@ A restoring symbol is never speculative, and no flip changes it. Its post-gap, l
 
 While the scan pointer is below ``C``, the messages from the scan pointer up are protected by the window limit (see `Window limit and gap entries`_).
 
-The rows above ``N`` are protected from the moment the snapshot frame is passed on, before its records are decided. Until they have been decided the window base is at most ``N + 1``, so a good frame that would move ``expected`` past ``N + 8193`` waits, and is then handled against the window base that the records leave. Records that are ignored or late therefore drop no frame. No hold is taken for a snapshot frame with ``N + 8193`` below ``expected``, whose records rule 3 makes late, nor for ``N`` equal to 2^64 - 1.
+The rows above ``N`` are protected from the moment the snapshot frame is passed on, before its records are decided, whatever ``expected`` is at that moment. Until the records have been decided the window base is at most ``N + 1``, so a good frame that ends past ``N + 8193`` waits, fills included. It is then handled against the window base that the records leave: it is passed on if it fits, and otherwise waits while the limit can still rise or is dropped and counted in ``DROPPED``. Records that are ignored or late therefore drop no frame. A snapshot frame with ``N`` equal to 2^64 - 1 protects nothing, because no sequence number lies above its ``N``.
 
 A ``LOST`` or ``SESSION`` record makes every symbol stale, restoring symbols included and whatever their ``N``, and the scan pointer returns to ``C``. Such a symbol needs a new snapshot.
 

@@ -275,7 +275,7 @@ Snapshot hold
 
 A restore moves the scan pointer back to ``N + 1`` when its record is decided in ``sfh_spc``, several cycles after the snapshot frame has left the arbiter. The frames behind it are decided in that time, so from the dispatch of a snapshot frame of the current session the limit is at most ``N + 8193`` until ``sfh_spc`` has taken that frame. A later snapshot frame extends the hold to its own frame and keeps the lowest limit. Once the frame has been taken, ``sfh_spc`` shows its own base, which is at most ``N + 1`` after a restore and is not lowered by a record that was ignored or late. A frame that does not fit below the held limit waits for the end of the hold rather than being dropped, so an ignored snapshot drops nothing.
 
-No hold is taken for a snapshot frame whose ``N`` is 2^64 - 1 or whose ``N + 8193`` lies below ``expected``, because rule 3 of the snapshot decision makes its records late. The selection stage decides this with the pick (``sel_snap_late``).
+The hold is taken for every snapshot frame of the current session, also when ``N + 8193`` lies below ``expected``. Rule 3 of the snapshot decision is judged in ``sfh_spc`` against ``H``, one past the highest sequence number passed on. While a gap has left B-wait and the frame behind it has not been passed on, ``H`` lies below ``expected`` by the width of the gap, so the arbiter cannot tell from ``expected`` which records will be late. With the limit below ``expected`` every frame that ends past it waits until the hold ends, and is then decided against the base of ``sfh_spc`` like any frame over the limit. Only a snapshot frame whose ``N`` is 2^64 - 1 takes no hold, because its limit saturates and would hold back no frame. The selection stage flags that ``N`` with the pick (``sel_first_max``).
 
 Dropped range and sessions
 ==========================

@@ -202,7 +202,7 @@ module sfh_arb (
   wire [SFH_SEQ_W-1:0] sel_first;
   wire [SFH_COUNT_W-1:0] sel_count;
   wire [SFH_SEQ_W-1:0] sel_fend;
-  wire sel_snap_late;
+  wire sel_first_max;
   wire [SFH_FRAME_WORDS_W-1:0] sel_words;
   wire [SFH_WORD_BYTES_W-1:0] sel_last_bytes;
   wire [SFH_FIFO_ADDR_W-1:0] sel_start;
@@ -363,7 +363,7 @@ module sfh_arb (
       .sel_last_bytes(sel_last_bytes),
       .sel_start     (sel_start),
       .sel_dropped_gt(sel_dropped_gt),
-      .sel_snap_late (sel_snap_late),
+      .sel_first_max (sel_first_max),
       .fill_keep     (fill_keep),
       .fill_front    (fill_front),
       .fill_back     (fill_back),
@@ -576,7 +576,7 @@ module sfh_arb (
       .has_beyond       (has_beyond),
       .split_blocked    (split_blocked),
       .sel_dropped_gt   (sel_dropped_gt),
-      .sel_snap_late    (sel_snap_late),
+      .sel_first_max    (sel_first_max),
       .sel_line         (sel_line),
       .sel_session      (sel_session),
       .sel_first        (sel_first),

@@ -53,7 +53,7 @@ module sfh_arb_sel (
     sel_last_bytes,
     sel_start,
     sel_dropped_gt,
-    sel_snap_late,
+    sel_first_max,
     fill_keep,
     fill_front,
     fill_back,
@@ -141,7 +141,7 @@ module sfh_arb_sel (
   output reg [SFH_WORD_BYTES_W-1:0] sel_last_bytes;
   output reg [SFH_FIFO_ADDR_W-1:0] sel_start;
   output reg sel_dropped_gt;
-  output reg sel_snap_late;
+  output reg sel_first_max;
 
   output wire [SFH_NUM_GAPS-1:0] fill_keep;
   output wire [SFH_NUM_GAPS-1:0] fill_front;
@@ -301,10 +301,6 @@ module sfh_arb_sel (
     pick_bytes = hd_bytes[pick*SFH_PAYLOAD_LEN_W+:SFH_PAYLOAD_LEN_W];
   end
 
-  // A snapshot frame with N + 8193 below expected is late by rule 3 and takes no hold.
-  localparam [SFH_SEQ_W:0] SNAP_REACH = {{(SFH_SEQ_W - 31) {1'b0}}, SFH_REPLAY_DEPTH} + 1;
-  wire [SFH_SEQ_W:0] snap_end = {1'b0, pick_first} + SNAP_REACH;
-
   // a gap declared lost and not yet reported will still raise the window base
   reg lost_unreported;
   integer k;
@@ -347,8 +343,7 @@ module sfh_arb_sel (
     sel_over_spc <= pick_fend > spc_lim;
     sel_spc_wait <= spc_wait || lost_unreported;
     sel_walk_hold <= walk_hold;
-    sel_snap_late <= (pick_first == {SFH_SEQ_W{1'b1}}) ||
-        (!snap_end[SFH_SEQ_W] && snap_end[SFH_SEQ_W-1:0] < expected);
+    sel_first_max <= pick_first == {SFH_SEQ_W{1'b1}};
     sel_dropped_gt <= pick_fend > dropped_end;
     sel_lost_hit <= |lost_hit;
   end

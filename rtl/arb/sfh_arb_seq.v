@@ -26,7 +26,7 @@ module sfh_arb_seq (
     has_beyond,
     split_blocked,
     sel_dropped_gt,
-    sel_snap_late,
+    sel_first_max,
     sel_line,
     sel_session,
     sel_first,
@@ -97,7 +97,7 @@ module sfh_arb_seq (
   input wire split_blocked;
 
   input wire sel_dropped_gt;
-  input wire sel_snap_late;
+  input wire sel_first_max;
   input wire [SFH_LINE_W-1:0] sel_line;
   input wire [SFH_SESSION_W-1:0] sel_session;
   input wire [SFH_SEQ_W-1:0] sel_first;
@@ -258,7 +258,7 @@ module sfh_arb_seq (
   wire snap_on = snap_wait_q != FLY_ZERO;
   wire sess_on = sess_wait_q != FLY_ZERO;
   wire snap_keep = snap_on && !(end_taken && snap_wait_q == FLY_ONE);
-  wire snap_take = d_dispatch && d_snap && session_valid_q && !sel_snap_late;
+  wire snap_take = d_dispatch && d_snap && session_valid_q && !sel_first_max;
   wire sess_take = d_dispatch && d_session;
 
   // limits past 2^64 saturate
