@@ -429,6 +429,8 @@ These knobs are off by default and can be changed while traffic runs.
      - Messages outside the four built-in hot symbols visit the symbols in turn.
    * - ``live_symbols``
      - Only symbols 0 to ``live_symbols`` - 1 get messages, zero for all.
+   * - ``round_robin``
+     - Messages go to the live symbols in turn, starting where the last message built under the knob left off.
    * - ``calm_time``
      - The timestamp moves by 0 to 3 ns a message, with none of the long idle steps.
    * - ``time_jump``
@@ -648,6 +650,9 @@ Tests
    * - ``window_ignored_snapshot_ahead``
      - 95
      - DR-85. As ``window_restore_ahead`` with no symbol stale, so the snapshot's records are ignored. F waits for them and then fits the window at the commit point.
+   * - ``window_snapshot_band``
+     - 98
+     - Ten symbols, line A only, ``CTRL.INIT_STALE`` set and ``HEDGE_EN`` clear, session starting at S = 77,676, ``BWAIT`` 1,000, ``REQ_TIMEOUT`` 4,000,000, ``RETRY_LIMIT`` 0, every request answered whole 20,000 cycles after its acceptance. Line A sends S to g - 1 (g = S + 9,000) in frames of up to 700 messages, 400 cycles apart, 90% of them empty, except that S + 800 to S + 1,099 are book and trade messages of symbol 0 (X) on the even numbers and symbol 1 (Y) on the odd ones. It then loses g to g + 149 (empty messages) and sends F (g + 150 to g + 189). ``m_rec_tready`` is low from 10 cycles after F's last beat, and a snapshot of X as of S + 850 starts 20 cycles after it. Once the request for the loss is accepted, ``m_rec_tready`` is high for 10 cycles. 10 cycles after it falls again a snapshot of Y as of S + 810 starts, and the fill of g to g + 39 follows it at once. ``m_rec_tready`` stays low for 400 cycles and is then high one cycle in four to the end. After the answer, line A sends 100 more messages so that F's range is requested. The case requires both ``RESTORE`` records, line A ``DROPPED`` reading one (F) before Y's snapshot starts and ``EXPECTED`` reading g + 150 as it arrives, so Y's ``N + 8193`` lies below ``expected`` while rule 3, with ``H`` at g, lets it restore. The model decides both snapshots against that ``H`` (``sfh_model_passed_on``). Recovery ``DROPPED`` may read one (the fill), every message of Y above its snapshot in the pair must have a final record with the model's value, and no ``LOST`` record may go out. The bound checker of ``sfh_spc`` stops the run at any row written over one that the rescan still needs. In ``TOP_TESTS_RESTORE_HOLD``, run in all three builds.
    * - ``window_near_top``
      - 83
      - DR-82. 16 symbols, line A only, session starting at 2^64 - 1,001, four messages per frame, 250 frames, so the venue ends at 2^64 - 1. The lines pause 300 cycles after the first frame. Frame 2 is dropped and answered whole after 300 cycles. The first request must be for the four messages of frame 2, and no ``LOST`` record may go out.

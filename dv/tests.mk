@@ -163,9 +163,13 @@ TOP_TESTS_EDGES := \
   message_end_last_lane:96 \
   snapshot_before_first_frame:97
 
+# window hold of a restore in the band below expected, with a fill right behind it
+TOP_TESTS_RESTORE_HOLD := \
+  window_snapshot_band:98
+
 TOP_TESTS_default := $(TOP_TESTS) $(TOP_TESTS_RECOVERY) $(TOP_TESTS_LOAD) $(TOP_TESTS_OPERATION) \
   $(TOP_TESTS_SPC) $(TOP_TESTS_REVIEW) $(TOP_TESTS_MUTANTS) $(TOP_TESTS_COVER) $(TOP_TESTS_GATE) \
-  $(TOP_TESTS_GAPS) $(TOP_TESTS_WINDOW) $(TOP_TESTS_SPLIT) $(TOP_TESTS_EDGES)
+  $(TOP_TESTS_GAPS) $(TOP_TESTS_WINDOW) $(TOP_TESTS_SPLIT) $(TOP_TESTS_EDGES) $(TOP_TESTS_RESTORE_HOLD)
 
 # tests of the gate and gap lists that also run without speculation
 TOP_TESTS_GATE_no_spec := \
@@ -220,7 +224,8 @@ TOP_TESTS_no_spec := \
   $(TOP_TESTS_GATE_no_spec) \
   $(TOP_TESTS_GAPS_no_spec) \
   $(TOP_TESTS_SPLIT) \
-  $(TOP_TESTS_EDGES)
+  $(TOP_TESTS_EDGES) \
+  $(TOP_TESTS_RESTORE_HOLD)
 
 # single line: tests on line A and the recovery stream only
 TOP_TESTS_no_lineb := \
@@ -258,7 +263,8 @@ TOP_TESTS_no_lineb := \
   $(TOP_TESTS_GATE_no_lineb) \
   $(TOP_TESTS_GAPS_no_lineb) \
   $(TOP_TESTS_SPLIT) \
-  $(TOP_TESTS_EDGES)
+  $(TOP_TESTS_EDGES) \
+  $(TOP_TESTS_RESTORE_HOLD)
 
 # builds with a top-level run, each with its own testbench binary
 TOP_BUILDS := default no_spec no_lineb

@@ -107,6 +107,7 @@ struct sfh_model {
   uint64_t offered_end;
   uint32_t window_losses;
   uint64_t settled_end;
+  uint64_t passed_end;
   int settled;
 
   restore_t *restores;
@@ -818,10 +819,15 @@ static void classify_recovery(sfh_model_t *m, const sfh_frame_t *fr) {
 /* Each snapshot record is decided when its frame is offered, against the lost intervals and stale
    symbols reported so far, so a test must keep snapshots away from LOST and SESSION records.
    The replay buffer limit takes the highest sequence number offered for the highest one passed on,
-   with a margin either side in which the outcome depends on timing and is left undecided. */
+   with a margin either side in which the outcome depends on timing and is left undecided, unless the
+   test has given the exact point. */
 static uint64_t oldest_held(const sfh_model_t *m, int64_t margin) {
-  if (m->settled && m->settled_end == m->offered_end) margin = 0;
-  uint64_t end = margin < 0 && m->offered_end < (uint64_t)-margin ? 0 : m->offered_end + (uint64_t)margin;
+  uint64_t top = m->offered_end;
+  if (m->settled && m->settled_end == m->offered_end) {
+    margin = 0;
+    top = m->passed_end;
+  }
+  uint64_t end = margin < 0 && top < (uint64_t)-margin ? 0 : top + (uint64_t)margin;
   return end > m->start + REPLAY_ROWS ? end - REPLAY_ROWS : m->start;
 }
 
@@ -1136,6 +1142,13 @@ uint32_t sfh_model_window_losses(const sfh_model_t *m) { return m->window_losses
 /* The lines are idle and every frame offered has been passed on, so the late rule of the next
    snapshot is exact until another frame is offered. */
 void sfh_model_settled(sfh_model_t *m) {
+  sfh_model_passed_on(m, m->offered_end);
+}
+
+/* Frames offered above end were held back or dropped by the block, which the test knows from the
+   rules of the interface specification. */
+void sfh_model_passed_on(sfh_model_t *m, uint64_t end) {
   m->settled = 1;
   m->settled_end = m->offered_end;
+  m->passed_end = end;
 }

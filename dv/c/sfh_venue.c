@@ -617,11 +617,11 @@ static void advance_time(sfh_venue_t *v) {
 static unsigned pick_symbol(sfh_venue_t *v) {
   const sfh_venue_cfg_t *c = &v->cfg;
   unsigned hot = c->hot_symbols < c->symbols ? c->hot_symbols : c->symbols;
+  unsigned live = c->live_symbols && c->live_symbols < c->symbols ? c->live_symbols : c->symbols;
   if (v->frame_symbol >= 0) return (unsigned)v->frame_symbol % c->symbols;
   if (v->leading && c->lead_symbol && c->lead_symbol <= c->symbols) return c->lead_symbol - 1;
-  if (c->round_robin) return v->turn++ % c->symbols;
+  if (c->round_robin) return v->turn++ % live;
   if (c->symbol_walk || c->live_symbols) {
-    unsigned live = c->live_symbols && c->live_symbols < c->symbols ? c->live_symbols : c->symbols;
     unsigned s;
     if (rnd_below(v, 100) < 30) return rnd_below(v, live < HOT_SYMBOLS ? live : HOT_SYMBOLS);
     if (!c->symbol_walk) return rnd_below(v, live);

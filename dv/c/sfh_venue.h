@@ -74,7 +74,7 @@ typedef struct {
   unsigned hot_share_ppm;     /* share of messages that go to the hot set */
   unsigned mute_symbol;       /* symbol index plus one that gets no message, 0 for none */
   unsigned lead_symbol;       /* symbol index plus one that takes the first message of every frame, 0 for none */
-  unsigned round_robin;       /* messages go to the symbols in turn */
+  unsigned round_robin;       /* messages go to the live symbols in turn */
   unsigned side_only;         /* every message a 32-byte side-coded bid or ask */
   unsigned symbol_walk;       /* messages outside the hot set visit the symbols in turn */
   unsigned live_symbols;      /* only symbols 0 to n-1 get messages, 0 for all */

@@ -72,6 +72,7 @@ package sfh_dpi_pkg;
   );
   import "DPI-C" function longint unsigned sfh_dpi_last_offered(input int symbol);
   import "DPI-C" function void sfh_dpi_settled();
+  import "DPI-C" function void sfh_dpi_passed_on(input longint unsigned passed_end);
 
   // in-order reference
   import "DPI-C" function int sfh_dpi_expect(

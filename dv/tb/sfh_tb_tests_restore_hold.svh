@@ -1,0 +1,173 @@
+  // a restore whose N + 8193 lies below expected but which rule 3 does not make late, with a fill
+  // right behind its snapshot frame
+  localparam longint unsigned BAND_START = 77676;
+  localparam longint unsigned BAND_GAP = BAND_START + 9000;
+  localparam longint unsigned BAND_PAIR_FIRST = BAND_START + 800;
+  localparam longint unsigned BAND_PAIR_END = BAND_START + 1100;
+  localparam longint unsigned BAND_N_X = BAND_START + 850;
+  localparam longint unsigned BAND_N_Y = BAND_START + 810;
+  localparam int unsigned BAND_LOSS = 150;
+  localparam int unsigned BAND_F_COUNT = 40;
+  localparam int unsigned BAND_FILL_COUNT = 40;
+  localparam int unsigned BAND_X = 0;
+  localparam int unsigned BAND_Y = 1;
+  localparam int unsigned BAND_ANSWER_DELAY = 20000;
+  localparam int unsigned BAND_STALL = 400;
+  localparam int unsigned BAND_TAIL = 100;
+
+  // m_rec_tready high in one cycle of four
+  bit band_quarter = 1'b0;
+
+  always @(negedge clk) if (band_quarter) rec_ready_ppm = cycle % 4 == 0 ? 1000000 : 0;
+
+  task automatic band_at(input longint unsigned at);
+    while (cycle < at) @(negedge clk);
+  endtask
+
+  task automatic test_window_snapshot_band();
+    longint unsigned f_first = BAND_GAP + BAND_LOSS;
+    longint unsigned f_end = f_first + BAND_F_COUNT;
+    longint unsigned session, start, t = 0, accepted, y_at, x_beat = 0, y_beat = 0, y_last = 0, fill_beat = 0;
+    logic [31:0] lo, hi, commit_lo, dropped_a, dropped_r;
+    int unsigned y_checked = 0;
+    venue_directed(10, 1'b0);
+    knob("first_seq", BAND_START);
+    knob("hedge_en", 0);
+    knob("heartbeat_ppm", 0);
+    knob("idle_ppm", 0);
+    knob("vlan_ppm", 0);
+    knob("unknown_type_ppm", 0);
+    knob("unknown_loc_ppm", 0);
+    knob("cond_miss_ppm", 0);
+    knob("empty_ppm", 900000);
+    extra_addr = '{SFH_REG_BWAIT, SFH_REG_REQ_TIMEOUT, SFH_REG_RETRY_LIMIT};
+    extra_data = '{1000, 4000000, 0};
+    expect_tail = 1'b1;
+    check_late_counts = 1'b1;
+    u_agent.mode = AG_FULL;
+    u_agent.delay_min = BAND_ANSWER_DELAY;
+    u_agent.delay_max = BAND_ANSWER_DELAY;
+    bring_up();
+    apb_write(SFH_REG_CTRL, sfh_dpi_cfg_read(SFH_REG_CTRL) | (1 << SFH_CTRL_INIT_STALE));
+    u_sb.all_stale_since = cycle;
+
+    // X on the even numbers and Y on the odd ones from S + 800 to S + 1099
+    while (sfh_dpi_venue_next_seq() < BAND_PAIR_FIRST) send_frame(BAND_PAIR_FIRST, 700, 400);
+    knob("empty_ppm", 0);
+    knob("live_symbols", 2);
+    knob("round_robin", 1);
+    while (sfh_dpi_venue_next_seq() < BAND_PAIR_END) send_frame(BAND_PAIR_END, 700, 400);
+    knob("round_robin", 0);
+    knob("live_symbols", 0);
+    knob("empty_ppm", 900000);
+    while (!sfh_dpi_venue_idle()) @(posedge clk);
+    repeat (2) @(posedge clk);
+    if (sfh_dpi_last_offered(BAND_X) != BAND_PAIR_END - 2 || sfh_dpi_last_offered(BAND_Y) != BAND_PAIR_END - 1)
+      fail($sformatf("the pair ends with X at %0d and Y at %0d", sfh_dpi_last_offered(BAND_X),
+                     sfh_dpi_last_offered(BAND_Y)));
+    while (sfh_dpi_venue_next_seq() < BAND_GAP) send_frame(BAND_GAP, 700, 400);
+    repeat (1000) @(posedge clk);
+    apb_read(SFH_REG_EXPECTED_LO, lo);
+    apb_read(SFH_REG_COMMIT_LO, commit_lo);
+    if (lo != BAND_GAP[31:0] || commit_lo != BAND_GAP[31:0])
+      fail($sformatf("before the loss EXPECTED_LO reads %0d and COMMIT_LO %0d, expected %0d", lo, commit_lo,
+                     BAND_GAP));
+
+    // the loss of g to g + 149 and frame F, whose gap waits in B-wait
+    knob("empty_ppm", 1000000);
+    send_frame(f_first, BAND_LOSS, 0, 1'b1);
+    knob("empty_ppm", 900000);
+    send_frame(f_end, BAND_F_COUNT, 400);
+    if (sfh_dpi_venue_next_seq() != f_end) fail($sformatf("F ends at %0d, not %0d", sfh_dpi_venue_next_seq(), f_end));
+    while (t == 0) begin
+      @(negedge clk);
+      t = last_beat_of(0, f_first);
+    end
+
+    // F waits behind its gap and is then dropped, so H stays at g for both snapshots
+    sfh_dpi_passed_on(BAND_GAP);
+    band_at(t + 9);
+    rec_ready_ppm = 0;
+    band_at(t + 19);
+    snapshot(BAND_X, 1, BAND_N_X, 1);
+
+    while (u_sb.n_requests == 0 && cycle < t + 5000) @(negedge clk);
+    if (u_sb.n_requests == 0) begin
+      fail("the gap was not requested within 5,000 cycles of F");
+      finish_run(sfh_dpi_venue_frames());
+      return;
+    end
+    accepted = cycle - 1;
+    rec_ready_ppm = 1000000;
+    band_at(accepted + 11);
+    rec_ready_ppm = 0;
+    read_line_counter(0, SFH_LC_DROPPED, dropped_a);
+    y_at = accepted + 21;
+    if (cycle > y_at) fail($sformatf("line A DROPPED read until %0d, after the snapshot was due", cycle));
+    band_at(y_at);
+    snapshot(BAND_Y, 1, BAND_N_Y, 1);
+    @(negedge clk);
+    if (!sfh_dpi_session_started(session, start) ||
+        sfh_dpi_venue_build_exact(2, session, BAND_GAP, BAND_FILL_COUNT) != 1)
+      fail($sformatf("venue cannot build the fill %0d+%0d", BAND_GAP, BAND_FILL_COUNT));
+    apb_read(SFH_REG_EXPECTED_LO, lo);
+    apb_read(SFH_REG_EXPECTED_HI, hi);
+    band_at(y_at + 1 + BAND_STALL);
+    band_quarter = 1'b1;
+
+    // line A goes on once the answer has closed the gap, so F's range is asked for as a gap
+    wait_quiet(2000);
+    while (sfh_dpi_venue_next_seq() < f_end + BAND_TAIL) send_frame(f_end + BAND_TAIL, 40, 400);
+    sfh_dpi_venue_set_limit(sfh_dpi_venue_frames());
+    wait_quiet(2000);
+
+    foreach (u_sb.frames[i])
+      if (u_sb.frames[i].line == 2 && u_sb.frames[i].verdict == 0) begin
+        if (u_sb.frames[i].snapshot && u_sb.frames[i].first == BAND_N_X) x_beat = u_sb.frames[i].first_beat;
+        if (u_sb.frames[i].snapshot && u_sb.frames[i].first == BAND_N_Y) begin
+          y_beat = u_sb.frames[i].first_beat;
+          y_last = u_sb.frames[i].last_beat;
+        end
+        if (!u_sb.frames[i].snapshot && u_sb.frames[i].first == BAND_GAP &&
+            u_sb.frames[i].count == BAND_FILL_COUNT && fill_beat == 0)
+          fill_beat = u_sb.frames[i].first_beat;
+      end
+    read_line_counter(2, SFH_LC_DROPPED, dropped_r);
+    $display("window_snapshot_band: S %0d, g %0d, F's last beat at %0d, X's snapshot from %0d, request accepted at %0d",
+             BAND_START, BAND_GAP, t, x_beat, accepted);
+    $display("window_snapshot_band: Y's snapshot from %0d to %0d, fill from %0d, EXPECTED %0d, line A DROPPED %0d, recovery DROPPED %0d",
+             y_beat, y_last, fill_beat, {hi, lo}, dropped_a, dropped_r);
+
+    // the case: both records restore, F is dropped, and Y's N + 8193 lies below EXPECTED
+    if (x_beat != t + 20 || y_beat != accepted + 22 || fill_beat != y_last + 1)
+      fail("the snapshot frames or the fill did not reach the port at their planned cycles");
+    if (u_sb.request_log.size() == 0 || u_sb.request_log[0].first != BAND_GAP ||
+        u_sb.request_log[0].count != BAND_LOSS)
+      fail($sformatf("the first request is not %0d+%0d", BAND_GAP, BAND_LOSS));
+    if (dropped_a != 1) fail($sformatf("line A DROPPED reads %0d before Y's snapshot, F must be dropped", dropped_a));
+    if ({hi, lo} != f_first || BAND_N_Y + 8193 >= f_first || BAND_N_Y + 1 < BAND_GAP - 8192)
+      fail($sformatf("Y's snapshot as of %0d is not in the band below EXPECTED %0d with H at %0d", BAND_N_Y,
+                     {hi, lo}, BAND_GAP));
+    if (!u_sb.restore_seq.exists(BAND_X) || u_sb.restore_seq[BAND_X] != BAND_N_X ||
+        !u_sb.restore_seq.exists(BAND_Y) || u_sb.restore_seq[BAND_Y] != BAND_N_Y)
+      fail("X or Y has no RESTORE record at its snapshot");
+    require_restores(2);
+
+    // the fill waits or is dropped, and Y's rescan applies its own messages
+    if (dropped_r > 1) fail($sformatf("recovery DROPPED reads %0d, only the fill may be dropped", dropped_r));
+    for (longint unsigned s = BAND_N_Y + 1; s < BAND_PAIR_END; s += 2) begin
+      int has_record, symbol;
+      longint unsigned value;
+      if (sfh_dpi_expect(s, has_record, symbol, value) != SFH_M_OK || !has_record) continue;
+      y_checked++;
+      if (!u_sb.entries.exists(s) || u_sb.entries[s].symbol != BAND_Y || u_sb.entries[s].value != value)
+        fail($sformatf("Y's message %0d has no final record with the model's value %h", s, value));
+    end
+    if (y_checked == 0) fail("the model gives Y no record above its snapshot");
+    if (u_sb.lost_log.size() != 0)
+      fail($sformatf("LOST %0d+%0d with every gap answered", u_sb.lost_log[0].first, u_sb.lost_log[0].length));
+    expect_window = 0;
+    end_checks();
+  endtask
+
+  `SFH_TOP_TEST(window_snapshot_band)
