@@ -688,6 +688,22 @@ The knob below is off by default.
      - 97
      - Eight symbols, line A only, ``CTRL.INIT_STALE`` set, no heartbeats, exact counters. The session starts at 20,000. After 12 frames symbols 0 to 2 get a snapshot as of 100 below the session start, which lies below the restore bound, and symbols 3 to 5 one as of ``EXPECTED`` less one. Three ``RESTORE`` records are required, and ``LATE_SNAPS`` must equal the model's count. Frame 60 starts a new session at 50,000, and 500 cycles after the ``SESSION`` record the same two snapshots are sent relative to it, with the same checks. The model must have counted six late records. The block is then reset while line A is inside a frame. On a fresh venue the session starts at 3,000 and frame 8 changes it to 7,000, the first session change after the reset. The snapshots and checks follow it as before, the model must count three late records, exactly one ``SESSION`` record is required, and the run ends with the end-of-run checks.
 
+Gap expiry tests
+================
+
+This test covers a gap past the window that leaves B-wait while a walk or the scan holds the window base below ``C`` (interface specification, sections Gaps and Window limit and gap entries). It is listed in ``TOP_TESTS_EXPIRY`` of ``dv/tests.mk`` and runs in the default and ``SFH_NO_SPEC`` builds, whose committed records are compared by ``make test-top-equiv``. It needs line B, so it is not in the ``SFH_NO_LINEB`` list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - Test
+     - Seed
+     - Stimulus and checks beyond the invariants
+   * - ``window_gap_under_walk``
+     - 99
+     - Ten symbols, ``CTRL.INIT_STALE`` set, ``HEDGE_EN`` clear, ``BWAIT`` 1,000, ``REQ_TIMEOUT`` 4,000,000, ``RETRY_LIMIT`` 0, a host that accepts every request and answers none. The session starts at S (99,280). Line A sends S to S + 999 in frames of up to five messages 40 cycles apart, two in three messages from S + 600 on for symbol X (symbol 0), and ``EXPECTED`` and ``COMMIT`` must then read S + 1,000. S + 1,000 to S + 9,599 are lost on both lines, X's messages up to S + 1,079 and nine in ten empty above, and frame F (S + 9,600 to S + 9,639, last beat at t) opens its gap past the window. ``m_rec_tready`` is low from t + 5 to t + 400, a snapshot frame as of S + 800 with one record for X follows at t + 5, and line B sends S + 1,000 to S + 1,079 in order in two frames from t + 60. ``m_rec_tready`` is low again from X's first ``REPLAY`` record to t + 1,800. B-wait can end no earlier than t + 1,006, and before then X's ``RESTORE`` record must have gone out and ``EXPECTED`` must read S + 1,080. The last ``STATUS`` read before t + 1,006 decides the rule. With walks pending the gap must be lost with no gap request. In the default build this case is required, with X's first ``REPLAY`` record before t + 1,006, walks pending in every read after it, and ``COMMIT`` at S + 1,080. With nothing pending the gap must be requested once, for S + 1,080 + 8,520, no earlier than t + 1,006 and before its ``LOST`` record. In either case the only ``LOST`` record must be S + 1,080 + 8,520, ``WINDOW`` must read one, line A ``DROPPED`` zero and ``EXPECTED`` S + 9,640 at the end.
+
 Cover points
 ============
 

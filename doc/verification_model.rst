@@ -46,7 +46,7 @@ Recovery-stream frames
 
 Each recovery frame is decided when the testbench offers it, against the block events passed in so far. A frame of a session other than the current one is a late fill. So is a frame of the current session that keeps no message (every one is offered already or lost) and reaches into one of the last four lost intervals. A frame that keeps a message is not late, whatever else it holds.
 
-Each record of a snapshot frame with action ``SNAPSHOT`` is decided by the rules of the interface specification (section Snapshots), in their order: ignored if its symbol is not stale, late if ``N`` is below the highest last number of a lost interval of the session, late if ``N + 1`` is below the oldest row held, and otherwise a restore, after which the symbol is no longer stale. The oldest row held is computed from the highest sequence number offered, with 256 numbers of margin either way, and a record inside that margin is counted as undecided. ``sfh_model_recovery_counts`` gives the late fills, the late and ignored snapshot records, the predicted restores still without a ``RESTORE`` record, and the undecided records. The strict lost check must be turned off in tests where good frames can be dropped inside the block (FIFO overflow, a missing gap entry, the window limit).
+Each record of a snapshot frame with action ``SNAPSHOT`` is decided by the rules of the interface specification (section Snapshots), in their order: ignored if its symbol is not stale, late if ``N`` is below the highest last number of a lost interval of the session, late if ``N + 1`` is below the oldest row held, and otherwise a restore, after which the symbol is no longer stale. The oldest row held is computed from the highest sequence number offered, with 256 numbers of margin either way, and a record inside that margin is counted as undecided. A test that knows the frames offered above some number are still held in their FIFOs, as a frame beyond a gap in B-wait is, gives that number with ``sfh_model_passed_end``, and the next snapshot frame is then decided against it with no margin. ``sfh_model_recovery_counts`` gives the late fills, the late and ignored snapshot records, the predicted restores still without a ``RESTORE`` record, and the undecided records. The strict lost check must be turned off in tests where good frames can be dropped inside the block (FIFO overflow, a missing gap entry, the window limit).
 
 Hedge rule
 ----------

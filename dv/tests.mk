@@ -163,9 +163,13 @@ TOP_TESTS_EDGES := \
   message_end_last_lane:96 \
   snapshot_before_first_frame:97
 
+# gap expiry: a gap past the window leaving B-wait while a walk or the scan holds the base, needs line B
+TOP_TESTS_EXPIRY := \
+  window_gap_under_walk:99
+
 TOP_TESTS_default := $(TOP_TESTS) $(TOP_TESTS_RECOVERY) $(TOP_TESTS_LOAD) $(TOP_TESTS_OPERATION) \
   $(TOP_TESTS_SPC) $(TOP_TESTS_REVIEW) $(TOP_TESTS_MUTANTS) $(TOP_TESTS_COVER) $(TOP_TESTS_GATE) \
-  $(TOP_TESTS_GAPS) $(TOP_TESTS_WINDOW) $(TOP_TESTS_SPLIT) $(TOP_TESTS_EDGES)
+  $(TOP_TESTS_GAPS) $(TOP_TESTS_WINDOW) $(TOP_TESTS_SPLIT) $(TOP_TESTS_EDGES) $(TOP_TESTS_EXPIRY)
 
 # tests of the gate and gap lists that also run without speculation
 TOP_TESTS_GATE_no_spec := \
@@ -220,7 +224,8 @@ TOP_TESTS_no_spec := \
   $(TOP_TESTS_GATE_no_spec) \
   $(TOP_TESTS_GAPS_no_spec) \
   $(TOP_TESTS_SPLIT) \
-  $(TOP_TESTS_EDGES)
+  $(TOP_TESTS_EDGES) \
+  $(TOP_TESTS_EXPIRY)
 
 # single line: tests on line A and the recovery stream only
 TOP_TESTS_no_lineb := \

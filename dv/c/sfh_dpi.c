@@ -113,6 +113,8 @@ unsigned long long sfh_dpi_last_offered(int symbol) { return sfh_model_last_offe
 
 void sfh_dpi_settled(void) { sfh_model_settled(the_model()); }
 
+void sfh_dpi_passed_end(unsigned long long end) { sfh_model_passed_end(the_model(), end); }
+
 /* in-order reference */
 
 int sfh_dpi_expect(unsigned long long seq, int *has_record, int *symbol, unsigned long long *value) {

@@ -108,6 +108,8 @@ struct sfh_model {
   uint32_t window_losses;
   uint64_t settled_end;
   int settled;
+  uint64_t passed_end;
+  int passed_known;
 
   restore_t *restores;
   size_t n_restores, cap_restores;
@@ -706,6 +708,7 @@ static void seq_reset(sfh_model_t *m) {
   m->offered_end = 0;
   m->window_losses = 0;
   m->settled = 0;
+  m->passed_known = 0;
   free(m->restores);
   m->restores = NULL;
   m->n_restores = m->cap_restores = 0;
@@ -818,10 +821,12 @@ static void classify_recovery(sfh_model_t *m, const sfh_frame_t *fr) {
 /* Each snapshot record is decided when its frame is offered, against the lost intervals and stale
    symbols reported so far, so a test must keep snapshots away from LOST and SESSION records.
    The replay buffer limit takes the highest sequence number offered for the highest one passed on,
-   with a margin either side in which the outcome depends on timing and is left undecided. */
+   with a margin either side in which the outcome depends on timing and is left undecided, unless
+   the test has given the highest one passed on. */
 static uint64_t oldest_held(const sfh_model_t *m, int64_t margin) {
-  if (m->settled && m->settled_end == m->offered_end) margin = 0;
-  uint64_t end = margin < 0 && m->offered_end < (uint64_t)-margin ? 0 : m->offered_end + (uint64_t)margin;
+  uint64_t passed = m->passed_known ? m->passed_end : m->offered_end;
+  if (m->passed_known || (m->settled && m->settled_end == m->offered_end)) margin = 0;
+  uint64_t end = margin < 0 && passed < (uint64_t)-margin ? 0 : passed + (uint64_t)margin;
   return end > m->start + REPLAY_ROWS ? end - REPLAY_ROWS : m->start;
 }
 
@@ -877,6 +882,7 @@ static void offer(sfh_model_t *m, const sfh_frame_t *fr) {
     return;
   }
 
+  m->passed_known = 0;
   if (!m->session_valid && fr->line != 2) start_session(m, fr->session, fr->first, (m->ctrl >> 2) & 1);
   if (fr->line == 2) classify_recovery(m, fr);
   if (m->session_valid && fr->session == m->session && fr->n_msgs && fr->first + fr->n_msgs > m->offered_end)
@@ -1138,4 +1144,12 @@ uint32_t sfh_model_window_losses(const sfh_model_t *m) { return m->window_losses
 void sfh_model_settled(sfh_model_t *m) {
   m->settled = 1;
   m->settled_end = m->offered_end;
+}
+
+/* The frames offered that end above end are still held in their FIFOs, as a frame beyond a gap in
+   B-wait is, so the late rule of the next snapshot is exact until a frame other than a snapshot
+   frame is offered. */
+void sfh_model_passed_end(sfh_model_t *m, uint64_t end) {
+  m->passed_known = 1;
+  m->passed_end = end;
 }

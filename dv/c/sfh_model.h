@@ -184,6 +184,8 @@ uint64_t sfh_model_last_offered(const sfh_model_t *m, unsigned symbol);
 uint32_t sfh_model_window_losses(const sfh_model_t *m);
 /* every frame offered has been passed on, so the replay buffer limit of the next snapshot is exact */
 void sfh_model_settled(sfh_model_t *m);
+/* one past the highest number passed on, with every frame offered above it still held */
+void sfh_model_passed_end(sfh_model_t *m, uint64_t end);
 
 /* in-order reference */
 int sfh_model_session_started(const sfh_model_t *m, uint64_t *session, uint64_t *start);

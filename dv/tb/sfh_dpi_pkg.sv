@@ -72,6 +72,7 @@ package sfh_dpi_pkg;
   );
   import "DPI-C" function longint unsigned sfh_dpi_last_offered(input int symbol);
   import "DPI-C" function void sfh_dpi_settled();
+  import "DPI-C" function void sfh_dpi_passed_end(input longint unsigned end_seq);
 
   // in-order reference
   import "DPI-C" function int sfh_dpi_expect(

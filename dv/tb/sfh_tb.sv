@@ -1746,6 +1746,7 @@ module sfh_tb;
   `include "sfh_tb_tests_window.svh"
   `include "sfh_tb_tests_split.svh"
   `include "sfh_tb_tests_edges.svh"
+  `include "sfh_tb_tests_expiry.svh"
 
   `SFH_TOP_TEST(smoke)
   `SFH_TOP_TEST(random_a)
