@@ -167,9 +167,14 @@ TOP_TESTS_EDGES := \
 TOP_TESTS_RESTORE_HOLD := \
   window_snapshot_band:98
 
+# gap expiry: a gap past the window leaving B-wait while a walk or the scan holds the base, needs line B
+TOP_TESTS_EXPIRY := \
+  window_gap_under_walk:99
+
 TOP_TESTS_default := $(TOP_TESTS) $(TOP_TESTS_RECOVERY) $(TOP_TESTS_LOAD) $(TOP_TESTS_OPERATION) \
   $(TOP_TESTS_SPC) $(TOP_TESTS_REVIEW) $(TOP_TESTS_MUTANTS) $(TOP_TESTS_COVER) $(TOP_TESTS_GATE) \
-  $(TOP_TESTS_GAPS) $(TOP_TESTS_WINDOW) $(TOP_TESTS_SPLIT) $(TOP_TESTS_EDGES) $(TOP_TESTS_RESTORE_HOLD)
+  $(TOP_TESTS_GAPS) $(TOP_TESTS_WINDOW) $(TOP_TESTS_SPLIT) $(TOP_TESTS_EDGES) $(TOP_TESTS_RESTORE_HOLD) \
+  $(TOP_TESTS_EXPIRY)
 
 # tests of the gate and gap lists that also run without speculation
 TOP_TESTS_GATE_no_spec := \
@@ -225,7 +230,8 @@ TOP_TESTS_no_spec := \
   $(TOP_TESTS_GAPS_no_spec) \
   $(TOP_TESTS_SPLIT) \
   $(TOP_TESTS_EDGES) \
-  $(TOP_TESTS_RESTORE_HOLD)
+  $(TOP_TESTS_RESTORE_HOLD) \
+  $(TOP_TESTS_EXPIRY)
 
 # single line: tests on line A and the recovery stream only
 TOP_TESTS_no_lineb := \
