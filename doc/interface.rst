@@ -292,7 +292,7 @@ A new gap first waits in B-wait for ``BWAIT`` cycles, so that the other line can
 
 B-wait is counted from the cycle the gap is detected, which no port shows. At the earliest, the first request of the gap falls due ``BWAIT`` + 6 cycles after the last beat of the frame that reveals the gap. This is the case when that frame is at the head of its line FIFO and no other frame is being passed on. The gap is detected only after a frame that is being passed on when the end status of the revealing frame is known, and B-wait ends only after a frame that is being passed on when its count runs out, so the request can fall due up to one frame later at each of these points.
 
-When B-wait expires the gap becomes real, whether or not walks are pending. A walk that reaches a row beyond the start of the oldest real gap flips its symbol there, so every row below the gap is committed and a ``SYM_COMMIT`` record goes out, and the rest of its chain waits for that gap. A fill for a symbol that is still walking waits until the walk has flipped. A gap request (session, first missing sequence number, count) is offered on the gap-request stream, the held frames are forwarded as post-gap frames, and their messages are applied speculatively. If no fill has closed the gap ``REQ_TIMEOUT`` cycles after a request was accepted, the request is sent again with the attempt number increased, up to ``RETRY_LIMIT`` retries. Every request carries the gap's current first missing sequence number and the count from there to the gap's end, so a retry after a partial answer does not ask again for what was delivered at either end. It can ask again for messages that were delivered inside that range. The timeout counts from acceptance and takes the ``REQ_TIMEOUT`` value at that cycle, so a write changes only requests accepted after it. How requests of several gaps share the stream, and how long they can wait, is given in `Gap requests`_.
+When B-wait expires the gap becomes real, whether or not walks are pending, unless the window limit declares it lost at that point (see `Window limit and gap entries`_). A walk that reaches a row beyond the start of the oldest real gap flips its symbol there, so every row below the gap is committed and a ``SYM_COMMIT`` record goes out, and the rest of its chain waits for that gap. A fill for a symbol that is still walking waits until the walk has flipped. A gap request (session, first missing sequence number, count) is offered on the gap-request stream, the held frames are forwarded as post-gap frames, and their messages are applied speculatively. If no fill has closed the gap ``REQ_TIMEOUT`` cycles after a request was accepted, the request is sent again with the attempt number increased, up to ``RETRY_LIMIT`` retries. Every request carries the gap's current first missing sequence number and the count from there to the gap's end, so a retry after a partial answer does not ask again for what was delivered at either end. It can ask again for messages that were delivered inside that range. The timeout counts from acceptance and takes the ``REQ_TIMEOUT`` value at that cycle, so a write changes only requests accepted after it. How requests of several gaps share the stream, and how long they can wait, is given in `Gap requests`_.
 
 A gap is filled by messages in its range from any line or the recovery stream. Messages may arrive in any order and any grouping. A fill of part of a gap shrinks it, or splits it when there is a free gap entry. With no free entry, or in a gap that already holds such a fill, a fill of the middle is delivered and remembered inside the gap, and the gap's first missing sequence number later moves past it. A gap closes when every message in its range has been delivered.
 
@@ -311,9 +311,9 @@ The replay buffer holds 8,192 rows, one per sequence number modulo 8,192. When a
 
 For a frame beyond ``expected`` this happens before the frame opens its own gap, so a gap is never opened more than 8,192 above the first number of an open gap.
 
-Rows that the scan or a walk has still to read are protected as well. The window base is the lowest of ``C``, the scan pointer and the lowest row that a lagging symbol has still to replay. A good frame that would still move ``expected`` past the window base plus 8,192 once the gaps above have been declared lost is dropped while the scan or a walk holds the base below ``C``, counted in ``DROPPED``, and its range is recovered later as a gap. Otherwise the base is ``C`` itself, and a frame beyond ``expected`` opens its own gap even when that gap alone takes ``expected`` past the window, as after a loss of more than 8,192 messages with no gap open. When the gap leaves B-wait it is the oldest open gap, so it is declared lost by the rule above, and the frame is delivered once it fits. A fill is held to the same limit. A frame of fills that ends past the window base plus 8,192 waits while the limit can still rise and is otherwise dropped and counted in ``DROPPED``, and its messages are asked for again by the next retry. The rows that the scan or a walk has still to read are therefore never overwritten. Under sustained overload, such as a record stream that stays throttled while line A runs at full rate, the range dropped under the walks is recovered as a gap. That gap, like any oldest gap, is declared lost when a good frame would move ``expected`` past ``C + 8192``, and every symbol, walking or not, is then stale until a snapshot restores it.
+Rows that the scan or a walk has still to read are protected as well. The window base is the lowest of ``C``, the scan pointer and the lowest row that a lagging symbol has still to replay. A good frame that would still move ``expected`` past the window base plus 8,192 once the gaps above have been declared lost is dropped while the scan or a walk holds the base below ``C``, counted in ``DROPPED``, and its range is recovered later as a gap. Otherwise the base is ``C`` itself, and a frame beyond ``expected`` opens its own gap even when that gap alone takes ``expected`` past the window, as after a loss of more than 8,192 messages with no gap open. A gap is checked against the window again when its B-wait ends. If its end then lies past the window base plus 8,192 while the scan or a walk holds the base below ``C``, the gap is declared lost when it leaves B-wait instead of becoming real. No request is sent for it, a ``LOST`` record reports it from ``expected`` at that time to its end minus one, every symbol becomes stale, and the frames held behind it are delivered once they fit. Otherwise the gap becomes real, and when it has taken ``expected`` past ``C + 8192`` the rule above declares the oldest open gap lost at the next decision of the frame behind it, which is delivered once it fits. A fill is held to the same limit. A frame of fills that ends past the window base plus 8,192 waits while the limit can still rise and is otherwise dropped and counted in ``DROPPED``, and its messages are asked for again by the next retry. The rows that the scan or a walk has still to read are therefore never overwritten. Under sustained overload, such as a record stream that stays throttled while line A runs at full rate, the range dropped under the walks is recovered as a gap. That gap, like any oldest gap, is declared lost when a good frame would move ``expected`` past ``C + 8192``, and every symbol, walking or not, is then stale until a snapshot restores it.
 
-The window base for a frame is the one that results once every frame, lost interval and snapshot record ahead of it has been applied. A frame whose fit depends on them waits in its FIFO until then, so the frame that triggers the window limit is delivered once the gaps have been declared lost if it then fits. After the last gap has been declared lost every symbol is stale and no row is left for the scan, so ``C`` and the scan pointer move to ``expected`` once the frame being passed on has ended, in every build. A window base plus 8,192 above 2^64 - 1 counts as 2^64 - 1, so the limit never wraps.
+The window base for a frame is the one that results once every frame, lost interval and snapshot record ahead of it has been applied. A frame whose fit depends on them waits in its FIFO until then, so the frame that triggers the window limit is delivered once the gaps have been declared lost if it then fits. The end of B-wait of a gap whose end lies past the window base plus 8,192 is decided against the same base, so its B-wait ends only once that base is known, and no frame is passed on meanwhile. After the last gap has been declared lost every symbol is stale and no row is left for the scan, so ``C`` and the scan pointer move to ``expected`` once the frame being passed on has ended, in every build. A window base plus 8,192 above 2^64 - 1 counts as 2^64 - 1, so the limit never wraps.
 
 A frame that would open a fifth gap is dropped and counted in the block counter ``NO_ENTRY``. The highest sequence number of such a frame is remembered, hedging stays suppressed until ``expected`` passes it, and its range is opened as a gap as soon as an entry is free.
 

@@ -100,7 +100,7 @@ A new frame is dispatched only once the output queue holds no word of the previo
 Markers
 =======
 
-The issue slot takes, in this order: a pending gap report, a pending ``SESSION`` marker, ``FRAME_END``, and the next frame word. A marker can therefore go between two words of a frame. A gap report is one ``GAP_SET`` for the current state of its entry. An entry in B-wait is never reported. It is opened and freed without a report, and its first report is sent when it becomes real. An entry reported lost is freed and recorded as the newest lost interval in the cycle its report is issued. The new upper entry of a split is reported after its parent.
+The issue slot takes, in this order: a pending gap report, a pending ``SESSION`` marker, ``FRAME_END``, and the next frame word. A marker can therefore go between two words of a frame. A gap report is one ``GAP_SET`` for the current state of its entry. An entry in B-wait is never reported. It is opened and freed without a report, and its first report is sent when it becomes real or is declared lost as it leaves B-wait. An entry reported lost is freed and recorded as the newest lost interval in the cycle its report is issued. The new upper entry of a split is reported after its parent.
 
 Gap table
 =========
@@ -116,8 +116,10 @@ Each entry holds its state, its first and end (one past the last) sequence numbe
      - lowest free entry, state held, B-wait timer loaded with ``BWAIT``, counted in ``GAPS``
    * - ``expected`` reaches the end of the held entry, no cut-through frame in flight
      - entry freed without a report
-   * - B-wait timer at zero, mover idle
+   * - B-wait timer at zero, mover idle, end within the window limit or base at ``C``
      - state real, first set to ``expected``, ``expected`` moves to the end, report, request pending
+   * - B-wait timer at zero, mover idle, end above the window limit, base held by a scan or a walk
+     - state lost, first set to ``expected``, ``expected`` moves to the end, report, no request, counted in ``WINDOW``
    * - request accepted
      - timer loaded with ``REQ_TIMEOUT``, counted in ``REQUESTS`` or ``RETRIES``
    * - timer at zero, entry not filled by the frame in flight
@@ -216,7 +218,9 @@ Window limit
 
 For a good frame that would move ``expected`` to its frame end ``E``, the limit is checked in two steps. If any real entry has first + 8,192 below ``E``, the oldest real entry is declared lost and the frame is decided again. Otherwise, if ``E`` is above the window limit, the frame is popped and counted in ``DROPPED``, unless the limit can still rise for what went ahead of it, in which case the frame waits at its head. The first step uses the gap table itself, so several gaps are not declared lost while the commit point is still catching up. Every limit saturates at 2^64 - 1, so a limit past 2^64 can never be passed.
 
-A frame whose first sequence number lies beyond ``expected`` takes both steps before it opens its gap, because the gap moves ``expected`` to that number when it leaves B-wait, and its fills are written below it. The first step declares the real entries it passes lost, so the new gap lies within 8,192 of every open gap. When ``E`` is then above the window limit, the frame waits at its head while the limit can still rise (see below). It is popped and counted in ``DROPPED`` without opening a gap while a scan or a walk holds the base (``walk_hold_q``, see below), and the range up to it is opened later by a frame that fits. Otherwise a walk would count its head back from an ``expected`` more than 8,192 above it, and a fill would overwrite a row that a walk has still to read. With the base at ``C`` the frame opens its gap. That gap is the only real entry when it leaves B-wait, so the first step declares it lost at the frame's next decision, and the frame is then delivered.
+A frame whose first sequence number lies beyond ``expected`` takes both steps before it opens its gap, because the gap moves ``expected`` to that number when it leaves B-wait, and its fills are written below it. The first step declares the real entries it passes lost, so the new gap lies within 8,192 of every open gap. When ``E`` is then above the window limit, the frame waits at its head while the limit can still rise (see below). It is popped and counted in ``DROPPED`` without opening a gap while a scan or a walk holds the base (``walk_hold_q``, see below), and the range up to it is opened later by a frame that fits. Otherwise a walk would count its head back from an ``expected`` more than 8,192 above it, and a fill would overwrite a row that a walk has still to read. With the base at ``C`` the frame opens its gap.
+
+A restore decided during B-wait can start a scan that leaves walks behind, so the end of B-wait checks the held entry against the limit once more. ``held_over_q`` registers whether the end that the held entry has in the next cycle lies above the window limit. It is loaded from the frame's first sequence number when a frame opens the gap, from the dropped range when that is opened, and from the held end otherwise, three compares made side by side so that the decision only selects. When B-wait is over and ``held_over_q`` is set, the end of B-wait waits under the same conditions as a frame over the limit (see below). No frame is decided meanwhile, so the wait ends once the items already sent have shown on the base. The entry is then declared lost while ``walk_hold_q`` is set: ``expected`` moves to its end, its report carries the lost state, no request is made, and the event is counted in ``WINDOW``. Otherwise it becomes real, and when its end lies above the limit the first step declares the oldest real entries lost at the frame's next decisions until the frame fits, so the frame is then delivered. An entry whose end lies within the limit becomes real as soon as its timer has run out.
 
 A frame that keeps only fills takes the second step too, because ``expected`` can lie above the window limit while a gap is in B-wait or after it has left it. It waits while the limit can still rise, and is otherwise popped and counted in ``DROPPED``.
 
@@ -255,6 +259,9 @@ The window base from ``sfh_spc`` is min(``spc_commit``, ``spc_walk_low``). It is
    * - ``walk_hold_q``
      - 1
      - ``spc_walks_pending``, or ``spc_walk_low`` below ``spc_commit``
+   * - ``held_over_q``
+     - 1
+     - the end of the held entry lies above the limit in force, one cycle old
 
 ``spc_taken`` carries two pulses from ``sfh_spc``. The end pulse comes two cycles after ``sfh_spc`` takes a ``FRAME_END``, when its commit point and scan pointer show that frame, but not yet the scan that the gap report after a fill of the last gap starts. The lost pulse comes once a lost report has been taken and its effect on the base has settled (see the speculation controller chapter, section "Markers"). Both are registered once more here, so that a count falls in the cycle in which the registered limit shows the item. Frames end in the order they are dispatched, so a hold that counts the frames in flight at its dispatch ends exactly when its own frame has been taken.
 
@@ -292,21 +299,21 @@ Status and counters
 Reset
 =====
 
-Every control flop, the sequence state, the gap table, the request state and the lost intervals are reset by ``rst_n``. Frame context and pipeline data flops have no reset and are qualified by the idle state and the pipeline valid bits, which are reset. Decisions wait for ``sweep_done``. ``cfg_enable`` is not used, because frames are enabled at the ingress. A gap in B-wait becomes real on time whether or not walks are pending.
+Every control flop, the sequence state, the gap table, the request state and the lost intervals are reset by ``rst_n``. Frame context and pipeline data flops have no reset and are qualified by the idle state and the pipeline valid bits, which are reset. Decisions wait for ``sweep_done``. ``cfg_enable`` is not used, because frames are enabled at the ingress. A gap in B-wait becomes real on time whether or not walks are pending, unless its end lies above the window limit (see `Window limit`_).
 
 Timing
 ======
 
 S1 holds one 64-bit compare or subtract per result, followed by a few gates. S2 holds the line pick, a three-way multiplexer and one 64-bit subtract or compare per result. The compares of the low 16 bits of each gap offset with the message count run beside the carry of the subtract, so the clamp of an offset to the frame is a two-level multiplexer in the decision cycle. Each 64-bit compare is a single carry chain.
 
-The decision cycle holds 16-bit compares of the registered offsets with the bounds of the part, and the interval multiplexers. Whether the frame reaches an entry holding delivered rows (``mix_any``) is known only after the compares with the cursor, so the keep bits, the front and back flags, the part at and beyond ``expected`` and the decision are formed for both possible parts at once: from the cursor to the message count, and the part found by the search (``run_lo`` to ``run_hi``). ``mix_any`` then selects one set. No decision reads the delivered map. A frame decided in parts uses the registered results of the searches, each of which is split into two stages by a register after the summary search, and the ``FRAME_END`` cycle adds a registered distance to the first of an entry. The gap table applies a fill on the ``FRAME_END`` slot without waiting for ``hd_done``, which only a cut-through frame waits for, and a cut-through frame fills no gap.
+The decision cycle holds 16-bit compares of the registered offsets with the bounds of the part, and the interval multiplexers. Whether the frame reaches an entry holding delivered rows (``mix_any``) is known only after the compares with the cursor, so the keep bits, the front and back flags, the part at and beyond ``expected`` and the decision are formed for both possible parts at once: from the cursor to the message count, and the part found by the search (``run_lo`` to ``run_hi``). ``mix_any`` then selects one set. No decision reads the delivered map. The window check at the end of B-wait reads only the registered compare ``held_over_q`` and the registered waits. A frame decided in parts uses the registered results of the searches, each of which is split into two stages by a register after the summary search, and the ``FRAME_END`` cycle adds a registered distance to the first of an entry. The gap table applies a fill on the ``FRAME_END`` slot without waiting for ``hd_done``, which only a cut-through frame waits for, and a cut-through frame fills no gap.
 
 Synthesized out of context and then buffered and sized at the slow corner (``make build/syn/units/default/arb/summary.txt``), the unit meets 2,560 ps with a worst setup slack of +409.9 ps and no failing endpoint (181,278 cells, 21,855 um2, no wire delay). The worst path runs from the registered part bounds of the search (``u_run/gap_lo_q``) to the first search stage of the delivered map (48 cells). The FIFO pops have +413.0 ps (``b_hd_pop``), +422.9 ps (``r_hd_pop``) and +425.5 ps (``a_hd_pop``), and the search state (``u_run/state_q``) +463.0 ps. Layout has not been run on this RTL.
 
 Checks
 ======
 
-The bound checker ``sfh_arb_chk`` asserts the ``frm_*`` and ``m_gap_*`` handshakes, the ingress port rules (pop and read only with a valid head, one read at a time), that the output queue never overflows, word byte counts and marker kinds, and that no entry in B-wait has a report pending and no ``GAP_SET`` marker carries the held state. It checks that a frame starts with ``frm_first`` only after the previous frame's ``FRAME_END``, that every frame is closed by a ``frm_last`` word before its ``FRAME_END`` unless that marker is a bad cut-through verdict, and that a cut-through frame ends only after every word written has been read. It also asserts that at most one cut-through frame is in flight, that keep intervals are disjoint and ascending, that ``expected`` moves back only on a bad verdict or a session change, that every real entry lies below ``expected``, that the session changes only at a verified frame, and that a cut-through frame changes no gap entry except to report it lost. Each ordering property is also written as a clocked ``assert property`` of one expression. It asserts that a frame is dropped for the window only while no session or snapshot hold is on, no gap entry is lost and no lost report is on its way to ``sfh_spc``, counted from the issue of the report to its pulse on ``spc_taken``. The stability of a head descriptor is an assumption on the ingress.
+The bound checker ``sfh_arb_chk`` asserts the ``frm_*`` and ``m_gap_*`` handshakes, the ingress port rules (pop and read only with a valid head, one read at a time), that the output queue never overflows, word byte counts and marker kinds, and that no entry in B-wait has a report pending and no ``GAP_SET`` marker carries the held state. It checks that a frame starts with ``frm_first`` only after the previous frame's ``FRAME_END``, that every frame is closed by a ``frm_last`` word before its ``FRAME_END`` unless that marker is a bad cut-through verdict, and that a cut-through frame ends only after every word written has been read. It also asserts that at most one cut-through frame is in flight, that keep intervals are disjoint and ascending, that ``expected`` moves back only on a bad verdict or a session change, that every real entry lies below ``expected``, that the session changes only at a verified frame, and that a cut-through frame changes no gap entry except to report it lost. Each ordering property is also written as a clocked ``assert property`` of one expression. It asserts that a frame is dropped for the window only while no session or snapshot hold is on, no gap entry is lost and no lost report is on its way to ``sfh_spc``, counted from the issue of the report to its pulse on ``spc_taken``. ``a_held_lost`` asserts that a held entry is declared lost as it leaves B-wait only when its end lay above the limit and a scan or a walk held the base two cycles earlier, with no hold on and no frame or lost report on its way, and that the lost interval runs from the ``expected`` of that cycle to the end to which ``expected`` moves. ``a_held_real_over`` asserts that a held entry whose end lies above the limit becomes real only with the base at ``C`` and nothing on its way. The stability of a head descriptor is an assumption on the ingress.
 
 For fills in parts it asserts that a frame held for another part is not popped at its ``FRAME_END`` and stays at the head of its line, that the next part of that frame starts at or above the cursor left by the last one, and that a part with nothing kept moves the cursor forward. It also asserts that no fill interval of a part covers a delivered row, that the first of a real entry holding delivered rows is never a delivered row, and that the summary bits of every map word match the word.
 

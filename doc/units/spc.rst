@@ -181,7 +181,7 @@ Markers
 
 ``FRAME_END`` updates the mirror of ``expected``. The ``VERDICT`` record is a ``MARK`` with the kept count in ``fvi_price`` and the good flag in bit 15 of ``fvi_size``. Its sequence is taken from the frame's own first message (class ``PROV``, flag ``FIRST``), which is registered when that item is decided, because the mirror stays zero until the first ``FRAME_END`` or ``SESSION`` marker and a cut-through frame can come first. A bad frame whose end status was known before its first message was read sends no message. Its ``VERDICT`` takes the mirror of ``expected`` instead, which an earlier frame has set. For a good cut-through frame every provisional symbol flips ``ver`` and the provisional bits clear in one cycle, and a ``VERDICT`` record goes out. For a bad one the provisional bits clear, a ``VERDICT`` record goes out, the touched list is read back to issue one ``READ`` of the committed bank per symbol (kind ``CORRECTION``), and the undo log is unwound in reverse order to restore the chain tails. Input is held until both are done. The undo log holds one entry per append. An entry restores the tail and leaves the chain empty when the chain was empty before the frame, when a bulk change has dropped it since, or when its head now lies in the rejected frame because the scan popped every older row. A walk that has chased into a row of the rejected frame drops it and continues from its last row read once the undo log has been unwound.
 
-``GAP_SET`` updates the gap mirror. When the last open gap closes, every speculative symbol flips ``ver``, becomes clean and drops its chain in one cycle, and a ``COMMIT`` record goes out. A lost gap sends a ``LOST`` record (sequence the first lost number, value the count) and makes every symbol stale in one cycle. When the lost interval starts at or below ``C``, ``C`` moves to its end. Every walk context is freed and the replay candidates are dropped. ``SESSION`` sends a ``SESSION`` record and makes every symbol stale.
+``GAP_SET`` updates the gap mirror. When the last open gap closes, every speculative symbol flips ``ver``, becomes clean and drops its chain in one cycle, and a ``COMMIT`` record goes out. A lost gap sends a ``LOST`` record (sequence the first lost number, value the count) and makes every symbol stale in one cycle. When the lost interval starts at or below ``C``, ``C`` moves to its end. A gap that the arbiter declares lost as it leaves B-wait is never seen real here, and its end lies above the mirror of ``expected``, so the mirror moves to that end in the same cycle as ``C`` and the scan pointer. Every walk context is freed and the replay candidates are dropped. ``SESSION`` sends a ``SESSION`` record and makes every symbol stale.
 
 ``spc_taken`` tells the arbiter which of its markers have shown on the window base. Bit 0 is raised two cycles after a ``FRAME_END`` is taken, when ``C`` and the scan pointer show that frame. Bit 1 is raised once for every lost report taken, when ``C`` no longer jumps because of it: at once while a gap is still open or the scan has rows left to read, and otherwise when the scan that the report started has ended and no walk is pending. Up to seven lost reports can wait for this (``lost_pend_q``).
 ``cfg_init_stale`` is sampled in the cycle the first item after reset is loaded into the input register, and when it is set every symbol becomes stale in that cycle, with no record. The state read of that item is made in the same cycle through the next-state function, so the item is already decided against the stale state. Software writes ``INIT_STALE`` together with ``ENABLE`` after the reset sweep, so the bit is not sampled at the end of the sweep.
@@ -256,6 +256,8 @@ A walk ends at its flip, at the gap rule below, or when its symbol is no longer 
 Walks keep running while a real gap is open. A walk row at or beyond the start of the oldest real gap is not applied. If the walk has built anything, the symbol flips there, so every row below the gap is committed, and a ``READ`` of the new committed bank goes out in the same decision with kind ``SYM_COMMIT``, hedge class 1 and the sequence number of the last row applied. Because it is issued in the flip's own decision, the record precedes every later record of the symbol, such as the ``COMMITTED`` record of a fill at ``C``. The flip is counted in ``WALKS`` like a finished walk. The symbol becomes poisoned with that row as its chain head, and the scan and a later walk apply the rest once the gap fills. A walk that has built nothing stops there without a flip or a record. A closing walk that meets the gap rule ends there as well.
 
 ``spc_walk_low`` is a lower bound. It is ``C`` at the end of the scan that made the oldest pending walks lagging, or the last row applied by a running walk when that is lower, and it is ``spc_commit`` when no walk is pending.
+
+Only the end of a scan makes a symbol lagging, so no walk is pending from a lost interval or a ``SESSION`` marker until the next scan end (``walks_quiet_q``). This covers the registered lagging summary, which still shows the old states in the next cycle, and the picks of the two cycles after the marker, whose contexts find the symbol stale at their start step and read no row. ``spc_walks_pending`` is therefore clear from the cycle in which the mirror of ``expected`` takes the end of a lost interval.
 
 Slot scheduler
 --------------

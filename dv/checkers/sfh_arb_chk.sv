@@ -846,4 +846,49 @@ module sfh_arb_chk (
   else $error("sfh_arb: frame opened its gap over the window limit with %0d frames on their way, C %0d, expected %0d, walk bound %0d, walks pending %b",
               frame_way_q, sfh_arb.spc_commit, expected_q, sfh_arb.spc_walk_low, sfh_arb.spc_walks_pending);
 
+  // the end of B-wait of a gap past the window limit
+  // The arbiter registers the compare of the end with its limit, and the hold of the base by a scan
+  // or a walk, a cycle before it acts, so both are taken here two cycles before the entry leaves
+  // B-wait, against the end the entry has when it leaves.
+  logic base_held;
+  logic [1:0] base_held_q;
+  logic [63:0] limit_q[2];
+  logic way_busy_q;
+
+  always_comb base_held = sfh_arb.spc_walks_pending || sfh_arb.spc_walk_low < sfh_arb.spc_commit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      base_held_q <= '0;
+      limit_q <= '{default: '0};
+      way_busy_q <= 1'b0;
+    end else begin
+      base_held_q <= {base_held_q[0], base_held};
+      limit_q <= '{sfh_arb.spc_lim, limit_q[0]};
+      way_busy_q <= lost_way_q != '0 || lost_declared || window_hold || frame_way_q != '0;
+    end
+  end
+
+  for (genvar g = 0; g < SFH_NUM_GAPS; g++) begin : g_expire
+    wire was_held = past_valid_q && gap_state_prev_q[g*2+:2] == SFH_GAP_HELD;
+    wire held_lost = was_held && gap_state[g*2+:2] == SFH_GAP_LOST;
+    wire held_real = was_held && gap_state[g*2+:2] == SFH_GAP_REAL;
+    wire end_over = gap_end_prev_q[g*64+:64] > limit_q[1];
+
+    // lost at once only past the limit, with the base held and nothing on its way
+    a_held_lost :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      held_lost |-> end_over && base_held_q[1] && !way_busy_q &&
+          gap_first[g*64+:64] == expected_prev_q && expected_q == gap_end[g*64+:64])
+    else $error("sfh_arb: gap entry %0d declared lost as it left B-wait, end over the limit %b, base held %b, items on their way %b",
+                g, end_over, base_held_q[1], way_busy_q);
+
+    // real past the limit only with the base at C and nothing on its way
+    a_held_real_over :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      held_real && end_over |-> !base_held_q[1] && !way_busy_q)
+    else $error("sfh_arb: gap entry %0d made real over the window limit, base held %b, items on their way %b",
+                g, base_held_q[1], way_busy_q);
+  end
+
 endmodule

@@ -536,6 +536,31 @@ module sfh_spc_chk (
   else $error("sfh_spc: row %0d written over row %0d, below the window base %0d",
               sfh_spc.s1_seq, sfh_spc.s1_seq - RESCAN_ROWS[SFH_SEQ_W-1:0], window_base);
 
+  // A lost interval that ends above expected is a gap the arbiter declared lost as it left B-wait.
+  // Expected takes its end with C, and no walk is pending from that cycle on.
+  logic lost_above_q;
+  logic [SFH_SEQ_W-1:0] lost_above_end_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lost_above_q <= 1'b0;
+      lost_above_end_q <= '0;
+    end else begin
+      lost_above_q <= sfh_spc.lost_mark && sfh_spc.s1_end_q > expected;
+      lost_above_end_q <= sfh_spc.s1_end_q;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) lost_above_q |-> expected == lost_above_end_q)
+  else $error("sfh_spc: expected %0d after a lost interval ending at %0d above it", expected,
+              lost_above_end_q);
+
+`ifndef SFH_NO_SPEC
+  assert property (@(posedge clk) disable iff (!rst_n) lost_above_q |-> !sfh_spc.spc_walks_pending)
+  else $error("sfh_spc: walks pending after a lost interval ending at %0d above expected",
+              lost_above_end_q);
+`endif
+
   // frame ends and lost reports are told to the arbiter once each
   assert property (@(posedge clk) disable iff (!rst_n)
     sfh_spc.u_mirror.lost_pend_q != '1 || !sfh_spc.u_mirror.lost_mark)

@@ -188,6 +188,7 @@ module sfh_arb (
   wire walk_hold;
   wire held_close_now;
   wire expire_now;
+  wire expire_lost;
   wire dropped_passed;
   wire dropped_open_now;
   wire session_change;
@@ -213,6 +214,7 @@ module sfh_arb (
   wire [SFH_SEQ_W-1:0] open_end;
   wire gap_held_close;
   wire gap_expire;
+  wire gap_expire_lost;
   wire gap_fill_apply;
   wire gap_kill_oldest;
   wire gap_kill_all;
@@ -235,6 +237,7 @@ module sfh_arb (
   wire [SFH_SEQ_W-1:0] held_end;
   wire held_expired;
   wire free_avail;
+  wire lost_open;
   wire [SFH_OPEN_GAPS_W-1:0] open_count;
   wire lost_push_ext;
   wire [SFH_SEQ_W-1:0] lost_ext_last;
@@ -404,6 +407,7 @@ module sfh_arb (
       .open_end       (open_end),
       .held_close     (gap_held_close),
       .expire         (gap_expire),
+      .expire_lost    (gap_expire_lost),
       .fill_apply     (gap_fill_apply),
       .fill_mask      (ctx_fill),
       .fill_front     (ctx_front),
@@ -436,6 +440,7 @@ module sfh_arb (
       .held_end       (held_end),
       .held_expired   (held_expired),
       .free_avail     (free_avail),
+      .lost_open      (lost_open),
       .open_count     (open_count),
       .m_gap_tdata    (m_gap_tdata),
       .m_gap_tvalid   (m_gap_tvalid),
@@ -559,6 +564,7 @@ module sfh_arb (
       .held_expired     (held_expired),
       .free_avail       (free_avail),
       .real_open        (real_open),
+      .lost_open        (lost_open),
       .issue_end        (issue_end),
       .end_good         (end_good),
       .ctx_rollback     (ctx_rollback),
@@ -592,6 +598,7 @@ module sfh_arb (
       .decide           (decide),
       .held_close_now   (held_close_now),
       .expire_now       (expire_now),
+      .expire_lost      (expire_lost),
       .dropped_passed   (dropped_passed),
       .dropped_open_now (dropped_open_now),
       .session_change   (session_change),
@@ -618,6 +625,7 @@ module sfh_arb (
   assign open_end = dropped_open_now ? dropped_end : sel_first;
   assign gap_held_close = held_close_now;
   assign gap_expire = expire_now;
+  assign gap_expire_lost = expire_lost;
   assign gap_fill_apply = end_slot && !ctx_cut && (|ctx_fill);
   assign gap_kill_oldest = d_kill;
   assign gap_kill_all = session_change;

@@ -10,6 +10,7 @@ module sfh_arb_gaps (
     open_end,
     held_close,
     expire,
+    expire_lost,
     fill_apply,
     fill_mask,
     fill_front,
@@ -42,6 +43,7 @@ module sfh_arb_gaps (
     held_end,
     held_expired,
     free_avail,
+    lost_open,
     open_count,
     m_gap_tdata,
     m_gap_tvalid,
@@ -73,6 +75,7 @@ module sfh_arb_gaps (
   input wire [SFH_SEQ_W-1:0] open_end;
   input wire held_close;
   input wire expire;
+  input wire expire_lost;
   input wire fill_apply;
   input wire [SFH_NUM_GAPS-1:0] fill_mask;
   input wire [SFH_NUM_GAPS-1:0] fill_front;
@@ -107,6 +110,7 @@ module sfh_arb_gaps (
   output wire [SFH_SEQ_W-1:0] held_end;
   output wire held_expired;
   output wire free_avail;
+  output wire lost_open;
   output wire [SFH_OPEN_GAPS_W-1:0] open_count;
 
   output wire [SFH_GAPREQ_W-1:0] m_gap_tdata;
@@ -151,6 +155,7 @@ module sfh_arb_gaps (
   // entry classes
   reg [N-1:0] is_real;
   reg [N-1:0] is_held;
+  reg [N-1:0] is_lost;
   reg [N-1:0] is_free;
   reg [N-1:0] is_oldest;
   reg [SFH_GAP_ID_W-1:0] rank[0:N-1];
@@ -171,6 +176,7 @@ module sfh_arb_gaps (
     for (g = N - 1; g >= 0; g = g - 1) begin
       is_real[g] = state_q[g] == SFH_GAP_REAL;
       is_held[g] = state_q[g] == SFH_GAP_HELD;
+      is_lost[g] = state_q[g] == SFH_GAP_LOST;
       is_free[g] = (state_q[g] == SFH_GAP_FREE) && !report_q[g];
       if (is_held[g]) begin
         held_id = g[SFH_GAP_ID_W-1:0];
@@ -301,8 +307,9 @@ module sfh_arb_gaps (
         if (is_held[g] && held_close) begin
           state_q[g] <= SFH_GAP_FREE;
         end
+        // a gap past the window while a walk holds the base is lost as it leaves B-wait
         if (is_held[g] && expire) begin
-          state_q[g]  <= SFH_GAP_REAL;
+          state_q[g]  <= expire_lost ? SFH_GAP_LOST : SFH_GAP_REAL;
           first_q[g]  <= expected;
           report_q[g] <= 1'b1;
         end
@@ -433,7 +440,7 @@ module sfh_arb_gaps (
   assign gap_narrow = narrow_q;
 
   // request scheduler
-  wire [N-1:0] held_start = expire ? is_held : {N{1'b0}};
+  wire [N-1:0] held_start = (expire && !expire_lost) ? is_held : {N{1'b0}};
   wire [N-1:0] alloc = open_held ? ({{(N - 1) {1'b0}}, 1'b1} << free_id) : {N{1'b0}};
   wire [N-1:0] retire = report_lost ? ({{(N - 1) {1'b0}}, 1'b1} << rep_id) : {N{1'b0}};
 
@@ -519,6 +526,7 @@ module sfh_arb_gaps (
   assign held_end = end_q[held_id];
   assign held_expired = bwait_q == 16'd0;
   assign free_avail = free_any;
+  assign lost_open = |is_lost;
   assign open_count = open_n;
 
   assign changed = open_held || held_close || expire || fill_apply || (|kill) ||

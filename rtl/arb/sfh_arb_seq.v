@@ -9,6 +9,7 @@ module sfh_arb_seq (
     held_expired,
     free_avail,
     real_open,
+    lost_open,
     issue_end,
     end_good,
     ctx_rollback,
@@ -42,6 +43,7 @@ module sfh_arb_seq (
     decide,
     held_close_now,
     expire_now,
+    expire_lost,
     dropped_passed,
     dropped_open_now,
     session_change,
@@ -77,6 +79,7 @@ module sfh_arb_seq (
   input wire held_expired;
   input wire free_avail;
   input wire real_open;
+  input wire lost_open;
 
   input wire issue_end;
   input wire end_good;
@@ -116,6 +119,7 @@ module sfh_arb_seq (
   output wire decide;
   output wire held_close_now;
   output wire expire_now;
+  output wire expire_lost;
   output wire dropped_passed;
   output wire dropped_open_now;
   output wire session_change;
@@ -154,12 +158,15 @@ module sfh_arb_seq (
   reg [SFH_SEQ_W-1:0] session_first_q;
 
   // idle actions ahead of any frame decision
+  // No frame is decided while B-wait has ended, even while its end waits for the window base.
+  wire expire_due;
+
   assign held_close_now = idle && held_open && (expected_q >= held_end);
-  assign expire_now = idle && held_open && !held_close_now && held_expired;
+  assign expire_due = idle && held_open && !held_close_now && held_expired;
   assign dropped_passed = dropped_valid_q && (expected_q >= dropped_end_q);
   assign dropped_open_now = idle && dropped_valid_q && !dropped_passed && !held_open && free_avail;
 
-  assign decide = idle && sel_valid && sweep_done && !held_close_now && !expire_now &&
+  assign decide = idle && sel_valid && sweep_done && !held_close_now && !expire_due &&
       !dropped_open_now;
 
   assign session_change = d_dispatch && d_session && session_valid_q;
@@ -345,6 +352,33 @@ module sfh_arb_seq (
   assign spc_wait = snap_on || sess_on || (lost_fly_q != LOST_FLY_ZERO) || fly_wait_q ||
       (catch_up_q && !walk_hold_q);
 
+  // end of B-wait
+  //
+  // A held gap whose end lies above the window limit waits for the base to catch up, and is then
+  // declared lost while a scan or a walk holds the base below C, because a walk counts its rows
+  // back from expected. The compare takes the end the entry has in the next cycle, so it is valid
+  // in the first cycle after the gap opens.
+  reg held_over_q;
+
+  wire open_over = sel_first > spc_lim;
+  wire dropped_over = dropped_end_q > spc_lim;
+  wire held_over = held_end > spc_lim;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_over_q <= 1'b0;
+    end else if (d_open) begin
+      held_over_q <= open_over;
+    end else if (dropped_open_now) begin
+      held_over_q <= dropped_over;
+    end else begin
+      held_over_q <= held_over;
+    end
+  end
+
+  assign expire_now  = expire_due && !(held_over_q && (spc_wait || lost_open));
+  assign expire_lost = expire_now && held_over_q && walk_hold_q;
+
   // counter events
   reg [SFH_NUM_LINES*SFH_LINE_CNT-1:0] line_evt_q;
   reg [SFH_BLOCK_CNT-1:0] block_evt_q;
@@ -364,7 +398,7 @@ module sfh_arb_seq (
       block_evt_q[SFH_BC_RETRIES] <= evt_retries;
       block_evt_q[SFH_BC_LOST] <= evt_lost || lost_push_ext;
       block_evt_q[SFH_BC_LATE_FILLS] <= d_late;
-      block_evt_q[SFH_BC_WINDOW] <= d_kill;
+      block_evt_q[SFH_BC_WINDOW] <= d_kill || expire_lost;
       block_evt_q[SFH_BC_NO_ENTRY] <= d_no_entry;
       block_evt_q[SFH_BC_SESSIONS] <= session_change;
     end

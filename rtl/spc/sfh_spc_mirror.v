@@ -145,7 +145,8 @@ module sfh_spc_mirror (
 `ifndef SFH_NO_SPEC
   reg [1:0] walk_new_q;
   reg [SFH_SEQ_W-1:0] walk_low_q;
-  wire walks_pending = lag_any || ctx_busy || (|walk_new_q);
+  reg walks_quiet_q;
+  wire walks_pending = !walks_quiet_q && (lag_any || ctx_busy || (|walk_new_q));
 `else
   wire walks_pending = scanning_q;
 `endif
@@ -203,7 +204,9 @@ module sfh_spc_mirror (
 
       // A gap that leaves B-wait moves expected to its end in the arbiter with no frame behind it,
       // for instance when the window limit drops every frame beyond, so the mirror takes that end.
-      if (gap_set && mk_gap_state == SFH_GAP_REAL && s1_end_q > expected_q) begin
+      // A gap declared lost as it leaves B-wait is seen here only as lost.
+      if (gap_set && (mk_gap_state == SFH_GAP_REAL || mk_gap_state == SFH_GAP_LOST) &&
+          s1_end_q > expected_q) begin
         expected_q <= s1_end_q;
       end
 
@@ -320,8 +323,19 @@ module sfh_spc_mirror (
       bad_count_r <= {SFH_COUNT_W{1'b0}};
       walk_new_q <= 2'd0;
       walk_low_q <= {SFH_SEQ_W{1'b0}};
+      walks_quiet_q <= 1'b0;
     end else begin
       walk_new_q <= {walk_new_q[0], scan_end};
+
+      // Only a scan end makes a symbol lagging, so after a lost interval or a session no walk is
+      // pending until the next one. This masks the lagging summary and the picks still in flight,
+      // which start contexts that read no row.
+      if (make_stale) begin
+        walk_new_q <= 2'd0;
+        walks_quiet_q <= 1'b1;
+      end else if (scan_end) begin
+        walks_quiet_q <= 1'b0;
+      end
 
       if (cut_set) begin
         cut_active_q <= 1'b1;
