@@ -311,7 +311,7 @@ The replay buffer holds 8,192 rows, one per sequence number modulo 8,192. When a
 
 For a frame beyond ``expected`` this happens before the frame opens its own gap, so a gap is never opened more than 8,192 above the first number of an open gap.
 
-Rows that the scan or a walk has still to read are protected as well. The window base is the lowest of ``C``, the scan pointer and the lowest row that a lagging symbol has still to replay. A good frame that would still move ``expected`` past the window base plus 8,192 once the gaps above have been declared lost is dropped while the scan or a walk holds the base below ``C``, counted in ``DROPPED``, and its range is recovered later as a gap. Otherwise the base is ``C`` itself, and a frame beyond ``expected`` opens its own gap even when that gap alone takes ``expected`` past the window, as after a loss of more than 8,192 messages with no gap open. A gap is checked against the window again when its B-wait ends. If its end then lies past the window base plus 8,192 while the scan or a walk holds the base below ``C``, the gap is declared lost when it leaves B-wait instead of becoming real. No request is sent for it, a ``LOST`` record reports it from ``expected`` at that time to its end minus one, every symbol becomes stale, and the frames held behind it are delivered once they fit. Otherwise the gap becomes real, and when it has taken ``expected`` past ``C + 8192`` the rule above declares the oldest open gap lost at the next decision of the frame behind it, which is delivered once it fits. A fill is held to the same limit. A frame of fills that ends past the window base plus 8,192 waits while the limit can still rise and is otherwise dropped and counted in ``DROPPED``, and its messages are asked for again by the next retry. The rows that the scan or a walk has still to read are therefore never overwritten. Under sustained overload, such as a record stream that stays throttled while line A runs at full rate, the range dropped under the walks is recovered as a gap. That gap, like any oldest gap, is declared lost when a good frame would move ``expected`` past ``C + 8192``, and every symbol, walking or not, is then stale until a snapshot restores it.
+Rows that the scan or a walk has still to read are protected as well. The window base is the lowest of ``C``, the scan pointer and the lowest row that a lagging symbol has still to replay. A good frame that would still move ``expected`` past the window base plus 8,192 once the gaps above have been declared lost is dropped while the scan or a walk holds the base below ``C``, counted in ``DROPPED``, and its range is recovered later as a gap. Otherwise the base is ``C`` itself, and a frame beyond ``expected`` opens its own gap even when that gap alone takes ``expected`` past the window, as after a loss of more than 8,192 messages with no gap open. A gap is checked against the window again when its B-wait ends. If its end then lies past the window base plus 8,192 while the scan or a walk holds the base below ``C``, the gap is declared lost when it leaves B-wait instead of becoming real. No request is sent for it, and a ``LOST`` record reports it from ``expected`` at that time to its end minus one once the walks and the scan have applied the messages below it. Every symbol then becomes stale, and the frames held behind the gap are delivered once they fit. Otherwise the gap becomes real, and when it has taken ``expected`` past ``C + 8192`` the rule above declares the oldest open gap lost at the next decision of the frame behind it, which is delivered once it fits. A fill is held to the same limit. A frame of fills that ends past the window base plus 8,192 waits while the limit can still rise and is otherwise dropped and counted in ``DROPPED``, and its messages are asked for again by the next retry. The rows that the scan or a walk has still to read are therefore never overwritten. Under sustained overload, such as a record stream that stays throttled while line A runs at full rate, the range dropped under the walks is recovered as a gap. That gap, like any oldest gap, is declared lost when a good frame would move ``expected`` past ``C + 8192``, and every symbol, walking or not, is then stale until a snapshot restores it.
 
 The window base for a frame is the one that results once every frame, lost interval and snapshot record ahead of it has been applied. A frame whose fit depends on them waits in its FIFO until then, so the frame that triggers the window limit is delivered once the gaps have been declared lost if it then fits. The end of B-wait of a gap whose end lies past the window base plus 8,192 is decided against the same base, so its B-wait ends only once that base is known, and no frame is passed on meanwhile. After the last gap has been declared lost every symbol is stale and no row is left for the scan, so ``C`` and the scan pointer move to ``expected`` once the frame being passed on has ended, in every build. A window base plus 8,192 above 2^64 - 1 counts as 2^64 - 1, so the limit never wraps.
 

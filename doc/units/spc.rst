@@ -181,7 +181,7 @@ Markers
 
 ``FRAME_END`` updates the mirror of ``expected``. The ``VERDICT`` record is a ``MARK`` with the kept count in ``fvi_price`` and the good flag in bit 15 of ``fvi_size``. Its sequence is taken from the frame's own first message (class ``PROV``, flag ``FIRST``), which is registered when that item is decided, because the mirror stays zero until the first ``FRAME_END`` or ``SESSION`` marker and a cut-through frame can come first. A bad frame whose end status was known before its first message was read sends no message. Its ``VERDICT`` takes the mirror of ``expected`` instead, which an earlier frame has set. For a good cut-through frame every provisional symbol flips ``ver`` and the provisional bits clear in one cycle, and a ``VERDICT`` record goes out. For a bad one the provisional bits clear, a ``VERDICT`` record goes out, the touched list is read back to issue one ``READ`` of the committed bank per symbol (kind ``CORRECTION``), and the undo log is unwound in reverse order to restore the chain tails. Input is held until both are done. The undo log holds one entry per append. An entry restores the tail and leaves the chain empty when the chain was empty before the frame, when a bulk change has dropped it since, or when its head now lies in the rejected frame because the scan popped every older row. A walk that has chased into a row of the rejected frame drops it and continues from its last row read once the undo log has been unwound.
 
-``GAP_SET`` updates the gap mirror. When the last open gap closes, every speculative symbol flips ``ver``, becomes clean and drops its chain in one cycle, and a ``COMMIT`` record goes out. A lost gap sends a ``LOST`` record (sequence the first lost number, value the count) and makes every symbol stale in one cycle. When the lost interval starts at or below ``C``, ``C`` moves to its end. A gap that the arbiter declares lost as it leaves B-wait is never seen real here, and its end lies above the mirror of ``expected``, so the mirror moves to that end in the same cycle as ``C`` and the scan pointer. Every walk context is freed and the replay candidates are dropped. ``SESSION`` sends a ``SESSION`` record and makes every symbol stale.
+``GAP_SET`` updates the gap mirror. When the last open gap closes, every speculative symbol flips ``ver``, becomes clean and drops its chain in one cycle, and a ``COMMIT`` record goes out. A lost gap sends a ``LOST`` record (sequence the first lost number, value the count) and makes every symbol stale in one cycle. When the lost interval starts at or below ``C``, ``C`` moves to its end. A gap that the arbiter declares lost as it leaves B-wait is never seen real here, and it lies above every row still to be applied. Its marker waits at the decision stage while a walk is pending, the scan pointer is behind ``C`` or the scan runs with no gap open, so that the rows below it are committed in sequence order, as the flip at a real gap would commit them, before every symbol becomes stale. Its end lies above the mirror of ``expected``, so the mirror then moves to that end in the same cycle as ``C`` and the scan pointer. Every walk context is freed and the replay candidates are dropped. ``SESSION`` sends a ``SESSION`` record and makes every symbol stale.
 
 ``spc_taken`` tells the arbiter which of its markers have shown on the window base. Bit 0 is raised two cycles after a ``FRAME_END`` is taken, when ``C`` and the scan pointer show that frame. Bit 1 is raised once for every lost report taken, when ``C`` no longer jumps because of it: at once while a gap is still open or the scan has rows left to read, and otherwise when the scan that the report started has ended and no walk is pending. Up to seven lost reports can wait for this (``lost_pend_q``).
 ``cfg_init_stale`` is sampled in the cycle the first item after reset is loaded into the input register, and when it is set every symbol becomes stale in that cycle, with no record. The state read of that item is made in the same cycle through the next-state function, so the item is already decided against the stale state. Software writes ``INIT_STALE`` together with ``ENABLE`` after the reset sweep, so the bit is not sampled at the end of the sweep.
@@ -341,4 +341,4 @@ A walk that trails the live stream of its symbol replays that symbol's rows at t
 
 A finish step that finds an appended row and a start step for a symbol that is no longer lagging each take a candidate slot without issuing an item.
 
-A ``FILL`` message, a ``GAP_SET`` marker of a lost interval, a snapshot record or a scan candidate that reaches the decision stage in the cycle after a jump of the commit mirror waits one cycle. The end of a scan waits one cycle after a jump, a raise of ``T`` or a ``GAP_SET`` marker. The input item waits one cycle after an undo burst.
+A ``GAP_SET`` marker of a gap lost as it left B-wait waits for the walks and the scan below it, and every item behind it waits with it. A ``FILL`` message, a ``GAP_SET`` marker of a lost interval, a snapshot record or a scan candidate that reaches the decision stage in the cycle after a jump of the commit mirror waits one cycle. The end of a scan waits one cycle after a jump, a raise of ``T`` or a ``GAP_SET`` marker. The input item waits one cycle after an undo burst.

@@ -401,6 +401,7 @@ module sfh_spc (
       .d_go          (d_go),
       .walk_hold     (walk_hold),
       .scan_hold     (scan_hold),
+      .walks_pending (spc_walks_pending),
       .scan_busy     (scan_busy),
       .l_st          (l_st),
       .l_ver         (l_ver),

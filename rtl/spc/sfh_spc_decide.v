@@ -7,6 +7,7 @@ module sfh_spc_decide (
     walk_hold,
     scan_hold,
     scan_busy,
+    walks_pending,
     l_st,
     l_ver,
     l_prov,
@@ -126,7 +127,7 @@ module sfh_spc_decide (
 
   input wire s1_valid;
   input wire [SFH_ITEM_W-1:0] s1_q;
-  input wire frame_busy, burst_tail_q, d_go, walk_hold, scan_hold, scan_busy;
+  input wire frame_busy, burst_tail_q, d_go, walk_hold, scan_hold, scan_busy, walks_pending;
   input wire [SFH_SST_W-1:0] l_st;
   input wire l_ver, l_prov, l_cv;
   input wire [SFH_SST_W-1:0] r_st;
@@ -215,8 +216,19 @@ module sfh_spc_decide (
   // decision stage
   wire l_uses_offset = s1_marker ? (mk_kind == SFH_MK_GAP_SET && mk_gap_state == SFH_GAP_LOST) :
       (s1_class == SFH_CLASS_FILL || s1_class == SFH_CLASS_SNAP);
+  // A gap lost as it left B-wait was never real here and lies above every row still to be
+  // applied, so its marker waits until the walks and the scan below it have ended.
+`ifndef SFH_NO_SPEC
+  wire walk_due = walks_pending;
+`else
+  wire walk_due = 1'b0;
+  wire unused_walks = walks_pending;
+`endif
+  wire lost_unseen = s1_marker && mk_kind == SFH_MK_GAP_SET && mk_gap_state == SFH_GAP_LOST &&
+      !gap_open_q[mk_gap];
+  wire lost_wait = lost_unseen && (walk_due || scan_behind || (scanning_q && !any_gap));
   wire l_hold = (!s1_marker && s1_class == SFH_CLASS_FILL && l_st == SFH_SST_LAGGING) || walk_hold ||
-      scan_hold || (moved_q && l_uses_offset);
+      scan_hold || (moved_q && l_uses_offset) || lost_wait;
   assign l_take = s1_valid && d_go && !frame_busy && !burst_tail_q && !l_hold;
   wire r_hold = moved_q && rp_src == SFH_SPC_SRC_SCAN;
   wire r_take = rp_valid && d_go && !frame_busy && !l_take && !r_hold;
