@@ -14,6 +14,7 @@
   localparam int unsigned BAND_ANSWER_DELAY = 20000;
   localparam int unsigned BAND_STALL = 400;
   localparam int unsigned BAND_TAIL = 100;
+  localparam int unsigned BAND_PAIR_FRAME = 36;
 
   // m_rec_tready high in one cycle of four
   bit band_quarter = 1'b0;
@@ -52,19 +53,16 @@
     u_sb.all_stale_since = cycle;
 
     // X on the even numbers and Y on the odd ones from S + 800 to S + 1099
+    // A frame cut short by its payload limit discards a message it has drawn, which would shift the
+    // turns, so these frames hold no more messages than always fit.
     while (sfh_dpi_venue_next_seq() < BAND_PAIR_FIRST) send_frame(BAND_PAIR_FIRST, 700, 400);
     knob("empty_ppm", 0);
     knob("live_symbols", 2);
     knob("round_robin", 1);
-    while (sfh_dpi_venue_next_seq() < BAND_PAIR_END) send_frame(BAND_PAIR_END, 700, 400);
+    while (sfh_dpi_venue_next_seq() < BAND_PAIR_END) send_frame(BAND_PAIR_END, BAND_PAIR_FRAME, 400);
     knob("round_robin", 0);
     knob("live_symbols", 0);
     knob("empty_ppm", 900000);
-    while (!sfh_dpi_venue_idle()) @(posedge clk);
-    repeat (2) @(posedge clk);
-    if (sfh_dpi_last_offered(BAND_X) != BAND_PAIR_END - 2 || sfh_dpi_last_offered(BAND_Y) != BAND_PAIR_END - 1)
-      fail($sformatf("the pair ends with X at %0d and Y at %0d", sfh_dpi_last_offered(BAND_X),
-                     sfh_dpi_last_offered(BAND_Y)));
     while (sfh_dpi_venue_next_seq() < BAND_GAP) send_frame(BAND_GAP, 700, 400);
     repeat (1000) @(posedge clk);
     apb_read(SFH_REG_EXPECTED_LO, lo);
@@ -112,6 +110,8 @@
       fail($sformatf("venue cannot build the fill %0d+%0d", BAND_GAP, BAND_FILL_COUNT));
     apb_read(SFH_REG_EXPECTED_LO, lo);
     apb_read(SFH_REG_EXPECTED_HI, hi);
+    $display("[%0d] window_snapshot_band: F's last beat at %0d, request accepted at %0d, line A DROPPED %0d, EXPECTED %0d",
+             cycle, t, accepted, dropped_a, {hi, lo});
     band_at(y_at + 1 + BAND_STALL);
     band_quarter = 1'b1;
 
@@ -155,10 +155,13 @@
 
     // the fill waits or is dropped, and Y's rescan applies its own messages
     if (dropped_r > 1) fail($sformatf("recovery DROPPED reads %0d, only the fill may be dropped", dropped_r));
-    for (longint unsigned s = BAND_N_Y + 1; s < BAND_PAIR_END; s += 2) begin
+    for (longint unsigned s = BAND_PAIR_FIRST; s < BAND_PAIR_END; s++) begin
       int has_record, symbol;
       longint unsigned value;
       if (sfh_dpi_expect(s, has_record, symbol, value) != SFH_M_OK || !has_record) continue;
+      if (symbol != (s % 2 == BAND_START % 2 ? BAND_X : BAND_Y))
+        fail($sformatf("the model has seq %0d for sym %0d, out of turn", s, symbol));
+      if (symbol != BAND_Y || s <= BAND_N_Y) continue;
       y_checked++;
       if (!u_sb.entries.exists(s) || u_sb.entries[s].symbol != BAND_Y || u_sb.entries[s].value != value)
         fail($sformatf("Y's message %0d has no final record with the model's value %h", s, value));
