@@ -165,7 +165,8 @@ TOP_TESTS_EDGES := \
 
 # window hold of a restore in the band below expected, with a fill right behind it
 TOP_TESTS_RESTORE_HOLD := \
-  window_snapshot_band:98
+  window_snapshot_band:98 \
+  window_snapshot_band_real:98
 
 # gap expiry: a gap past the window leaving B-wait while a walk or the scan holds the base, needs line B
 TOP_TESTS_EXPIRY := \

@@ -5,6 +5,7 @@
   localparam longint unsigned BAND_PAIR_FIRST = BAND_START + 800;
   localparam longint unsigned BAND_PAIR_END = BAND_START + 1100;
   localparam longint unsigned BAND_N_X = BAND_START + 850;
+  localparam longint unsigned BAND_N_X_REAL = BAND_START + 886;
   localparam longint unsigned BAND_N_Y = BAND_START + 810;
   localparam int unsigned BAND_LOSS = 150;
   localparam int unsigned BAND_F_COUNT = 40;
@@ -21,16 +22,42 @@
 
   always @(negedge clk) if (band_quarter) rec_ready_ppm = cycle % 4 == 0 ? 1000000 : 0;
 
+  // how far X's scan has gone before a LOST record, from X's records
+  bit band_watch = 1'b0;
+  longint unsigned band_scan_top = 0;
+
+  always @(posedge clk)
+    if (band_watch && m_rec_tvalid && m_rec_tready)
+      if (m_rec_tdata[SFH_REC_KIND_LSB+:SFH_RK_W] == SFH_RK_LOST) band_watch <= 1'b0;
+      else if (m_rec_tdata[SFH_REC_KIND_LSB+:SFH_RK_W] <= SFH_RK_MSG_REPLAY &&
+               m_rec_tdata[SFH_REC_SYM_LSB+:SFH_SYM_W] == BAND_X &&
+               m_rec_tdata[SFH_REC_SEQ_LSB+:SFH_SEQ_W] > band_scan_top)
+        band_scan_top <= m_rec_tdata[SFH_REC_SEQ_LSB+:SFH_SEQ_W];
+
+  // The WINDOW counter is read until the request comes, because the LOST record waits behind
+  // X's records while m_rec_tready is low.
+  bit band_polling = 1'b0;
+  longint unsigned band_lost_at = 0;
+
+  task automatic band_poll();
+    logic [31:0] window;
+    while (band_polling) begin
+      read_block_counter(SFH_BC_WINDOW, window);
+      if (window != 0 && band_lost_at == 0) band_lost_at = cycle;
+    end
+  endtask
+
   task automatic band_at(input longint unsigned at);
     while (cycle < at) @(negedge clk);
   endtask
 
-  task automatic test_window_snapshot_band();
+  task automatic band_run(input string name, input longint unsigned n_x, input bit lost_allowed);
     longint unsigned f_first = BAND_GAP + BAND_LOSS;
     longint unsigned f_end = f_first + BAND_F_COUNT;
-    longint unsigned session, start, t = 0, accepted, y_at, x_beat = 0, y_beat = 0, y_last = 0, fill_beat = 0;
+    longint unsigned session, start, t = 0, point, y_at, x_beat = 0, y_beat = 0, y_last = 0, fill_beat = 0;
     logic [31:0] lo, hi, commit_lo, dropped_a, dropped_r;
     int unsigned y_checked = 0;
+    bit lost;
     venue_directed(10, 1'b0);
     knob("first_seq", BAND_START);
     knob("hedge_en", 0);
@@ -82,25 +109,43 @@
       t = last_beat_of(0, f_first);
     end
 
-    // F waits behind its gap and is then dropped, so H stays at g for both snapshots
+    // F waits behind its gap and is then dropped or follows the LOST record, so H stays at g for
+    // both snapshots
     sfh_dpi_passed_on(BAND_GAP);
     band_at(t + 9);
     rec_ready_ppm = 0;
     band_at(t + 19);
-    snapshot(BAND_X, 1, BAND_N_X, 1);
+    snapshot(BAND_X, 1, n_x, 1);
+    band_watch = 1'b1;
 
-    while (u_sb.n_requests == 0 && cycle < t + 5000) @(negedge clk);
-    if (u_sb.n_requests == 0) begin
-      fail("the gap was not requested within 5,000 cycles of F");
+    // G's request, or its loss at the end of B-wait
+    band_polling = 1'b1;
+    fork
+      band_poll();
+    join_none
+    while (u_sb.n_requests == 0 && band_lost_at == 0 && cycle < t + 5000) @(negedge clk);
+    band_polling = 1'b0;
+    lost = u_sb.n_requests == 0 && band_lost_at != 0;
+    if (u_sb.n_requests == 0 && !lost) begin
+      fail("the gap was neither requested nor declared lost within 5,000 cycles of F");
+      rec_ready_ppm = 1000000;
       finish_run(sfh_dpi_venue_frames());
       return;
     end
-    accepted = cycle - 1;
+
+    // The 10 cycles count from the offer of the LOST record, so it reaches the model before Y's
+    // snapshot. The records ahead of it are taken as they come.
     rec_ready_ppm = 1000000;
-    band_at(accepted + 11);
+    point = cycle - 1;
+    if (lost) begin
+      while (u_sb.lost_log.size() == 0 && cycle < band_lost_at + 2000) @(negedge clk);
+      if (u_sb.lost_log.size() == 0) fail("WINDOW reads 1 but no LOST record came within 2,000 cycles");
+      else point = u_sb.lost_log[0].cycle;
+    end
+    band_at(point + 11);
     rec_ready_ppm = 0;
     read_line_counter(0, SFH_LC_DROPPED, dropped_a);
-    y_at = accepted + 21;
+    y_at = point + 21;
     if (cycle > y_at) fail($sformatf("line A DROPPED read until %0d, after the snapshot was due", cycle));
     band_at(y_at);
     snapshot(BAND_Y, 1, BAND_N_Y, 1);
@@ -110,8 +155,6 @@
       fail($sformatf("venue cannot build the fill %0d+%0d", BAND_GAP, BAND_FILL_COUNT));
     apb_read(SFH_REG_EXPECTED_LO, lo);
     apb_read(SFH_REG_EXPECTED_HI, hi);
-    $display("[%0d] window_snapshot_band: F's last beat at %0d, request accepted at %0d, line A DROPPED %0d, EXPECTED %0d",
-             cycle, t, accepted, dropped_a, {hi, lo});
     band_at(y_at + 1 + BAND_STALL);
     band_quarter = 1'b1;
 
@@ -123,7 +166,7 @@
 
     foreach (u_sb.frames[i])
       if (u_sb.frames[i].line == 2 && u_sb.frames[i].verdict == 0) begin
-        if (u_sb.frames[i].snapshot && u_sb.frames[i].first == BAND_N_X) x_beat = u_sb.frames[i].first_beat;
+        if (u_sb.frames[i].snapshot && u_sb.frames[i].first == n_x) x_beat = u_sb.frames[i].first_beat;
         if (u_sb.frames[i].snapshot && u_sb.frames[i].first == BAND_N_Y) begin
           y_beat = u_sb.frames[i].first_beat;
           y_last = u_sb.frames[i].last_beat;
@@ -133,14 +176,41 @@
           fill_beat = u_sb.frames[i].first_beat;
       end
     read_line_counter(2, SFH_LC_DROPPED, dropped_r);
-    $display("window_snapshot_band: S %0d, g %0d, F's last beat at %0d, X's snapshot from %0d, request accepted at %0d",
-             BAND_START, BAND_GAP, t, x_beat, accepted);
-    $display("window_snapshot_band: Y's snapshot from %0d to %0d, fill from %0d, EXPECTED %0d, line A DROPPED %0d, recovery DROPPED %0d",
-             y_beat, y_last, fill_beat, {hi, lo}, dropped_a, dropped_r);
+    $display("%s: S %0d, g %0d, F's last beat at %0d, X's snapshot as of %0d from %0d, %s at %0d", name,
+             BAND_START, BAND_GAP, t, n_x, x_beat, lost ? "LOST record" : "request accepted", point);
+    $display("%s: Y's snapshot from %0d to %0d, fill from %0d, EXPECTED %0d, line A DROPPED %0d, recovery DROPPED %0d",
+             name, y_beat, y_last, fill_beat, {hi, lo}, dropped_a, dropped_r);
+    if (x_beat != t + 20 || y_beat != point + 22 || fill_beat != y_last + 1)
+      fail("the snapshot frames or the fill did not reach the port at their planned cycles");
+    if (!u_sb.restore_seq.exists(BAND_X) || u_sb.restore_seq[BAND_X] != n_x)
+      fail("X has no RESTORE record at its snapshot");
+
+    if (lost) begin
+      // On this design X's scan stops about 80 numbers above X's N while its records fill the
+      // output, so with N = S + 850 the base lies below G's end minus 8,192 when B-wait ends.
+      $display("%s: X's last record ahead of the LOST record is for %0d", name, band_scan_top);
+      if (!lost_allowed) fail("G was declared lost, its end lies within the window of X's scan");
+      if (band_scan_top <= n_x || band_scan_top + 8192 >= f_first)
+        fail($sformatf("X's scan reached %0d before the LOST record, not between %0d and %0d", band_scan_top,
+                       n_x, f_first - 8192));
+      if (u_sb.lost_log.size() != 1 || u_sb.lost_log[0].first != BAND_GAP ||
+          u_sb.lost_log[0].length != BAND_LOSS)
+        fail($sformatf("%0d LOST records, one for %0d+%0d expected", u_sb.lost_log.size(), BAND_GAP, BAND_LOSS));
+      if (u_sb.request_log.size() != 0)
+        fail($sformatf("gap request %0d+%0d for a gap lost at the end of B-wait", u_sb.request_log[0].first,
+                       u_sb.request_log[0].count));
+      if (u_sb.restore_seq.exists(BAND_Y)) fail("Y is restored as of a snapshot below a lost interval");
+      require_restores(1);
+      check_counter_value("LATE_SNAPS", 1'b1, 0, SFH_BC_LATE_SNAPS, 1);
+      check_counter_value("LATE_FILLS", 1'b1, 0, SFH_BC_LATE_FILLS, 1);
+      if (dropped_r != 1) fail($sformatf("recovery DROPPED reads %0d, the late fill must be dropped", dropped_r));
+      check_counter_value("line A DROPPED", 1'b0, 0, SFH_LC_DROPPED, 0);
+      expect_window = 1;
+      end_checks();
+      return;
+    end
 
     // the case: both records restore, F is dropped, and Y's N + 8193 lies below EXPECTED
-    if (x_beat != t + 20 || y_beat != accepted + 22 || fill_beat != y_last + 1)
-      fail("the snapshot frames or the fill did not reach the port at their planned cycles");
     if (u_sb.request_log.size() == 0 || u_sb.request_log[0].first != BAND_GAP ||
         u_sb.request_log[0].count != BAND_LOSS)
       fail($sformatf("the first request is not %0d+%0d", BAND_GAP, BAND_LOSS));
@@ -148,9 +218,8 @@
     if ({hi, lo} != f_first || BAND_N_Y + 8193 >= f_first || BAND_N_Y + 1 < BAND_GAP - 8192)
       fail($sformatf("Y's snapshot as of %0d is not in the band below EXPECTED %0d with H at %0d", BAND_N_Y,
                      {hi, lo}, BAND_GAP));
-    if (!u_sb.restore_seq.exists(BAND_X) || u_sb.restore_seq[BAND_X] != BAND_N_X ||
-        !u_sb.restore_seq.exists(BAND_Y) || u_sb.restore_seq[BAND_Y] != BAND_N_Y)
-      fail("X or Y has no RESTORE record at its snapshot");
+    if (!u_sb.restore_seq.exists(BAND_Y) || u_sb.restore_seq[BAND_Y] != BAND_N_Y)
+      fail("Y has no RESTORE record at its snapshot");
     require_restores(2);
 
     // the fill waits or is dropped, and Y's rescan applies its own messages
@@ -173,4 +242,15 @@
     end_checks();
   endtask
 
+  // X as of S + 850, the issue's input
+  task automatic test_window_snapshot_band();
+    band_run("window_snapshot_band", BAND_N_X, 1'b1);
+  endtask
+
+  // X as of S + 886, so that its scan stops between G's end and F's end minus 8,192
+  task automatic test_window_snapshot_band_real();
+    band_run("window_snapshot_band_real", BAND_N_X_REAL, 1'b0);
+  endtask
+
   `SFH_TOP_TEST(window_snapshot_band)
+  `SFH_TOP_TEST(window_snapshot_band_real)
