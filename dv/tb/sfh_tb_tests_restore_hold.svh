@@ -242,7 +242,7 @@
     end_checks();
   endtask
 
-  // X as of S + 850, the issue's input
+  // X as of S + 850
   task automatic test_window_snapshot_band();
     band_run("window_snapshot_band", BAND_N_X, 1'b1);
   endtask
