@@ -328,3 +328,13 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - wrong committed records, buffered messages never replayed
      - A frame over the window limit waits while a frame is on its way to ``sfh_spc`` and, with no real gap open, while ``C`` has not reached ``expected`` and no scan or walk holds the base, so it is decided against the base that results once the fill, its gap report and the scan that report starts have been applied (interface specification, Window limit and gap entries). The hold includes every pending walk, and in the ``SFH_NO_SPEC`` build the scan that has to end.
      - ``window_fill_in_flight`` (seed 88) stops on the RTL before the fix at the ``sfh_spc`` bound checker ("expected 50710 more than 8,192 above the walk bound 42430") in the default and ``SFH_NO_LINEB`` builds, at seeds 88 to 97, and passes after it in all three builds and at those seeds: F is dropped, its range is requested again as a gap and filled, no ``LOST`` record, and every ``COMMITTED`` and ``REPLAY`` record carries a message the model commits. The committed records of the default and ``SFH_NO_SPEC`` builds are equal. The arbiter's checker asserts that a frame opens its gap over the window limit with no real gap only when no frame is on its way, ``C`` equals ``expected`` and no scan or walk holds the base, and it fires on the RTL before the fix.
+   * - DR-86
+     - Line A only. A gap G of 150 messages at g leaves B-wait and is requested while the frame F behind it is dropped under a restore scan, so ``expected`` lies 150 above the highest row written. A snapshot of symbol Y as of g - 8,190 then restores Y, because rule 3 compares with the highest row written, but the arbiter took no window hold for it, because its ``N + 8193`` lay below ``expected``. A fill of G right behind it was decided against the base from before the restore and wrote its rows over rows that Y's scan had still to read, and Y's later committed records were wrong.
+     - data corruption
+     - Every snapshot frame of the session holds the window base at ``N + 1`` until ``sfh_spc`` has decided its records, whatever ``expected`` is, so the fill waits and is then decided against the base the restore leaves (interface specification, Snapshots).
+     - ``window_snapshot_band_real`` (seed 98) stops on the RTL before the fix at the ``sfh_spc`` bound checker ("row 86679 written over row 78487, below the window base 78487") and passes after it in the default, ``SFH_NO_SPEC`` and ``SFH_NO_LINEB`` builds, with equal committed records in the default and ``SFH_NO_SPEC`` builds. ``window_snapshot_band`` (the same input with the first snapshot 36 lower) stops at the same checker in all three builds before both fixes. With DR-87 in place its gap is declared lost at the end of B-wait instead, and the test is listed as a known failure because its input, written for the old outcome, goes out of step.
+   * - DR-87
+     - Line A loses 8,600 messages with no gap open and nothing holding the window base, so the frame F behind them opens its gap past the window. During its B-wait a snapshot restores symbol X and line B delivers X's next messages in order, so X lags and walks. When B-wait ended the gap became real and ``expected`` moved more than 8,192 above the lowest row of the walk, whose link decoding counts back from ``expected``.
+     - walk reads the wrong row
+     - The end of B-wait checks the gap against the window again. While the scan or a walk holds the base below ``C`` and the gap's end lies past the base plus 8,192, the gap is declared lost as it leaves B-wait, with no request, once everything sent ahead has shown on the base. ``sfh_spc`` holds that ``LOST`` marker until the walks and the scan below it have applied their rows, so they commit first (interface specification, Window limit and gap entries).
+     - ``window_gap_under_walk`` (seed 99) stops on the RTL before the fix at the ``sfh_spc`` bound checker ("expected 108880 more than 8,192 above the walk bound 100280") and passes after it in the default and ``SFH_NO_SPEC`` builds: one ``LOST`` record from 100,360 for 8,520, no request, ``WINDOW`` 1, and committed records equal to the model and between the two builds. New checker assertions tie the lost and the real outcome of the end of B-wait to the hold, and the mirror of ``expected`` in ``sfh_spc`` to the end of such a lost interval.

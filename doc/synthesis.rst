@@ -247,7 +247,7 @@ The ``default`` block stitched from the units of this RTL holds 617 macros after
 Results
 =======
 
-The target for a release is every net routed, no violation from the detailed router, and no negative setup slack at the slow corner (``WC``) or hold slack at the fast corner (``BC``), with the 2,560 ps clock and the port budgets above. Figures without placement carry no wire delay, and a hold figure without placement is taken with the ideal clock. The unit rows and the stitched ``default`` block were made on this RTL with the present constraints, so their slack includes recovery from ``repair_design`` on. ``sfh_arb`` was synthesized from this RTL by ``make build/syn/units/default/arb/summary.txt``. The other units of the ``default`` build come from ``make syn-units-default`` on commit 706a0f7, whose files of those units are the same, and gave the same figures as the runs before it. ``sfh_spc`` of the ``no_spec`` build comes from the rules of ``make syn-units-tagged`` on commit a4e87bb, whose files of that unit are the same. ``make syn-top-default`` then stitched the block from the ``default`` unit runs. The stitched ``no_lineb`` block was made on the RTL of commit f7d8517 with the earlier constraints (input minimum 128 ps, recovery and removal not checked). ``sfh_ing`` was laid out on the RTL of commit f7d8517, ``sfh_arb`` on that of commit 71957f7, before its snapshot hold, both with an input minimum delay of 128 ps, which the present constraints lower to 0 ps. Setup and hold figures before detailed routing are the worst over both corners, from the flow's own metrics.
+The target for a release is every net routed, no violation from the detailed router, and no negative setup slack at the slow corner (``WC``) or hold slack at the fast corner (``BC``), with the 2,560 ps clock and the port budgets above. Figures without placement carry no wire delay, and a hold figure without placement is taken with the ideal clock. The unit rows and the stitched blocks were made with the present constraints, so their slack includes recovery from ``repair_design`` on. ``sfh_arb`` and the ``default`` ``sfh_spc`` were synthesized from this RTL by ``make build/syn/units/default/arb/summary.txt`` and ``make build/syn/units/default/spc/summary.txt``. The stitched blocks and the ``no_spec`` ``sfh_spc`` were made on the RTL before the last change of ``sfh_arb`` and ``sfh_spc`` and were not run again. The other units of the ``default`` build come from ``make syn-units-default`` on commit 706a0f7, whose files of those units are the same, and gave the same figures as the runs before it. ``sfh_spc`` of the ``no_spec`` build comes from the rules of ``make syn-units-tagged`` on commit a4e87bb, whose files of that unit are the same. ``make syn-top-default`` then stitched the block from the ``default`` unit runs. The stitched ``no_lineb`` block was made on the RTL of commit f7d8517 with the earlier constraints (input minimum 128 ps, recovery and removal not checked). ``sfh_ing`` was laid out on the RTL of commit f7d8517, ``sfh_arb`` on that of commit 71957f7, before its snapshot hold, both with an input minimum delay of 128 ps, which the present constraints lower to 0 ps. Setup and hold figures before detailed routing are the worst over both corners, from the flow's own metrics.
 
 .. list-table::
    :header-rows: 1
@@ -354,10 +354,10 @@ The target for a release is every net routed, no violation from the detailed rou
    * - ``sfh_arb``
      - ``default``
      - Buffered
-     - 409.9
+     - 199.2
      -
-     - 21,852.7
-     - 181,287
+     - 21,914.0
+     - 183,497
      - 0
      - ``syn-units-default``
    * - ``sfh_sym``
@@ -381,10 +381,10 @@ The target for a release is every net routed, no violation from the detailed rou
    * - ``sfh_spc``
      - ``default``
      - Buffered
-     - 351.0
+     - 324.2
      -
-     - 113,129.8
-     - 429,529
+     - 113,201.1
+     - 429,908
      - 99
      - ``syn-units-default``
    * - ``sfh_spc``

@@ -115,6 +115,8 @@ Each line names what does not work or was not done, and why. Tests listed in `dv
 - `.ci/run` was timed on a clean clone of this change with an empty `HOME`, with two Yosys proof jobs of another run beside it: 19.1 minutes, the proofs of `make formal` 103 s of it and the whole mutant table inside the first make. The compiler cache was warm from earlier builds of the same RTL and testbench, so with an empty cache the four testbench builds (three builds and the schema bench of the mutant rows) take longer (about 49 minutes for the three at a load average of 20 to 30 in an earlier run).
 - The speculation protocol model's earlier `CLOSE_MAX` results were measured before the read-ahead stage was added and were not run again.
 - A frame over the window limit, or beyond `expected` and over it, waits at the head of its FIFO while the limit can still rise (a session or snapshot hold, a frame or lost report on its way to `sfh_spc`, or, with no real gap open, a commit point that has not reached `expected` while no scan or walk holds the base). The picker keeps choosing it, so the other lines' frames wait as long, which a stalled record stream lengthens. If a dispatched frame never reached the `FRAME_END` decision of `sfh_spc`, a hold would never end. The checkers assert that the in-flight counts never underflow or overflow, but not that every hold ends.
+- `window_snapshot_band` (seed 98, listed in all three builds) fails on this RTL. Its input, a restore of X as of 8,150 below a gap of 150 while F waits behind the gap, now ends with the gap declared lost at the end of B-wait, because X's scan holds the window base (DR-87). The `LOST` record then waits in `sfh_spc` until X's scan has applied X's messages below the gap, and the test, written for a scan that the `LOST` record cuts short, expects the record within 2,000 cycles and goes out of step. No checker fires. `window_snapshot_band_real` (DR-86) covers the band case on this RTL and passes in all three builds.
+- A gap declared lost as it leaves B-wait holds its `LOST` marker, and every item behind it, at the decision stage of `sfh_spc` until the walks and the scan below the gap have ended. A throttled record stream lengthens that hold, and no bound on it is specified.
 - For two cycles after the scan that follows the last fill, `spc_walks_pending` is set even when no symbol lags, so a frame over the window limit decided then is dropped instead of opening its gap, and its range is requested only once a later frame reveals it. This was found by reasoning.
 - A range dropped by the window limit is opened as a gap only by a later frame beyond it, so with no later line A or B frame (or heartbeat) it is never requested. `window_fill_records_slow` (seed 92, listed in the default and `SFH_NO_LINEB` builds) shows it: with the record stream at 2%, the walks hold the base past the end of line A's feed, every frame after the loss is dropped, and the run ends with `EXPECTED` at the loss and no request for it. `window_fill_records_held` fails the same way at seed 101, outside the list, and passes at its listed seed 91.
 - A fill frame that reaches a gap holding delivered messages is taken in parts, each free of delivered messages. Every decision of such a frame takes seven more cycles for the map searches, and the frame is dispatched once per part and read again from the FIFO each time.
