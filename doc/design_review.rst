@@ -161,7 +161,7 @@ The plan was reviewed before design work by reviewers who had only the requireme
    * - DR-30
      - The arbiter checks the window against the commit point before a snapshot record reaches the speculation controller. A frame dispatched just after a restore as of ``N`` near ``C - 8,191`` overwrites replay rows that the rescan from ``N + 1`` still needs.
      - data corruption
-     - From the dispatch of a snapshot frame the arbiter holds its window limit at ``N + 8193`` until ``sfh_spc`` reports on ``spc_taken`` that it has taken the frame's ``FRAME_END``. The controller's own base then shows the restore, or its absence when the records were ignored or late. A frame over the held limit waits for the end of the hold instead of being dropped, so a record that does not restore drops nothing. No hold is taken when ``N + 8193`` lies below ``expected`` or ``N`` is 2^64 - 1 (arbiter chapter, section "Snapshot hold").
+     - From the dispatch of a snapshot frame the arbiter holds its window limit at ``N + 8193`` until ``sfh_spc`` reports on ``spc_taken`` that it has taken the frame's ``FRAME_END``. The controller's own base then shows the restore, or its absence when the records were ignored or late. A frame over the held limit waits for the end of the hold instead of being dropped, so a record that does not restore drops nothing. No hold is taken for ``N`` equal to 2^64 - 1, and since DR-86 the hold does not depend on ``expected`` (arbiter chapter, section "Snapshot hold").
      - ``dr30_ignored_snapshot_hold`` (default top level, seed 49) passes: no line A frame is dropped and no ``LOST`` record goes out after the ignored snapshot. ``dr30_restore_near_window`` (seed 46), ``dr42_snapshot_last_number`` (seed 60), ``snapshot_restore`` (seed 27) and ``spc_snapshot_far_ahead`` (seed 52) pass. ``dr30_restore_behind_stall`` (seed 80) holds the record stream at 2% while eight line A frames back the message path up, sends the snapshot frame, and resumes line A at full rate, for restores 8,191, 8,190 and 8,000 below ``expected``. Only at the second restore is a line A frame decided while the restore record is on its way, so the test fails its reach check for the other two and is a listed known failure. Committed state equals the model and no checker fires. On a copy of this RTL without the snapshot hold the same test reaches a line A decision at the second and third restores, and there too no checker fires and committed state equals the model, so the fault still has no failing test. The rescan reads up to four rows ahead of its decisions, and the reach check counts decisions, while a decided frame can wait for the output queue and be dispatched only after the restore. Showing the fault needs more rows dispatched behind the snapshot frame, before its restore, than the rescan has read when they are written, which this stimulus does not produce. ``dr30_restore_reach`` (default top level, seed 80) makes the three restores after eight line A frames at a 2% record stream, and resumes line A at each snapshot dispatch in frames of one message, which fit below ``N + 8193``. A line A frame is decided while the restore record is on its way at 8,190 and 8,000 below ``expected``. At 8,191 it is not, because every symbol is still stale, the record path is empty and the restore follows the dispatch by 12 cycles. The test is a listed known failure. Committed state equals the model and no checker fires. The ``sfh_spc`` bound checker asserts that while a gap, a scan or a walk is open no row is written at or above the controller's window base + 8,192. Open.
    * - DR-31
      - The decision stage of ``sfh_spc`` reads the 4,096-way state multiplexer and the pointer RAM, makes several 64-bit sequence compares and writes back in one cycle, which will not meet 2,560 ps once buffered.
