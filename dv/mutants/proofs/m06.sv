@@ -14,6 +14,7 @@ module m06_top (
     input wire [63:0] open_end,
     input wire held_close,
     input wire expire,
+    input wire expire_lost,
     input wire fill_apply,
     input wire [3:0] fill_mask,
     input wire [3:0] fill_front,
@@ -55,6 +56,7 @@ module m06_top (
   wire [63:0] gold_held_end;
   wire gold_held_expired;
   wire gold_free_avail;
+  wire gold_lost_open;
   wire [2:0] gold_open_count;
   wire [159:0] gold_m_gap_tdata;
   wire gold_m_gap_tvalid;
@@ -150,6 +152,7 @@ module m06_top (
   wire [63:0] gate_held_end;
   wire gate_held_expired;
   wire gate_free_avail;
+  wire gate_lost_open;
   wire [2:0] gate_open_count;
   wire [159:0] gate_m_gap_tdata;
   wire gate_m_gap_tvalid;
@@ -239,6 +242,7 @@ module m06_top (
       .open_end(open_end),
       .held_close(held_close),
       .expire(expire),
+      .expire_lost(expire_lost),
       .fill_apply(fill_apply),
       .fill_mask(fill_mask),
       .fill_front(fill_front),
@@ -271,6 +275,7 @@ module m06_top (
       .held_end(gold_held_end),
       .held_expired(gold_held_expired),
       .free_avail(gold_free_avail),
+      .lost_open(gold_lost_open),
       .open_count(gold_open_count),
       .m_gap_tdata(gold_m_gap_tdata),
       .m_gap_tvalid(gold_m_gap_tvalid),
@@ -366,6 +371,7 @@ module m06_top (
       .open_end(open_end),
       .held_close(held_close),
       .expire(expire),
+      .expire_lost(expire_lost),
       .fill_apply(fill_apply),
       .fill_mask(fill_mask),
       .fill_front(fill_front),
@@ -398,6 +404,7 @@ module m06_top (
       .held_end(gate_held_end),
       .held_expired(gate_held_expired),
       .free_avail(gate_free_avail),
+      .lost_open(gate_lost_open),
       .open_count(gate_open_count),
       .m_gap_tdata(gate_m_gap_tdata),
       .m_gap_tvalid(gate_m_gap_tvalid),
@@ -565,6 +572,7 @@ module m06_top (
       (gold_held_end == gate_held_end) &&
       (gold_held_expired == gate_held_expired) &&
       (gold_free_avail == gate_free_avail) &&
+      (gold_lost_open == gate_lost_open) &&
       (gold_open_count == gate_open_count) &&
       (gold_m_gap_tdata == gate_m_gap_tdata) &&
       (gold_m_gap_tvalid == gate_m_gap_tvalid) &&
