@@ -699,7 +699,9 @@ The knob below is off by default.
 Gap expiry tests
 ================
 
-This test covers a gap past the window that leaves B-wait while a walk or the scan holds the window base below ``C`` (interface specification, sections Gaps and Window limit and gap entries). It is listed in ``TOP_TESTS_EXPIRY`` of ``dv/tests.mk`` and runs in the default and ``SFH_NO_SPEC`` builds, whose committed records are compared by ``make test-top-equiv``. It needs line B, so it is not in the ``SFH_NO_LINEB`` list.
+These tests cover a gap past the window that leaves B-wait while a walk or the scan holds the window base below ``C`` (interface specification, sections Gaps and Window limit and gap entries). ``window_gap_under_walk`` is listed in ``TOP_TESTS_EXPIRY`` of ``dv/tests.mk`` and runs in the default and ``SFH_NO_SPEC`` builds, whose committed records are compared by ``make test-top-equiv``. ``window_long_gap_under_walk`` is listed in ``TOP_TESTS_EXPIRY_LONG`` and runs in the default build only, because without walks its gap would be requested with a count wider than the 16-bit request field. Both need line B, so neither is in the ``SFH_NO_LINEB`` list.
+
+Both tests fail if the block is not quiet (no gap, no walk, no open entry and no record for 2,000 cycles) by t + 40,000, with ``EXPECTED_LO``, ``COMMIT_LO``, ``STATUS`` and the last ``LOST`` record in the message. The end-of-run checks then do not run.
 
 .. list-table::
    :header-rows: 1
@@ -711,6 +713,9 @@ This test covers a gap past the window that leaves B-wait while a walk or the sc
    * - ``window_gap_under_walk``
      - 99
      - Ten symbols, ``CTRL.INIT_STALE`` set, ``HEDGE_EN`` clear, ``BWAIT`` 1,000, ``REQ_TIMEOUT`` 4,000,000, ``RETRY_LIMIT`` 0, a host that accepts every request and answers none. The session starts at S (99,280). Line A sends S to S + 999 in frames of up to five messages 40 cycles apart, two in three messages from S + 600 on for symbol X (symbol 0), and ``EXPECTED`` and ``COMMIT`` must then read S + 1,000. S + 1,000 to S + 9,599 are lost on both lines, X's messages up to S + 1,079 and nine in ten empty above, and frame F (S + 9,600 to S + 9,639, last beat at t) opens its gap past the window. ``m_rec_tready`` is low from t + 5 to t + 400, a snapshot frame as of S + 800 with one record for X follows at t + 5, and line B sends S + 1,000 to S + 1,079 in order in two frames from t + 60. ``m_rec_tready`` is low again from X's first ``REPLAY`` record to t + 1,800. B-wait can end no earlier than t + 1,006, and before then X's ``RESTORE`` record must have gone out and ``EXPECTED`` must read S + 1,080. The last ``STATUS`` read before t + 1,006 decides the rule. With walks pending the gap must be lost with no gap request. In the default build this case is required, with X's first ``REPLAY`` record before t + 1,006, walks pending in every read after it, and ``COMMIT`` at S + 1,080. With nothing pending the gap must be requested once, for S + 1,080 + 8,520, no earlier than t + 1,006 and before its ``LOST`` record. In either case the only ``LOST`` record must be S + 1,080 + 8,520, ``WINDOW`` must read one, line A ``DROPPED`` zero and ``EXPECTED`` S + 9,640 at the end.
+   * - ``window_long_gap_under_walk``
+     - 100
+     - As ``window_gap_under_walk``, with F at S + 81,080 to S + 81,119, so S + 1,000 to S + 81,079 are lost on both lines and the gap that leaves B-wait is 80,000 long, above 65,535 + 8,192. The reach checks and the default-build rule are the same. The gap must be lost with no gap request, and the only ``LOST`` record must be S + 1,080 with its full length of 80,000. F must then be delivered, ``WINDOW`` must read one, line A ``DROPPED`` zero and ``EXPECTED`` S + 81,120 at the end.
 
 Cover points
 ============

@@ -172,10 +172,14 @@ TOP_TESTS_RESTORE_HOLD := \
 TOP_TESTS_EXPIRY := \
   window_gap_under_walk:99
 
+# gap expiry with a lost gap longer than a request count can carry, default build only
+TOP_TESTS_EXPIRY_LONG := \
+  window_long_gap_under_walk:100
+
 TOP_TESTS_default := $(TOP_TESTS) $(TOP_TESTS_RECOVERY) $(TOP_TESTS_LOAD) $(TOP_TESTS_OPERATION) \
   $(TOP_TESTS_SPC) $(TOP_TESTS_REVIEW) $(TOP_TESTS_MUTANTS) $(TOP_TESTS_COVER) $(TOP_TESTS_GATE) \
   $(TOP_TESTS_GAPS) $(TOP_TESTS_WINDOW) $(TOP_TESTS_SPLIT) $(TOP_TESTS_EDGES) $(TOP_TESTS_RESTORE_HOLD) \
-  $(TOP_TESTS_EXPIRY)
+  $(TOP_TESTS_EXPIRY) $(TOP_TESTS_EXPIRY_LONG)
 
 # tests of the gate and gap lists that also run without speculation
 TOP_TESTS_GATE_no_spec := \

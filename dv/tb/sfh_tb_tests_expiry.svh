@@ -9,6 +9,7 @@
   localparam int unsigned EXPIRY_LINEB_PAUSE = 10;
   localparam int unsigned EXPIRY_RELEASE = 400;
   localparam int unsigned EXPIRY_HOLD_END = 1800;
+  localparam int unsigned EXPIRY_QUIET_LIMIT = 40000;
 
   typedef struct {
     longint unsigned cycle;
@@ -59,19 +60,41 @@
     rec_ready_ppm = 1000000;
   endtask
 
-  // Line A sends S to S + 999 and loses S + 1,000 to S + 9,599, and frame F opens its own gap past
-  // the window. X is restored as of S + 800 during B-wait and is left lagging by line B's in-order
-  // frames of S + 1,000 to S + 1,079, and the record stream holds its walk past the end of B-wait.
-  // Whether a walk or the scan holds the base when B-wait ends is read from STATUS up to the
-  // earliest cycle B-wait can end, since B-wait is counted from a cycle no port shows.
-  task automatic test_window_gap_under_walk();
+  // wait_quiet with a cycle limit, so a block that never delivers F fails with its state
+  task automatic expiry_wait_quiet(input longint unsigned quiet_cycles, input longint unsigned limit,
+                                   output bit quiet);
+    logic [31:0] status;
+    longint unsigned last_records = 0, last_change = cycle;
+    quiet = 1'b0;
+    forever begin
+      repeat (128) @(posedge clk);
+      if (cycle >= limit) return;
+      if (u_sb.n_records != last_records) begin
+        last_records = u_sb.n_records;
+        last_change  = cycle;
+      end
+      if (!sfh_dpi_venue_idle() || s_r_tvalid || u_agent.pending.size() > 0) continue;
+      if (cycle - last_change < quiet_cycles) continue;
+      apb_read(SFH_REG_STATUS, status);
+      if (!status[SFH_STATUS_GAP_ACTIVE] && !status[SFH_STATUS_WALKS] && status[SFH_STATUS_OPEN_GAPS_LSB+:3] == 0)
+        break;
+    end
+    quiet = 1'b1;
+  endtask
+
+  // Line A sends S to S + 999 and loses S + 1,000 up to f_first, and frame F (f_first + 40) opens
+  // its own gap past the window. X is restored as of S + 800 during B-wait and is left lagging by
+  // line B's in-order frames of S + 1,000 to S + 1,079, and the record stream holds its walk past
+  // the end of B-wait. Whether a walk or the scan holds the base when B-wait ends is read from
+  // STATUS up to the earliest cycle B-wait can end, since B-wait is counted from a cycle no port
+  // shows.
+  task automatic expiry_run(input string name, input longint unsigned f_first);
     longint unsigned lost_first = EXPIRY_START + 1080;
-    longint unsigned f_first = EXPIRY_START + 9600;
     longint unsigned f_end = f_first + 40;
     longint unsigned t = 0, due, session, start, restore_at = 0;
     expiry_poll_t polls[$];
     expiry_poll_t last;
-    bit in_order = 1'b0, held, walk_steady = 1'b1;
+    bit in_order = 1'b0, held, walk_steady = 1'b1, quiet;
     logic [31:0] lo, commit_lo, status;
     string base;
     venue_directed(EXPIRY_SYMBOLS, 1'b0);
@@ -131,9 +154,22 @@
       apb_read(SFH_REG_COMMIT_LO, p.commit_lo);
       polls.push_back(p);
     end
-    wait_quiet(2000);
-    expect_window = 1;
-    end_checks();
+    expiry_wait_quiet(2000, t + EXPIRY_QUIET_LIMIT, quiet);
+    if (quiet) begin
+      expect_window = 1;
+      end_checks();
+    end else begin
+      string seen = "no LOST record";
+      if (u_sb.lost_log.size() > 0)
+        seen = $sformatf("LOST %0d+%0d at %0d", u_sb.lost_log[$].first, u_sb.lost_log[$].length,
+                         u_sb.lost_log[$].cycle);
+      apb_read(SFH_REG_EXPECTED_LO, lo);
+      apb_read(SFH_REG_COMMIT_LO, commit_lo);
+      apb_read(SFH_REG_STATUS, status);
+      fail($sformatf("%s by cycle %0d, %s, EXPECTED_LO reads %0d, COMMIT_LO %0d, STATUS %h, F ends at %0d",
+                     lo != 32'(f_end) ? "F not delivered" : "no quiet end", t + EXPIRY_QUIET_LIMIT, seen, lo,
+                     commit_lo, status, f_end));
+    end
 
     // reach: X restored and line B taken in order before B-wait can end
     if (u_sb.restore_cycles.size() > 0) restore_at = u_sb.restore_cycles[0];
@@ -147,15 +183,15 @@
     end
     held = last.status[SFH_STATUS_WALKS];
     base = held ? "base held below C" : "base at C";
-    $display("window_gap_under_walk: F last beat %0d, B-wait ends at %0d at the earliest, RESTORE at %0d, first REPLAY of X at %0d",
-             t, due, restore_at, expiry_first_replay);
-    $display("window_gap_under_walk: at %0d STATUS %h, EXPECTED_LO %0d, COMMIT_LO %0d, %s", last.cycle,
+    $display("%s: F last beat %0d, B-wait ends at %0d at the earliest, RESTORE at %0d, first REPLAY of X at %0d",
+             name, t, due, restore_at, expiry_first_replay);
+    $display("%s: at %0d STATUS %h, EXPECTED_LO %0d, COMMIT_LO %0d, %s", name, last.cycle,
              last.status, last.expected_lo, last.commit_lo, base);
     foreach (u_sb.request_log[i])
-      $display("window_gap_under_walk: request %0d+%0d attempt %0d at %0d", u_sb.request_log[i].first,
+      $display("%s: request %0d+%0d attempt %0d at %0d", name, u_sb.request_log[i].first,
                u_sb.request_log[i].count, u_sb.request_log[i].attempt, u_sb.request_log[i].cycle);
     foreach (u_sb.lost_log[i])
-      $display("window_gap_under_walk: LOST %0d+%0d at %0d", u_sb.lost_log[i].first, u_sb.lost_log[i].length,
+      $display("%s: LOST %0d+%0d at %0d", name, u_sb.lost_log[i].first, u_sb.lost_log[i].length,
                u_sb.lost_log[i].cycle);
     require_restores(1);
     if (restore_at == 0 || restore_at >= due)
@@ -185,6 +221,18 @@
     check_counter_value("line A DROPPED", 1'b0, 0, SFH_LC_DROPPED, 0);
   endtask
 
+  task automatic test_window_gap_under_walk();
+    expiry_run("window_gap_under_walk", EXPIRY_START + 9600);
+  endtask
+
+  // the gap lost at the end of B-wait is 80,000 long, past a 16-bit count and past 65,535 + 8,192
+  task automatic test_window_long_gap_under_walk();
+    expiry_run("window_long_gap_under_walk", EXPIRY_START + 1080 + 80000);
+  endtask
+
 `ifndef SFH_NO_LINEB
   `SFH_TOP_TEST(window_gap_under_walk)
+`ifndef SFH_NO_SPEC
+  `SFH_TOP_TEST(window_long_gap_under_walk)
+`endif
 `endif
