@@ -220,7 +220,7 @@ For a good frame that would move ``expected`` to its frame end ``E``, the limit 
 
 A frame whose first sequence number lies beyond ``expected`` takes both steps before it opens its gap, because the gap moves ``expected`` to that number when it leaves B-wait, and its fills are written below it. The first step declares the real entries it passes lost, so the new gap lies within 8,192 of every open gap. When ``E`` is then above the window limit, the frame waits at its head while the limit can still rise (see below). It is popped and counted in ``DROPPED`` without opening a gap while a scan or a walk holds the base (``walk_hold_q``, see below), and the range up to it is opened later by a frame that fits. Otherwise a walk would count its head back from an ``expected`` more than 8,192 above it, and a fill would overwrite a row that a walk has still to read. With the base at ``C`` the frame opens its gap.
 
-A restore decided during B-wait can start a scan that leaves walks behind, so the end of B-wait checks the held entry against the limit once more. ``held_over_q`` registers whether the end that the held entry has in the next cycle lies above the window limit. It is loaded from the frame's first sequence number when a frame opens the gap, from the dropped range when that is opened, and from the held end otherwise, three compares made side by side so that the decision only selects. When B-wait is over and ``held_over_q`` is set, the end of B-wait waits under the same conditions as a frame over the limit (see below). No frame is decided meanwhile, so the wait ends once the items already sent have shown on the base. The entry is then declared lost while ``walk_hold_q`` is set: ``expected`` moves to its end, its report carries the lost state, no request is made, and the event is counted in ``WINDOW``. Otherwise it becomes real, and when its end lies above the limit the first step declares the oldest real entries lost at the frame's next decisions until the frame fits, so the frame is then delivered. An entry whose end lies within the limit becomes real as soon as its timer has run out.
+A restore decided during B-wait can start a scan that leaves walks behind, so the end of B-wait checks the held entry against the limit once more. ``held_over_q`` registers whether the end that the held entry has in the next cycle lies above the window limit. It is loaded from the frame's first sequence number when a frame opens the gap, from the dropped range when that is opened, and from ``held_end_q`` otherwise, three compares made side by side so that the decision only selects. A held entry keeps the end it was opened with, so ``held_end_q`` is a copy of it taken at the open, which keeps the gap table's entry multiplexer off the compare. When B-wait is over and ``held_over_q`` is set, the end of B-wait waits under the same conditions as a frame over the limit (see below). No frame is decided meanwhile, so the wait ends once the items already sent have shown on the base. The entry is then declared lost while ``walk_hold_q`` is set: ``expected`` moves to its end, its report carries the lost state, no request is made, and the event is counted in ``WINDOW``. Otherwise it becomes real, and when its end lies above the limit the first step declares the oldest real entries lost at the frame's next decisions until the frame fits, so the frame is then delivered. An entry whose end lies within the limit becomes real as soon as its timer has run out.
 
 A frame that keeps only fills takes the second step too, because ``expected`` can lie above the window limit while a gap is in B-wait or after it has left it. It waits while the limit can still rise, and is otherwise popped and counted in ``DROPPED``.
 
@@ -259,6 +259,9 @@ The window base from ``sfh_spc`` is min(``spc_commit``, ``spc_walk_low``). It is
    * - ``walk_hold_q``
      - 1
      - ``spc_walks_pending``, or ``spc_walk_low`` below ``spc_commit``
+   * - ``held_end_q``
+     - 64
+     - end of the held entry, loaded when a gap is opened
    * - ``held_over_q``
      - 1
      - the end of the held entry lies above the limit in force, one cycle old
@@ -313,7 +316,7 @@ Synthesized out of context and then buffered and sized at the slow corner (``mak
 Checks
 ======
 
-The bound checker ``sfh_arb_chk`` asserts the ``frm_*`` and ``m_gap_*`` handshakes, the ingress port rules (pop and read only with a valid head, one read at a time), that the output queue never overflows, word byte counts and marker kinds, and that no entry in B-wait has a report pending and no ``GAP_SET`` marker carries the held state. It checks that a frame starts with ``frm_first`` only after the previous frame's ``FRAME_END``, that every frame is closed by a ``frm_last`` word before its ``FRAME_END`` unless that marker is a bad cut-through verdict, and that a cut-through frame ends only after every word written has been read. It also asserts that at most one cut-through frame is in flight, that keep intervals are disjoint and ascending, that ``expected`` moves back only on a bad verdict or a session change, that every real entry lies below ``expected``, that the session changes only at a verified frame, and that a cut-through frame changes no gap entry except to report it lost. Each ordering property is also written as a clocked ``assert property`` of one expression. It asserts that a frame is dropped for the window only while no session or snapshot hold is on, no gap entry is lost and no lost report is on its way to ``sfh_spc``, counted from the issue of the report to its pulse on ``spc_taken``. ``a_held_lost`` asserts that a held entry is declared lost as it leaves B-wait only when its end lay above the limit and a scan or a walk held the base two cycles earlier, with no hold on and no frame or lost report on its way, and that the lost interval runs from the ``expected`` of that cycle to the end to which ``expected`` moves. ``a_held_real_over`` asserts that a held entry whose end lies above the limit becomes real only with the base at ``C`` and nothing on its way. The stability of a head descriptor is an assumption on the ingress.
+The bound checker ``sfh_arb_chk`` asserts the ``frm_*`` and ``m_gap_*`` handshakes, the ingress port rules (pop and read only with a valid head, one read at a time), that the output queue never overflows, word byte counts and marker kinds, and that no entry in B-wait has a report pending and no ``GAP_SET`` marker carries the held state. It checks that a frame starts with ``frm_first`` only after the previous frame's ``FRAME_END``, that every frame is closed by a ``frm_last`` word before its ``FRAME_END`` unless that marker is a bad cut-through verdict, and that a cut-through frame ends only after every word written has been read. It also asserts that at most one cut-through frame is in flight, that keep intervals are disjoint and ascending, that ``expected`` moves back only on a bad verdict or a session change, that every real entry lies below ``expected``, that the session changes only at a verified frame, and that a cut-through frame changes no gap entry except to report it lost. Each ordering property is also written as a clocked ``assert property`` of one expression. It asserts that a frame is dropped for the window only while no session or snapshot hold is on, no gap entry is lost and no lost report is on its way to ``sfh_spc``, counted from the issue of the report to its pulse on ``spc_taken``. ``a_held_lost`` asserts that a held entry is declared lost as it leaves B-wait only when its end lay above the limit and a scan or a walk held the base two cycles earlier, with no hold on and no frame or lost report on its way, and that the lost interval runs from the ``expected`` of that cycle to the end to which ``expected`` moves. ``a_held_real_over`` asserts that a held entry whose end lies above the limit becomes real only with the base at ``C`` and nothing on its way. Another assertion ties ``held_end_q`` to the gap table's held end while an entry is held. The stability of a head descriptor is an assumption on the ingress.
 
 For fills in parts it asserts that a frame held for another part is not popped at its ``FRAME_END`` and stays at the head of its line, that the next part of that frame starts at or above the cursor left by the last one, and that a part with nothing kept moves the cursor forward. It also asserts that no fill interval of a part covers a delivered row, that the first of a real entry holding delivered rows is never a delivered row, and that the summary bits of every map word match the word.
 

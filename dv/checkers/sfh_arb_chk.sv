@@ -786,6 +786,11 @@ module sfh_arb_chk (
   assert property (@(posedge clk) disable iff (!rst_n) sfh_arb.u_seq.lost_fly_q != '1)
   else $error("sfh_arb: lost reports in flight to the controller overflow their count");
 
+  // the end-of-B-wait compare reads a copy of the held gap's end
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sfh_arb.held_open |-> sfh_arb.u_seq.held_end_q == sfh_arb.held_end)
+  else $error("sfh_arb: the copy of the held gap's end differs from the gap table");
+
   // a snapshot or session hold ends once the controller has taken the frame that set it
   assert property (@(posedge clk) disable iff (!rst_n)
     sfh_arb.u_seq.snap_wait_q <= sfh_arb.u_seq.fly_q && sfh_arb.u_seq.sess_wait_q <= sfh_arb.u_seq.fly_q)

@@ -316,8 +316,10 @@ module sfh_arb_seq (
     end
   end
 
+  wire walk_below = spc_walk_low < spc_commit;
+
   always @(posedge clk) begin
-    spc_base_q <= (spc_walk_low < spc_commit) ? spc_walk_low : spc_commit;
+    spc_base_q <= walk_below ? spc_walk_low : spc_commit;
     spc_lim_q  <= spc_sum[SFH_SEQ_W] ? {SFH_SEQ_W{1'b1}} : spc_sum[SFH_SEQ_W-1:0];
   end
 
@@ -340,7 +342,7 @@ module sfh_arb_seq (
     end else begin
       fly_wait_q  <= d_dispatch || (fly_q != FLY_ZERO);
       catch_up_q  <= !real_open && (spc_commit != expected_q);
-      walk_hold_q <= spc_walks_pending || (spc_walk_low < spc_commit);
+      walk_hold_q <= spc_walks_pending || walk_below;
     end
   end
 
@@ -356,20 +358,26 @@ module sfh_arb_seq (
   //
   // A held gap whose end lies above the window limit waits for the base to catch up, and is then
   // declared lost while a scan or a walk holds the base below C, because a walk counts its rows
-  // back from expected. The compare takes the end the entry has in the next cycle, so it is valid
-  // in the first cycle after the gap opens.
+  // back from expected. A held entry keeps the end it was opened with, so held_end_q is a copy of
+  // it taken at the open, which keeps the gap table's entry multiplexer off this compare. The
+  // compare takes the end the entry has in the next cycle, so it is valid in the first cycle after
+  // the gap opens.
+  reg [SFH_SEQ_W-1:0] held_end_q;
   reg held_over_q;
 
   wire open_over = sel_first > spc_lim;
   wire dropped_over = dropped_end_q > spc_lim;
-  wire held_over = held_end > spc_lim;
+  wire held_over = held_end_q > spc_lim;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      held_end_q  <= {SFH_SEQ_W{1'b0}};
       held_over_q <= 1'b0;
     end else if (d_open) begin
+      held_end_q  <= sel_first;
       held_over_q <= open_over;
     end else if (dropped_open_now) begin
+      held_end_q  <= dropped_end_q;
       held_over_q <= dropped_over;
     end else begin
       held_over_q <= held_over;
