@@ -251,7 +251,7 @@ The plan was reviewed before design work by reviewers who had only the requireme
    * - DR-61
      - Line A at full rate while a walk holds the window base. Every frame beyond four gaps is dropped by the window limit, and the gaps leave B-wait one after the other. The arbiter moves ``expected`` to the end of each gap as it becomes real, but ``sfh_spc`` takes its copy of ``expected`` only from a frame end, so the copy stayed at the first gap (8,486 against 8,608). A fill at ``C`` then moved ``C`` above the copy. Had every gap closed before the next frame, the ``COMMIT`` record would have carried the old value and ``C`` would have been set back to it (found by reading the RTL, not run).
      - wrong record
-     - A ``GAP_SET`` marker of a gap that becomes real raises the copy of ``expected`` to the gap's end. In the build without speculation, where ``T`` is ``expected``, the scan-end offset counts as stale in the cycle after such a marker. A gap longer than 65,535 numbers reports a saturated length, so the copy is raised only that far until the next frame end.
+     - A ``GAP_SET`` marker of a gap that becomes real raises the copy of ``expected`` to the gap's end. In the build without speculation, where ``T`` is ``expected``, the scan-end offset counts as stale in the cycle after such a marker. The marker carries the gap's length in 48 bits, so the copy is raised to the gap's end for any gap shorter than 2^48.
      - ``dr28_walk_window`` (default top level, seed 47) reaches the case. Without the fix it stops at the bound checker with ``C`` at 8,487 against a copy of ``expected`` at 8,486. With the fix, ``make unit-spc`` passes (18 runs), and so do ``dr42_snapshot_last_number``, ``snapshot_restore``, ``spc_snapshot_far_ahead``, ``dr05_snapshot_after_live``, ``dr10_restore_in_gap``, ``retrans_mid_snapshot``, ``snapshot_before_loss``, ``fill_below_snapshot`` and ``give_up_cleanly`` (default top level). With the fix the default list passes but for two listed failures, the ``SFH_NO_SPEC`` list (33 tests) and the ``SFH_NO_LINEB`` list (35 tests) pass, and ``dr28_walk_window`` runs past this case and fails later on committed values (see DR-28).
    * - DR-70
      - ``backpressure_replay`` at seed 44 stopped at cycle 28,587 on ``a_frm_hold`` of the splitter's checker. With the record stream stalled, the ``FRAME_END`` of a recovery frame waited on the frame path after its last word had been taken, and the arbiter dispatched the next line A frame, which it may do once no word is queued. ``frm_line`` then changed under the held marker. The interface defines ``frm_line`` with words only, and ``a_frm_stable`` of the arbiter's checker allows the change, but ``a_frm_hold`` required ``frm_line`` held under markers too, and the splitter stored ``frm_line`` with each marker. No unit reads the line of a marker item, so no output was affected.
@@ -332,9 +332,14 @@ The plan was reviewed before design work by reviewers who had only the requireme
      - Line A only. A gap G of 150 messages at g leaves B-wait and is requested while the frame F behind it is dropped under a restore scan, so ``expected`` lies 150 above the highest row written. A snapshot of symbol Y as of g - 8,190 then restores Y, because rule 3 compares with the highest row written, but the arbiter took no window hold for it, because its ``N + 8193`` lay below ``expected``. A fill of G right behind it was decided against the base from before the restore and wrote its rows over rows that Y's scan had still to read, and Y's later committed records were wrong.
      - data corruption
      - Every snapshot frame of the session holds the window base at ``N + 1`` until ``sfh_spc`` has decided its records, whatever ``expected`` is, so the fill waits and is then decided against the base the restore leaves (interface specification, Snapshots).
-     - ``window_snapshot_band_real`` (seed 98) stops on the RTL before the fix at the ``sfh_spc`` bound checker ("row 86679 written over row 78487, below the window base 78487") and passes after it in the default, ``SFH_NO_SPEC`` and ``SFH_NO_LINEB`` builds, with equal committed records in the default and ``SFH_NO_SPEC`` builds. ``window_snapshot_band`` (the same input with the first snapshot 36 lower) stops at the same checker in all three builds before both fixes. With DR-87 in place its gap is declared lost at the end of B-wait instead, and the test is listed as a known failure because its input, written for the old outcome, goes out of step.
+     - ``window_snapshot_band_real`` (seed 98) stops on the RTL before the fix at the ``sfh_spc`` bound checker ("row 86679 written over row 78487, below the window base 78487") and passes after it in the default, ``SFH_NO_SPEC`` and ``SFH_NO_LINEB`` builds, with equal committed records in the default and ``SFH_NO_SPEC`` builds. ``window_snapshot_band`` (the same input with the first snapshot 36 lower) stops at the same checker in all three builds before both fixes. With DR-87 in place its gap is declared lost at the end of B-wait instead, and the test passes in all three builds with that outcome, its ``LOST`` record following X's scan up to the gap.
    * - DR-87
      - Line A loses 8,600 messages with no gap open and nothing holding the window base, so the frame F behind them opens its gap past the window. During its B-wait a snapshot restores symbol X and line B delivers X's next messages in order, so X lags and walks. When B-wait ended the gap became real and ``expected`` moved more than 8,192 above the lowest row of the walk, whose link decoding counts back from ``expected``.
      - walk reads the wrong row
      - The end of B-wait checks the gap against the window again. While the scan or a walk holds the base below ``C`` and the gap's end lies past the base plus 8,192, the gap is declared lost as it leaves B-wait, with no request, once everything sent ahead has shown on the base. ``sfh_spc`` holds that ``LOST`` marker until the walks and the scan below it have applied their rows, so they commit first (interface specification, Window limit and gap entries).
      - ``window_gap_under_walk`` (seed 99) stops on the RTL before the fix at the ``sfh_spc`` bound checker ("expected 108880 more than 8,192 above the walk bound 100280") and passes after it in the default and ``SFH_NO_SPEC`` builds: one ``LOST`` record from 100,360 for 8,520, no request, ``WINDOW`` 1, and committed records equal to the model and between the two builds. New checker assertions tie the lost and the real outcome of the end of B-wait to the hold, and the mirror of ``expected`` in ``sfh_spc`` to the end of such a lost interval.
+   * - DR-88
+     - Line A loses 80,000 messages with no gap open, so the frame F behind them opens its gap past the window, and a walk holds the base when B-wait ends, so the gap is declared lost as it leaves B-wait. The ``GAP_SET`` marker carried the interval's length in 16 bits, saturated, so ``sfh_spc`` raised its copy of ``expected`` and ``C`` only 65,535 past the gap's first number, and the ``LOST`` record reported that length, while the arbiter's ``expected`` moved to the gap's end. With no real gap open the arbiter then waited for ``C`` to reach ``expected`` before deciding F, which lay past that ``C`` plus 8,192, so F was never delivered.
+     - block stops, wrong record
+     - The ``GAP_SET`` marker carries the length in bits 55:8, saturated at 2^48 - 1, and the ``LOST`` record carries it in value bits 47:0, as the interface specification gives for that record.
+     - ``window_long_gap_under_walk`` (seed 100, default build) stops on the RTL before the fix at the ``sfh_arb`` bound checker ("sequence number 165895 below expected neither forwarded, open nor lost"), and with the checker's assertions non-fatal F is never delivered. After the fix it passes: one ``LOST`` record from 100,360 for 80,000, no request, F delivered. ``make unit-spc`` passes, with the speculation unit testbench's stand-in arbiter writing the wider field.

@@ -191,7 +191,7 @@ A frame with no kept message is never sent. Markers are sent between frames, or 
      - bit 4 good, bit 5 cut-through, bits 7:6 line, bits 23:8 kept message count, bits 127:64 ``expected`` after the frame
      - Sent after the last word of every frame. For a bad cut-through frame ``expected`` is the rolled-back value. A bad cut-through frame that was cut short has no word flagged ``frm_last``, and its ``FRAME_END`` closes it.
    * - ``GAP_SET`` (2)
-     - bits 5:4 gap entry, bits 7:6 state (free, held, real, lost), bits 23:8 count, bits 127:64 first missing sequence number
+     - bits 5:4 gap entry, bits 7:6 state (free, held, real, lost), bits 55:8 count, saturated at 2^48 - 1, bits 127:64 first missing sequence number
      - A gap entry changed: opened as real, shrank, closed (free) or was declared lost.
    * - ``SESSION`` (3)
      - bits 55:8 low bits of the new ``expected``, bits 127:64 new session

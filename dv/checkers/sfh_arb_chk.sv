@@ -61,7 +61,7 @@ module sfh_arb_chk (
     input logic [ 1:0] report_id,
     input logic [ 1:0] report_state,
     input logic [63:0] report_first,
-    input logic [15:0] report_count
+    input logic [SFH_MK_SPAN_W-1:0] report_count
 );
 
   `include "sfh_params.vh"
@@ -636,8 +636,8 @@ module sfh_arb_chk (
         foreach (frame_list[i]) span_remove(fwd_list, frame_list[i].lo, frame_list[i].hi);
         frame_list.delete();
       end
-      if (lost_take && report_count != 16'd0) begin
-        span_add(lost_list, report_first, report_first + {48'd0, report_count});
+      if (lost_take && report_count != '0) begin
+        span_add(lost_list, report_first, report_first + {16'd0, report_count});
       end
 
       origin_q <= origin;

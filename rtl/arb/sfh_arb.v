@@ -224,7 +224,7 @@ module sfh_arb (
   wire [SFH_GAP_ID_W-1:0] report_id;
   wire [SFH_GAP_STATE_W-1:0] report_state;
   wire [SFH_SEQ_W-1:0] report_first;
-  wire [SFH_COUNT_W-1:0] report_count;
+  wire [SFH_MK_SPAN_W-1:0] report_count;
   wire [SFH_NUM_GAPS*SFH_GAP_STATE_W-1:0] gap_state;
   wire [SFH_NUM_GAPS*SFH_SEQ_W-1:0] gap_first;
   wire [SFH_NUM_GAPS*SFH_SEQ_W-1:0] gap_end;

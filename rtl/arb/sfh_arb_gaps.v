@@ -96,7 +96,7 @@ module sfh_arb_gaps (
   output wire [SFH_GAP_ID_W-1:0] report_id;
   output wire [SFH_GAP_STATE_W-1:0] report_state;
   output wire [SFH_SEQ_W-1:0] report_first;
-  output wire [SFH_COUNT_W-1:0] report_count;
+  output wire [SFH_MK_SPAN_W-1:0] report_count;
 
   output wire [SFH_NUM_GAPS*SFH_GAP_STATE_W-1:0] gap_state;
   output wire [SFH_NUM_GAPS*SFH_SEQ_W-1:0] gap_first;
@@ -501,8 +501,8 @@ module sfh_arb_gaps (
   assign report_id = rep_id;
   assign report_state = state_q[rep_id];
   assign report_first = first_q[rep_id];
-  assign report_count = (state_q[rep_id] == SFH_GAP_FREE) ? {SFH_COUNT_W{1'b0}} :
-      (|rep_span[SFH_SEQ_W-1:SFH_COUNT_W]) ? {SFH_COUNT_W{1'b1}} : rep_span[SFH_COUNT_W-1:0];
+  assign report_count = (state_q[rep_id] == SFH_GAP_FREE) ? {SFH_MK_SPAN_W{1'b0}} :
+      (|rep_span[SFH_SEQ_W-1:SFH_MK_SPAN_W]) ? {SFH_MK_SPAN_W{1'b1}} : rep_span[SFH_MK_SPAN_W-1:0];
 
   // flattened views
   genvar gv;

@@ -96,7 +96,7 @@ module sfh_arb_xfer (
   input wire [SFH_GAP_ID_W-1:0] report_id;
   input wire [SFH_GAP_STATE_W-1:0] report_state;
   input wire [SFH_SEQ_W-1:0] report_first;
-  input wire [SFH_COUNT_W-1:0] report_count;
+  input wire [SFH_MK_SPAN_W-1:0] report_count;
 
   input wire [SFH_NUM_LINES*SFH_FRAME_WORDS_W-1:0] hd_avail;
   input wire [SFH_NUM_LINES-1:0] hd_done;
@@ -225,7 +225,7 @@ module sfh_arb_xfer (
       mark[SFH_MK_KIND_LSB+:SFH_MK_KIND_W] = SFH_MK_GAP_SET;
       mark[SFH_MK_GAP_ID_LSB+:SFH_GAP_ID_W] = report_id;
       mark[SFH_MK_GAP_STATE_LSB+:SFH_GAP_STATE_W] = report_state;
-      mark[SFH_MK_COUNT_LSB+:SFH_COUNT_W] = report_count;
+      mark[SFH_MK_COUNT_LSB+:SFH_MK_SPAN_W] = report_count;
       mark[SFH_MK_SEQ_LSB+:SFH_SEQ_W] = report_first;
     end else if (issue_session) begin
       mark[SFH_MK_KIND_LSB+:SFH_MK_KIND_W] = SFH_MK_SESSION;

@@ -218,6 +218,7 @@ localparam integer SFH_MK_LINE_LSB = 6;
 localparam integer SFH_MK_GAP_ID_LSB = 4;
 localparam integer SFH_MK_GAP_STATE_LSB = 6;
 localparam integer SFH_MK_COUNT_LSB = 8;
+localparam integer SFH_MK_SPAN_W = 48;
 localparam integer SFH_MK_SEQ_LSB = 64;
 
 // record stream

@@ -88,14 +88,14 @@ module sfh_spc_ahead (
   wire in_marker = in_data[SFH_ITEM_KIND_BIT];
   wire [SFH_SYM_W-1:0] in_sym = in_data[SFH_ITEM_SYM_LSB+:SFH_SYM_W];
   wire [SFH_SEQ_W-1:0] in_mk_seq = in_data[SFH_ITEM_MARKER_LSB+SFH_MK_SEQ_LSB+:SFH_SEQ_W];
-  wire [SFH_COUNT_W-1:0] in_mk_count = in_data[SFH_ITEM_MARKER_LSB+SFH_MK_COUNT_LSB+:SFH_COUNT_W];
+  wire [SFH_MK_SPAN_W-1:0] in_mk_span = in_data[SFH_ITEM_MARKER_LSB+SFH_MK_COUNT_LSB+:SFH_MK_SPAN_W];
   wire [SFH_SEQ_W-1:0] in_seq = in_data[SFH_ITEM_SEQ_LSB+:SFH_SEQ_W];
   wire [SFH_SEQ_W:0] in_back = {1'b0, in_seq} - HELD_BACK;
 
   always @(posedge clk) begin
     if (load) begin
       s1_q <= in_data;
-      s1_end_q <= in_mk_seq + {{(SFH_SEQ_W - SFH_COUNT_W) {1'b0}}, in_mk_count};
+      s1_end_q <= in_mk_seq + {{(SFH_SEQ_W - SFH_MK_SPAN_W) {1'b0}}, in_mk_span};
       s1_next_q <= in_seq + ONE;
       s1_back_q <= in_back[SFH_SEQ_W] ? {SFH_SEQ_W{1'b0}} : in_back[SFH_SEQ_W-1:0];
     end

@@ -386,8 +386,9 @@ module sfh_spc_decide (
             op = SFH_FVOP_MARK;
             i_sym = {SFH_SYM_W{1'b0}};
             i_seq = mk_seq;
-            i_price = {{(SFH_PRICE_W - SFH_COUNT_W) {1'b0}}, mk_count};
-            i_size = {SFH_QTY_W{1'b0}};
+            i_price = mk_low[SFH_PRICE_W-1:0];
+            i_size = {{(SFH_QTY_W + SFH_PRICE_W - SFH_MK_SPAN_W) {1'b0}},
+                      mk_low[SFH_MK_SPAN_W-1:SFH_PRICE_W]};
             i_kind = SFH_RK_LOST;
           end
         end

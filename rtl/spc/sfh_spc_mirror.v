@@ -134,7 +134,8 @@ module sfh_spc_mirror (
   endgenerate
 
   // a saturated count understates a long interval, which lies below expected
-  wire [SFH_SEQ_W-1:0] lost_end = (&mk_count && expected_q > s1_end_q) ? expected_q : s1_end_q;
+  wire [SFH_SEQ_W-1:0] lost_end = (&mk_low[SFH_MK_SPAN_W-1:0] && expected_q > s1_end_q) ? expected_q :
+      s1_end_q;
 
   // the mirror of expected is zero until the first frame ends, so the verdict takes the frame's
   // first message. A bad frame that failed before its first message was read sends none, and then

@@ -43,7 +43,7 @@ module m06_top (
   wire [1:0] gold_report_id;
   wire [1:0] gold_report_state;
   wire [63:0] gold_report_first;
-  wire [15:0] gold_report_count;
+  wire [47:0] gold_report_count;
   wire [7:0] gold_gap_state;
   wire [255:0] gold_gap_first;
   wire [255:0] gold_gap_end;
@@ -139,7 +139,7 @@ module m06_top (
   wire [1:0] gate_report_id;
   wire [1:0] gate_report_state;
   wire [63:0] gate_report_first;
-  wire [15:0] gate_report_count;
+  wire [47:0] gate_report_count;
   wire [7:0] gate_gap_state;
   wire [255:0] gate_gap_first;
   wire [255:0] gate_gap_end;

@@ -272,7 +272,7 @@ static size_t gap_set(int id, int state, uint64_t first, uint64_t count) {
   item_t *it = marker(MK_GAP_SET);
   put(it->w, IT_MARKER + 4, 2, (uint64_t)id);
   put(it->w, IT_MARKER + 6, 2, (uint64_t)state);
-  put(it->w, IT_MARKER + 8, 16, count);
+  put(it->w, IT_MARKER + 8, 48, count);
   put(it->w, IT_MARKER + 64, 64, first);
   return n_items - 1;
 }

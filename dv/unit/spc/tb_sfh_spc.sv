@@ -297,7 +297,7 @@ module tb_sfh_spc;
           e.kind = EV_LOST;
           e.optional = 1'b0;
           e.seq = mk[SFH_MK_SEQ_LSB+:64];
-          e.value = 48'(mk[SFH_MK_COUNT_LSB+:16]);
+          e.value = mk[SFH_MK_COUNT_LSB+:SFH_MK_SPAN_W];
           e.good = 1'b0;
           events.push_back(e);
           mirror_state[id] = SFH_GAP_FREE;
