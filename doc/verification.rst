@@ -652,7 +652,7 @@ Tests
      - DR-85. As ``window_restore_ahead`` with no symbol stale, so the snapshot's records are ignored. F waits for them and then fits the window at the commit point.
    * - ``window_snapshot_band``
      - 98
-     - Ten symbols, line A only, ``CTRL.INIT_STALE`` set and ``HEDGE_EN`` clear, session starting at S = 77,676, ``BWAIT`` 1,000, ``REQ_TIMEOUT`` 4,000,000, ``RETRY_LIMIT`` 0, every request answered whole 20,000 cycles after its acceptance. Line A sends S to g - 1 (g = S + 9,000) in frames of up to 700 messages, 400 cycles apart, 90% of them empty, except that S + 800 to S + 1,099 are book and trade messages of symbol 0 (X) on the even numbers and symbol 1 (Y) on the odd ones, in frames of up to 36 messages (venue knobs ``round_robin`` and ``live_symbols``). It then loses g to g + 149 (empty messages) and sends F (g + 150 to g + 189). ``m_rec_tready`` is low from 10 cycles after F's last beat, and a snapshot of X as of S + 850 starts 20 cycles after it. The test then follows one of two outcomes, told apart by the gap-request stream and ``WINDOW``. If G is requested, ``m_rec_tready`` is high for 10 cycles from the acceptance, 10 cycles after it falls again a snapshot of Y as of S + 810 starts with the fill of g to g + 39 right behind it, and ``m_rec_tready`` stays low for 400 cycles and is then high one cycle in four to the end. The case then requires both ``RESTORE`` records, line A ``DROPPED`` reading one (F) and ``EXPECTED`` reading g + 150 as Y's snapshot arrives, so Y's ``N + 8193`` lies below ``expected`` while rule 3 lets it restore (the model takes ``H`` at g through ``sfh_model_passed_on``), recovery ``DROPPED`` at most one, every message of Y above its snapshot with a final record of the model's value, and no ``LOST`` record. If instead G is declared lost at the end of B-wait, the test takes the records up to the ``LOST`` record, expects it within 2,000 cycles of ``WINDOW`` reading 1, sends Y's snapshot and the fill as above, and requires one ``LOST`` record for G, no request, Y not restored, ``LATE_SNAPS``, ``LATE_FILLS`` and recovery ``DROPPED`` one and line A ``DROPPED`` zero. After the answer, line A sends 100 more messages. In ``TOP_TESTS_RESTORE_HOLD``, run in all three builds, and listed as a known failure: the design takes the second outcome, and its ``LOST`` record waits until X's scan has applied X's messages below the gap, later than the test allows.
+     - Ten symbols, line A only, ``CTRL.INIT_STALE`` set and ``HEDGE_EN`` clear, session starting at S = 77,676, ``BWAIT`` 1,000, ``REQ_TIMEOUT`` 4,000,000, ``RETRY_LIMIT`` 0, every request answered whole 20,000 cycles after its acceptance. Line A sends S to g - 1 (g = S + 9,000) in frames of up to 700 messages, 400 cycles apart, 90% of them empty, except that S + 800 to S + 1,099 are book and trade messages of symbol 0 (X) on the even numbers and symbol 1 (Y) on the odd ones, in frames of up to 36 messages (venue knobs ``round_robin`` and ``live_symbols``). It then loses g to g + 149 (empty messages) and sends F (g + 150 to g + 189). ``m_rec_tready`` is low from 10 cycles after F's last beat, and a snapshot of X as of S + 850 starts 20 cycles after it. The test then follows one of two outcomes, told apart by the gap-request stream and ``WINDOW``. If G is requested, ``m_rec_tready`` is high for 10 cycles from the acceptance, 10 cycles after it falls again a snapshot of Y as of S + 810 starts with the fill of g to g + 39 right behind it, and ``m_rec_tready`` stays low for 400 cycles and is then high one cycle in four to the end. The case then requires both ``RESTORE`` records, line A ``DROPPED`` reading one (F) and ``EXPECTED`` reading g + 150 as Y's snapshot arrives, so Y's ``N + 8193`` lies below ``expected`` while rule 3 lets it restore (the model takes ``H`` at g through ``sfh_model_passed_on``), recovery ``DROPPED`` at most one, every message of Y above its snapshot with a final record of the model's value, and no ``LOST`` record. If instead G is declared lost at the end of B-wait, the test takes the records up to the ``LOST`` record, expects it within 40,000 cycles of ``WINDOW`` reading 1, sends Y's snapshot and the fill as above, and requires every message of X from its snapshot up to the model's last one below g to have gone out ahead of the ``LOST`` record, one ``LOST`` record for G, no request, Y not restored, ``LATE_SNAPS``, ``LATE_FILLS`` and recovery ``DROPPED`` one and line A ``DROPPED`` zero. After the answer, line A sends 100 more messages. In ``TOP_TESTS_RESTORE_HOLD``, run in all three builds. The design takes the second outcome (DR-87), with the ``LOST`` record about 8,100 cycles after ``WINDOW`` reads 1.
    * - ``window_snapshot_band_real``
      - 98
      - DR-86. As ``window_snapshot_band`` with X's snapshot as of S + 886, so that X's scan stops between G's end and F's end minus 8,192 when B-wait ends. G is requested, F is dropped under the scan and Y's snapshot falls in the band below ``expected``. The checks are those of the first outcome. In ``TOP_TESTS_RESTORE_HOLD``, run in all three builds.

@@ -16,6 +16,8 @@
   localparam int unsigned BAND_STALL = 400;
   localparam int unsigned BAND_TAIL = 100;
   localparam int unsigned BAND_PAIR_FRAME = 36;
+  // the LOST record of a gap lost at the end of B-wait follows X's scan up to the gap
+  localparam int unsigned BAND_LOST_WAIT = 40000;
 
   // m_rec_tready high in one cycle of four
   bit band_quarter = 1'b0;
@@ -138,8 +140,9 @@
     rec_ready_ppm = 1000000;
     point = cycle - 1;
     if (lost) begin
-      while (u_sb.lost_log.size() == 0 && cycle < band_lost_at + 2000) @(negedge clk);
-      if (u_sb.lost_log.size() == 0) fail("WINDOW reads 1 but no LOST record came within 2,000 cycles");
+      while (u_sb.lost_log.size() == 0 && cycle < band_lost_at + BAND_LOST_WAIT) @(negedge clk);
+      if (u_sb.lost_log.size() == 0)
+        fail($sformatf("WINDOW reads 1 but no LOST record came within %0d cycles", BAND_LOST_WAIT));
       else point = u_sb.lost_log[0].cycle;
     end
     band_at(point + 11);
@@ -186,13 +189,21 @@
       fail("X has no RESTORE record at its snapshot");
 
     if (lost) begin
-      // On this design X's scan stops about 80 numbers above X's N while its records fill the
-      // output, so with N = S + 850 the base lies below G's end minus 8,192 when B-wait ends.
-      $display("%s: X's last record ahead of the LOST record is for %0d", name, band_scan_top);
+      // A gap lost at the end of B-wait is reported once the scan has applied the messages below
+      // it, so every message of X from its N to g goes out ahead of the LOST record.
+      longint unsigned x_top = 0;
+      for (longint unsigned s = BAND_GAP - 1; s > n_x && x_top == 0; s--) begin
+        int has_record, symbol;
+        longint unsigned value;
+        if (sfh_dpi_expect(s, has_record, symbol, value) == SFH_M_OK && has_record && symbol == BAND_X)
+          x_top = s;
+      end
+      $display("%s: WINDOW read 1 at %0d, X's last record ahead of the LOST record is for %0d, the model's last below g %0d",
+               name, band_lost_at, band_scan_top, x_top);
       if (!lost_allowed) fail("G was declared lost, its end lies within the window of X's scan");
-      if (band_scan_top <= n_x || band_scan_top + 8192 >= f_first)
-        fail($sformatf("X's scan reached %0d before the LOST record, not between %0d and %0d", band_scan_top,
-                       n_x, f_first - 8192));
+      if (x_top == 0 || band_scan_top != x_top)
+        fail($sformatf("X's records reached %0d before the LOST record, X's last message below g is %0d",
+                       band_scan_top, x_top));
       if (u_sb.lost_log.size() != 1 || u_sb.lost_log[0].first != BAND_GAP ||
           u_sb.lost_log[0].length != BAND_LOSS)
         fail($sformatf("%0d LOST records, one for %0d+%0d expected", u_sb.lost_log.size(), BAND_GAP, BAND_LOSS));
