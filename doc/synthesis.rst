@@ -247,7 +247,7 @@ The ``default`` block stitched from the units of this RTL holds 617 macros after
 Results
 =======
 
-The target for a release is every net routed, no violation from the detailed router, and no negative setup slack at the slow corner (``WC``) or hold slack at the fast corner (``BC``), with the 2,560 ps clock and the port budgets above. Figures without placement carry no wire delay, and a hold figure without placement is taken with the ideal clock. The unit rows and the stitched blocks were made with the present constraints, so their slack includes recovery from ``repair_design`` on. ``sfh_arb`` and the ``default`` ``sfh_spc`` were synthesized from this RTL by ``make build/syn/units/default/arb/summary.txt`` and ``make build/syn/units/default/spc/summary.txt``. The stitched blocks and the ``no_spec`` ``sfh_spc`` were made on the RTL before the last change of ``sfh_arb`` and ``sfh_spc`` and were not run again. The other units of the ``default`` build come from ``make syn-units-default`` on commit 706a0f7, whose files of those units are the same, and gave the same figures as the runs before it. ``sfh_spc`` of the ``no_spec`` build comes from the rules of ``make syn-units-tagged`` on commit a4e87bb, whose files of that unit are the same. ``make syn-top-default`` then stitched the block from the ``default`` unit runs. The stitched ``no_lineb`` block was made on the RTL of commit f7d8517 with the earlier constraints (input minimum 128 ps, recovery and removal not checked). ``sfh_ing`` was laid out on the RTL of commit f7d8517, ``sfh_arb`` on that of commit 71957f7, before its snapshot hold, both with an input minimum delay of 128 ps, which the present constraints lower to 0 ps. Setup and hold figures before detailed routing are the worst over both corners, from the flow's own metrics.
+The target for a release is every net routed, no violation from the detailed router, and no negative setup slack at the slow corner (``WC``) or hold slack at the fast corner (``BC``), with the 2,560 ps clock and the port budgets above. Figures without placement carry no wire delay, and a hold figure without placement is taken with the ideal clock. The unit rows and the stitched blocks were made with the present constraints, so their slack includes recovery from ``repair_design`` on. ``sfh_arb`` was synthesized from this RTL by ``make build/syn/units/default/arb/summary.txt``, and the ``default`` ``sfh_spc`` by the same rule (``build/syn/units/default/spc/summary.txt``) within a run of ``make syn-top-default``. The stitched blocks and the ``no_spec`` ``sfh_spc`` were made on the RTL before the last change of ``sfh_arb`` and ``sfh_spc`` and were not run again. The other units of the ``default`` build were synthesized again from this RTL in the same run of ``make syn-top-default`` and gave the same figures as the runs before it. ``sfh_spc`` of the ``no_spec`` build comes from the rules of ``make syn-units-tagged`` on commit a4e87bb, whose files of that unit are the same. ``make syn-top-default`` then stitched the block from the ``default`` unit runs. The stitched ``no_lineb`` block was made on the RTL of commit f7d8517 with the earlier constraints (input minimum 128 ps, recovery and removal not checked). ``sfh_ing`` was laid out on the RTL of commit f7d8517, ``sfh_arb`` on that of commit 71957f7, before its snapshot hold, both with an input minimum delay of 128 ps, which the present constraints lower to 0 ps. Setup and hold figures before detailed routing are the worst over both corners, from the flow's own metrics.
 
 .. list-table::
    :header-rows: 1
@@ -354,10 +354,10 @@ The target for a release is every net routed, no violation from the detailed rou
    * - ``sfh_arb``
      - ``default``
      - Buffered
-     - 199.2
+     - 341.1
      -
-     - 21,914.0
-     - 183,497
+     - 21,882.0
+     - 183,189
      - 0
      - ``syn-units-default``
    * - ``sfh_sym``
@@ -381,10 +381,10 @@ The target for a release is every net routed, no violation from the detailed rou
    * - ``sfh_spc``
      - ``default``
      - Buffered
-     - 324.2
+     - 218.5
      -
-     - 113,201.1
-     - 429,908
+     - 113,074.3
+     - 428,789
      - 99
      - ``syn-units-default``
    * - ``sfh_spc``
@@ -483,7 +483,7 @@ Every unit meets the target after buffering and sizing without wires. The worst 
 
 ``u_walk`` of ``sfh_spc`` keeps the increment of the upper sequence bits of the returning link in a register of its own (``lk_high_up_q``), next to the bits themselves, so the link store's higher-slot bit only selects between two registers and the arriving sequence number joins ``walk_seq`` through the last multiplexer. Synthesis had folded that choice into a 51-bit adder with the bit as its carry input, which put the carry chain between the chase row register and ``p1_seq_q`` of ``u_replay`` (9.2 ps at 59 cells on the RTL of commit 11e4654). The read-ahead stage registers the offsets of both replay candidates and chooses after the flops, because synthesis had moved the choice, which follows ``out_accept``, ahead of the subtracts. The sample of ``CTRL.INIT_STALE`` is formed from ``in_valid`` and ``run_q`` rather than from the load, which also follows ``out_accept``. With these changes the unit meets 2,560 ps by 351.0 ps at 42 cells, on paths from the input ``out_accept`` to the version bits of ``u_state``, and by 214.9 ps in ``no_spec``.
 
-The arbiter registers in its pick stage, for every gap entry, whether the entry's first and end offsets reach the frame's message count and whether the entry overlaps the frame, and it forms the decision for both possible parts of a frame at once (arbiter chapter, Timing). Its worst path then runs from the registered part bounds of the search to the first stage of the delivered map (409.9 ps at 48 cells), and the FIFO pops have 487.2 ps. The waits of a frame over the window limit add three flops fed by a 64-bit equality and the walk bound compare, which the pick stage registers again, and leave the worst path unchanged.
+The arbiter registers in its pick stage, for every gap entry, whether the entry's first and end offsets reach the frame's message count and whether the entry overlaps the frame, and it forms the decision for both possible parts of a frame at once (arbiter chapter, Timing). The waits of a frame over the window limit add three flops fed by a 64-bit equality and the walk bound compare, which the pick stage registers again. The worst path now runs from the gap states through the held entry's end and the compare that closes a held gap to ``decide`` and the search state of the delivered map (341.1 ps at 56 cells). The end-of-B-wait compare with the window limit reads its own copy of the held end and is off that path. The path from the registered part bounds of the search to the first stage of the delivered map has 399.1 ps.
 
 The flow's ABC step did not finish ``sfh_out_walk`` of the RTL of commit 11e4654. An earlier unit run was stopped after ABC had run for about 17 minutes on it, and the walk synthesized as a design of its own was stopped after 10 minutes of ABC at full use of one core. That walk indexed its 4,096 pending and walk bits by symbol number to set and clear a pending bit, to clear a loaded group, to load a group and to read the pending bit of a retried symbol. Commit 8897c20 decodes each symbol into a group and a bit and builds every vector group by group with constant indices, and the walk behaves as before. With it, ``make syn-units-default`` took 16.0 minutes for the flow's synthesis of ``sfh_out`` on a loaded host and 4.2 minutes for buffering and timing. The unit's worst path runs from ``paddr`` to the read data register of ``u_regs``, 35 cells with 554.4 ps.
 

@@ -311,7 +311,7 @@ S1 holds one 64-bit compare or subtract per result, followed by a few gates. S2 
 
 The decision cycle holds 16-bit compares of the registered offsets with the bounds of the part, and the interval multiplexers. Whether the frame reaches an entry holding delivered rows (``mix_any``) is known only after the compares with the cursor, so the keep bits, the front and back flags, the part at and beyond ``expected`` and the decision are formed for both possible parts at once: from the cursor to the message count, and the part found by the search (``run_lo`` to ``run_hi``). ``mix_any`` then selects one set. No decision reads the delivered map. The window check at the end of B-wait reads only the registered compare ``held_over_q`` and the registered waits. A frame decided in parts uses the registered results of the searches, each of which is split into two stages by a register after the summary search, and the ``FRAME_END`` cycle adds a registered distance to the first of an entry. The gap table applies a fill on the ``FRAME_END`` slot without waiting for ``hd_done``, which only a cut-through frame waits for, and a cut-through frame fills no gap.
 
-Synthesized out of context and then buffered and sized at the slow corner (``make build/syn/units/default/arb/summary.txt``), the unit meets 2,560 ps with a worst setup slack of +199.2 ps and no failing endpoint (183,497 cells, 21,914 um2, no wire delay). The worst path runs from the gap states through the end-of-B-wait decision and ``decide`` to the search state of the delivered map (``u_run/state_q``, 61 cells), and the pick stage's valid flag has +240.5 ps. Layout has not been run on this RTL.
+Synthesized out of context and then buffered and sized at the slow corner (``make build/syn/units/default/arb/summary.txt``), the unit meets 2,560 ps with a worst setup slack of +341.1 ps and no failing endpoint (183,189 cells, 21,882 um2, no wire delay). The worst path runs from the gap states through the held entry's end and the compare that closes a held gap to ``decide`` and the search state of the delivered map (``u_run/state_q``, 56 cells), and the pick stage's valid flag has +382.4 ps. Layout has not been run on this RTL.
 
 Checks
 ======

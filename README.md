@@ -80,7 +80,7 @@ Each figure was measured on this repository by the make target named beside it. 
 | Speculation pipeline model with the walk chase and the read-ahead check, two configurations | no error, under 5 minutes each | 234,827 states in 10 s and 5,045,618 states in 145 s (loaded machine) | `make model` |
 | Arbiter ordering, nothing lost, nothing duplicated | proved at small sizes | bounded proofs at depths 20, 18 and 18 (3-bit sequence numbers, three or two sessions, the design's four gap entries, a delivered map of 16 rows) passed in 40, 83 and 55 s at a load average of 3 to 6, after the tests of the test command | `make formal` (`order`, `lost`, `dup`) |
 | Gap closed or declared lost after its first request, formal | within timeout x (retries + 1) + 64 cycles | timeout x (retries + 1) + 25: the request scheduler by k-induction at timeout 1 to 7 and 0 to 3 retries (passes on this RTL), and the gap table keeps to the scheduler's contract in a bounded proof of depth 24 | `make formal` (`sched`, `progress`) |
-| Setup slack after buffering and sizing, units out of context at the slow corner, recovery checked after `repair_design`, input minimum 0 ps | at least 0 ps at 2,560 ps | `sfh_ing` +580.5, recovery `sfh_ing` +356.3, `sfh_arb` +199.2 (183,497 cells, worst path from the gap states through the end-of-B-wait decision to the map search state, 61 cells), `sfh_sym` +880.6, `sfh_msx` +602.3, `sfh_fv` +870.9, `sfh_out` +554.4 (142,023 cells, 122 macros), `sfh_spc` +324.2 (429,908 cells, 113,201 um2, 99 macros, worst path the input `out_accept` to the version bits of `u_state`, 42 cells); `sfh_arb` and `sfh_spc` on this RTL by their own unit targets, the other units by `make syn-units-default` on an earlier RTL, which they share with this RTL (see `doc/synthesis.rst`, Results) | `make syn-units-default` (`sfh_arb` and `sfh_spc` by `make build/syn/units/default/arb/summary.txt` and `.../spc/summary.txt`) |
+| Setup slack after buffering and sizing, units out of context at the slow corner, recovery checked after `repair_design`, input minimum 0 ps | at least 0 ps at 2,560 ps | `sfh_ing` +580.5, recovery `sfh_ing` +356.3, `sfh_arb` +341.1 (183,189 cells, worst path from the gap states through the held entry's end and the held-close compare to the map search state, 56 cells), `sfh_sym` +880.6, `sfh_msx` +602.3, `sfh_fv` +870.9, `sfh_out` +554.4 (142,023 cells, 122 macros), `sfh_spc` +218.5 (428,789 cells, 113,074 um2, 99 macros, worst path the input sequence bits to `s1_back_q` of the read-ahead stage, the sequence number less 8,191, 37 cells); every unit on this RTL, `sfh_arb` by its own unit target and the others by the unit rules within a run of `make syn-top-default` (see `doc/synthesis.rst`, Results) | `make syn-units-default` (`sfh_arb` by `make build/syn/units/default/arb/summary.txt`) |
 | Setup, hold, recovery and removal of the `SFH_NO_LINEB` block stitched from the units' buffered netlists, then buffered and sized as a whole, ideal clock, present constraints, the RTL before the last change of `sfh_arb` and `sfh_spc` (not run on this RTL) | at least 0 ps at 2,560 ps, setup and recovery at the slow corner, hold and removal at the fast corner | setup +387.2 ps, no failing endpoint, no slew or capacitance violation, 1,114,422 cells, 339,279 um2, 595 macros, worst path that of `u_arb`, worst between two units +530.4 ps; hold -10.0 ps at 6 endpoints (total -54.2 ps), the block inputs of line A and the recovery stream and `m_gap_tready`; recovery +2,272.6 ps, removal +94.9 ps. Before the block-level buffering -1,577.2 ps at 2,286 endpoints | `make syn-top-no_lineb` |
 | Setup, hold, recovery and removal of the default block stitched from the units' buffered netlists, then buffered and sized as a whole, ideal clock, present constraints, the RTL before the last change of `sfh_arb` and `sfh_spc` (not run on this RTL) | at least 0 ps at 2,560 ps, setup and recovery at the slow corner, hold and removal at the fast corner | setup +387.2 ps, no failing endpoint, no slew or capacitance violation, 1,139,559 cells, 348,267 um2, 617 macros, worst path that of `u_arb`, worst between two units +530.4 ps; hold -10.0 ps at 8 endpoints (total -74.2 ps), every one a block input port straight into a flop (`s_*_tuser`, `s_*_tlast`, `m_gap_tready` -4.4 ps), worst between two units +30.8 ps; recovery +2,283.0 ps, removal +89.5 ps. Before the block-level buffering -1,577.2 ps at 2,286 endpoints, from nets between units that no unit run buffers | `make syn-top-default` |
 | Setup, hold, recovery and removal of the `SFH_NO_SPEC` block stitched from the units' buffered netlists, then buffered and sized as a whole, ideal clock, present constraints, the RTL before the last change of `sfh_arb` and `sfh_spc` (not run on this RTL) | at least 0 ps at 2,560 ps, setup and recovery at the slow corner, hold and removal at the fast corner | setup +387.2 ps, no failing endpoint, no slew or capacitance violation, 991,324 cells, 313,817 um2, 551 macros, worst path that of `u_arb`, worst between two units +530.4 ps; hold -10.0 ps at the 8 endpoints of the default block (total -74.2 ps); recovery +2,286.3 ps, removal +87.8 ps. Before the block-level buffering -1,577.2 ps at 2,286 endpoints | `make syn-top-no_spec` |
@@ -98,10 +98,10 @@ Each line names what does not work or was not done, and why. Tests listed in `dv
 - DR-26 is open. While a walk closes, the held message of its symbol blocks every item behind it for up to 2n + 40 cycles, and a `FILL` message of a lagging symbol blocks them until its walk flips, with no bound when the walk trails its symbol. A line B fill behind either hold can be suppressed past the lag plus 32 cycles when the lag is shorter than the close, or at any lag behind a trailing walk. This was found by reasoning and no test shows it: `lineb_fill_behind_close` (seed 46, worst 419 cycles against 422) and `lineb_fill_close_short_lag` (seed 48, lags 20, 60 and 120) pass, and whether a fill waited behind a closing hold is not visible at the ports. Both tests charge a hole from the later of its reveal and the `COMMIT` of a requested gap below it, up to its last record that is not a `REPLAY` record, so holes applied only by the replay of an older gap are not measured against the lag (4 of 33 at seed 46). At seed 1 the test finds no hole behind a walk, and its worst hole is 3 cycles inside the limit at every seed run.
 - The model takes a lost interval of messages that were offered in good frames as a window loss only for the oldest gap and only after a good frame that ended more than 8,192 past the interval's first number, because `C` is not visible at the ports. A legal window loss with `C` below that number (after a fill of the gap's bottom, or a second gap lost for one frame while the scan runs) would be refused, a false failure rather than a missed fault. `dr28_walk_window_long` (seed 47) passes with one window loss of the range dropped under walks (18,774 to 24,080).
 - DR-30 has no test that fails on the RTL before its fix. The arbiter holds its window limit at `N + 8,193` from the dispatch of a snapshot frame until `sfh_spc` has taken that frame (`spc_taken`), and `dr30_ignored_snapshot_hold` passes. `dr30_restore_behind_stall` and `dr30_restore_reach` (seed 80) are listed. Both require a line A decision while each of three restores (8,191, 8,190 and 8,000 below `expected`) is on its way. `dr30_restore_reach` reaches the second and third, but the first restore follows the dispatch of its snapshot frame by 12 cycles, before any line A frame is decided, because every symbol is still stale and the record path is empty. Committed state equals the model and no checker fires in either. Their reach check counts the cycles in which a waiting frame is decided rather than frames. During a hold, a frame beyond `expected` waits rather than opening a gap past the hold, but that this protects the rows of a rescan rests on reasoning.
-- The timing figures carry no wire delay, and no unit of this RTL has been placed. `sfh_spc` meets 2,560 ps by 324.2 ps out of context, above the aim of 250 ps that its design review set, but its worst path has 42 cells against the aim of 40. Recovery of a unit out of context always shows about 1,804 ps, because `rst_n` enters as an ideal input port at its 768 ps budget, so only the stitched block times the real reset net.
+- The timing figures carry no wire delay, and no unit of this RTL has been placed. `sfh_spc` meets 2,560 ps by 218.5 ps out of context, below the aim of 250 ps that its design review set, with 37 cells on its worst path against the aim of 40. That path runs from the sequence bits of the input item, at their 768 ps input budget, to `s1_back_q` of the read-ahead stage (the sequence number less 8,191). Recovery of a unit out of context always shows about 1,804 ps, because `rst_n` enters as an ideal input port at its 768 ps budget, so only the stitched block times the real reset net.
 - Hold of the stitched block at the fast corner, with the ideal clock, fails by 10.0 ps at 8 endpoints (6 in the `SFH_NO_LINEB` block, which has no line B inputs), in all three builds, before and after the block repair. Block inputs (`s_*_tuser`, `s_*_tlast`, `m_gap_tready`) go straight into a flop, and the 0 ps input minimum that makes the unit budgets compose leaves nothing to cover the flops' 10 ps hold time. The block repair does not repair hold and the block is not laid out. Hold between units is checked only with the ideal clock, so the difference in clock insertion delay between units laid out one by one is not budgeted.
 - `make pnr` has not passed, after two attempts at the layout. Detailed routing of `sfh_ing` did not finish in either: in the first it reached 787 violations in its second optimization iteration, in the second, on a machine running test builds and block synthesis, its first pass left 7,459 violations after about 85 minutes and the run was stopped in the first optimization iteration. `sfh_arb` reached 14,820 violations after the first pass of the first attempt and was not run again. `ing_r`, `sym` and `msx` were never run, `sfh_spc`, `sfh_fv` and `sfh_out` were never placed, and the netlist test from X was not run.
-- `sfh_spc_decide.v` is 616 lines, just past the 600-line guide.
+- `sfh_spc_decide.v` is 617 lines, just past the 600-line guide.
 - The speculation unit testbench never chases a link to a lower slot, where the walk raises the upper sequence bits by one (`lk_high_up_q`). The top-level tests reach it (35 links in 7 tests, among them `dr28_walk_window` and `replay_rate_one_chain`, counted by a probe outside the repository), and the bound checker compares the sequence number of every row a walk reads with the one the row was written with.
 - `spc_hold_during_close` (DR-41) makes the walk of the leading symbol reach the end of its rows below a real gap while post-gap frames append rows of it, and checks the flip at the gap. Whether the walk starts to close at a post-gap frame's end cannot be seen at the ports, so that part of the case is not shown to occur there. The unit testbench reaches it (`spc_dr41_closing_gap`).
 - A cut-through frame whose messages are all no-ops does not mark itself active in `sfh_spc`, so the scan can end inside it (DR-50). `noop_cut_bad` (speculation unit testbench) and `noop_frame_bad_fcs` (top level, all three builds) show no effect on records, symbol states or counters, but whether the scan ended inside such a frame is not visible at the ports.
@@ -115,8 +115,9 @@ Each line names what does not work or was not done, and why. Tests listed in `dv
 - `.ci/run` was timed on a clean clone of this change with an empty `HOME`, with two Yosys proof jobs of another run beside it: 19.1 minutes, the proofs of `make formal` 103 s of it and the whole mutant table inside the first make. The compiler cache was warm from earlier builds of the same RTL and testbench, so with an empty cache the four testbench builds (three builds and the schema bench of the mutant rows) take longer (about 49 minutes for the three at a load average of 20 to 30 in an earlier run).
 - The speculation protocol model's earlier `CLOSE_MAX` results were measured before the read-ahead stage was added and were not run again.
 - A frame over the window limit, or beyond `expected` and over it, waits at the head of its FIFO while the limit can still rise (a session or snapshot hold, a frame or lost report on its way to `sfh_spc`, or, with no real gap open, a commit point that has not reached `expected` while no scan or walk holds the base). The picker keeps choosing it, so the other lines' frames wait as long, which a stalled record stream lengthens. If a dispatched frame never reached the `FRAME_END` decision of `sfh_spc`, a hold would never end. The checkers assert that the in-flight counts never underflow or overflow, but not that every hold ends.
-- `window_snapshot_band` (seed 98, listed in all three builds) fails on this RTL. Its input, a restore of X as of 8,150 below a gap of 150 while F waits behind the gap, now ends with the gap declared lost at the end of B-wait, because X's scan holds the window base (DR-87). The `LOST` record then waits in `sfh_spc` until X's scan has applied X's messages below the gap, and the test, written for a scan that the `LOST` record cuts short, expects the record within 2,000 cycles and goes out of step. No checker fires. `window_snapshot_band_real` (DR-86) covers the band case on this RTL and passes in all three builds.
+- The count field of a gap request is 16 bits wide, and a request for a gap of more than 65,535 numbers carries 65,535 from the gap's first missing number, so its upper part is asked for only by a retry, if one remains, after the lower part has been filled. The interface specification gives no rule for such a gap, and no test requests one (`window_long_gap_under_walk` loses its 80,000-number gap at the end of B-wait, with no request). This was found by reading the RTL.
 - A gap declared lost as it leaves B-wait holds its `LOST` marker, and every item behind it, at the decision stage of `sfh_spc` until the walks and the scan below the gap have ended. A throttled record stream lengthens that hold, and no bound on it is specified.
+- After a `LOST` or `SESSION` marker makes every symbol stale, `sfh_spc` masks `spc_walks_pending` until the next scan ends, so the arbiter's walk hold clears a cycle earlier than the walks themselves. Every walk is freed by that marker, so none should run under the mask, but no test shows a walk in those cycles and only the per-context bound assertion of `sfh_spc_chk` would catch one. This was found by reasoning.
 - For two cycles after the scan that follows the last fill, `spc_walks_pending` is set even when no symbol lags, so a frame over the window limit decided then is dropped instead of opening its gap, and its range is requested only once a later frame reveals it. This was found by reasoning.
 - A range dropped by the window limit is opened as a gap only by a later frame beyond it, so with no later line A or B frame (or heartbeat) it is never requested. `window_fill_records_slow` (seed 92, listed in the default and `SFH_NO_LINEB` builds) shows it: with the record stream at 2%, the walks hold the base past the end of line A's feed, every frame after the loss is dropped, and the run ends with `EXPECTED` at the loss and no request for it. `window_fill_records_held` fails the same way at seed 101, outside the list, and passes at its listed seed 91.
 - A fill frame that reaches a gap holding delivered messages is taken in parts, each free of delivered messages. Every decision of such a frame takes seven more cycles for the map searches, and the frame is dispatched once per part and read again from the FIFO each time.
