@@ -111,7 +111,7 @@ module sfh_arb_fml_dup #(
       .rollback     (frame_end && !frame_end_good),
       .lost_take    (1'b0),
       .lost_first   (64'd0),
-      .lost_count   (16'd0),
+      .lost_count   (48'd0),
       .origin       (),
       .origin_valid (),
       .slot_seq     (),

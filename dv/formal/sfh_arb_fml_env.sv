@@ -53,7 +53,7 @@ module sfh_arb_fml_env #(
     output logic [  1:0] report_id,
     output logic [  1:0] report_state,
     output logic [ 63:0] report_first,
-    output logic [ 15:0] report_count,
+    output logic [ 47:0] report_count,
     output logic         req_accept,
     output logic [  3:0] offered,
     output logic         split_any,

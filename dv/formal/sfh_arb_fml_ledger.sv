@@ -12,7 +12,7 @@ module sfh_arb_fml_ledger #(
     input logic         rollback,
     input logic         lost_take,
     input logic [ 63:0] lost_first,
-    input logic [ 15:0] lost_count,
+    input logic [ 47:0] lost_count,
 
     output logic [SEQ_W-1:0] origin,
     output logic origin_valid,
@@ -81,7 +81,7 @@ module sfh_arb_fml_ledger #(
   // every number the ledger uses fits its width
   wire frame_used = frame_new || rollback;
   wire narrow = (!frame_used || (frm_first_seq[63:NARROW] == '0 && keep_narrow)) &&
-      (!lost_take || (lost_first[63:NARROW] == '0 && lost_count[SFH_COUNT_W-1:NARROW] == '0));
+      (!lost_take || (lost_first[63:NARROW] == '0 && lost_count[SFH_MK_SPAN_W-1:NARROW] == '0));
 
 `ifdef FORMAL
   f_ledger_narrow :

@@ -36,7 +36,7 @@ module sfh_arb_fml_lost #(
   logic [1:0] report_id;
   logic [1:0] report_state;
   logic [63:0] report_first;
-  logic [15:0] report_count;
+  logic [47:0] report_count;
 
   sfh_arb_fml_env #(
       .SEQ_BITS (SEQ_BITS),

@@ -387,8 +387,10 @@ module sfh_spc_decide (
             i_sym = {SFH_SYM_W{1'b0}};
             i_seq = mk_seq;
             i_price = mk_low[SFH_PRICE_W-1:0];
-            i_size = {{(SFH_QTY_W + SFH_PRICE_W - SFH_MK_SPAN_W) {1'b0}},
-                      mk_low[SFH_MK_SPAN_W-1:SFH_PRICE_W]};
+            i_size = {
+              {(SFH_QTY_W + SFH_PRICE_W - SFH_MK_SPAN_W) {1'b0}},
+              mk_low[SFH_MK_SPAN_W-1:SFH_PRICE_W]
+            };
             i_kind = SFH_RK_LOST;
           end
         end

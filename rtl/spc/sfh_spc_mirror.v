@@ -432,7 +432,7 @@ module sfh_spc_mirror (
   assign scan_hold = message_wait && scanning_q && !any_gap && !frame_open_q &&
       (near_q || !near_fresh_q);
 
-  wire unused_walk = &{1'b0, cut_set, scan_to_fill, lag_any, ctx_busy, ctx_low};
+  wire unused_walk = &{1'b0, cut_set, scan_to_fill, lag_any, ctx_busy, ctx_low, mk_count};
 `endif
 
 endmodule

@@ -121,8 +121,7 @@ module m13_miter (
   // decision stage inputs, apart from those of the walk
   input wire s1_valid;
   input wire [SFH_ITEM_W-1:0] s1_q;
-  input wire frame_busy, burst_tail_q, d_go, walk_hold, scan_hold, scan_busy,
-      walks_pending;
+  input wire frame_busy, burst_tail_q, d_go, walk_hold, scan_hold, scan_busy, walks_pending;
   input wire [SFH_SST_W-1:0] l_st;
   input wire l_ver, l_prov, l_cv;
   input wire [SFH_SST_W-1:0] r_st;
