@@ -247,7 +247,7 @@ The ``default`` block stitched from the units of this RTL holds 617 macros after
 Results
 =======
 
-The target for a release is every net routed, no violation from the detailed router, and no negative setup slack at the slow corner (``WC``) or hold slack at the fast corner (``BC``), with the 2,560 ps clock and the port budgets above. Figures without placement carry no wire delay, and a hold figure without placement is taken with the ideal clock. The unit rows and the stitched blocks were made with the present constraints, so their slack includes recovery from ``repair_design`` on. ``sfh_arb`` was synthesized from this RTL by ``make build/syn/units/default/arb/summary.txt``, and the ``default`` ``sfh_spc`` by the same rule (``build/syn/units/default/spc/summary.txt``) within a run of ``make syn-top-default``. The stitched blocks and the ``no_spec`` ``sfh_spc`` were made on the RTL before the last change of ``sfh_arb`` and ``sfh_spc`` and were not run again. The other units of the ``default`` build were synthesized again from this RTL in the same run of ``make syn-top-default`` and gave the same figures as the runs before it. ``sfh_spc`` of the ``no_spec`` build comes from the rules of ``make syn-units-tagged`` on commit a4e87bb, whose files of that unit are the same. ``make syn-top-default`` then stitched the block from the ``default`` unit runs. The stitched ``no_lineb`` block was made on the RTL of commit f7d8517 with the earlier constraints (input minimum 128 ps, recovery and removal not checked). ``sfh_ing`` was laid out on the RTL of commit f7d8517, ``sfh_arb`` on that of commit 71957f7, before its snapshot hold, both with an input minimum delay of 128 ps, which the present constraints lower to 0 ps. Setup and hold figures before detailed routing are the worst over both corners, from the flow's own metrics.
+The target for a release is every net routed, no violation from the detailed router, and no negative setup slack at the slow corner (``WC``) or hold slack at the fast corner (``BC``), with the 2,560 ps clock and the port budgets above. Figures without placement carry no wire delay, and a hold figure without placement is taken with the ideal clock. The unit rows and the stitched blocks were made with the present constraints, so their slack includes recovery from ``repair_design`` on. ``sfh_arb`` was synthesized from this RTL by ``make build/syn/units/default/arb/summary.txt``, and the ``default`` ``sfh_spc`` by the same rule (``build/syn/units/default/spc/summary.txt``) within a run of ``make syn-top-default``. The same run of ``make syn-top-default`` stitched the ``default`` block from these unit runs. The stitched ``no_lineb`` and ``no_spec`` blocks and the ``no_spec`` ``sfh_spc`` were made on the RTL before the last two changes of ``sfh_arb`` and ``sfh_spc`` and were not run again. The other units of the ``default`` build were synthesized again from this RTL in the same run of ``make syn-top-default`` and gave the same figures as the runs before it. ``sfh_spc`` of the ``no_spec`` build comes from the rules of ``make syn-units-tagged`` on commit a4e87bb, whose files of that unit are the same. The stitched ``no_lineb`` block was made on the RTL of commit f7d8517 with the earlier constraints (input minimum 128 ps, recovery and removal not checked). ``sfh_ing`` was laid out on the RTL of commit f7d8517, ``sfh_arb`` on that of commit 71957f7, before its snapshot hold, both with an input minimum delay of 128 ps, which the present constraints lower to 0 ps. Setup and hold figures before detailed routing are the worst over both corners, from the flow's own metrics.
 
 .. list-table::
    :header-rows: 1
@@ -419,17 +419,17 @@ The target for a release is every net routed, no violation from the detailed rou
      - Stitched, before the block repair
      - -1,577.2
      - -10.0
-     - 345,858.3
-     - 1,095,616
+     - 345,829.8
+     - 1,096,787
      - 617
      - ``syn-top-default``
    * - ``sfh_top`` stitched
      - ``default``
      - Buffered as a whole
-     - 387.2
+     - 267.8
      - -10.0
-     - 348,267.2
-     - 1,139,559
+     - 348,241.6
+     - 1,140,778
      - 617
      - ``syn-top-default``
    * - ``sfh_top`` stitched
@@ -489,11 +489,11 @@ The flow's ABC step did not finish ``sfh_out_walk`` of the RTL of commit 11e4654
 
 With the present constraints, on this RTL, the ``default`` block as stitched fails setup by 1,577.2 ps at 2,286 endpoints, again through nets between units that no unit run buffers (worst into ``u_fv``). It fails hold at the fast corner by 10.0 ps at 8 endpoints (total -74.2 ps). Every one of them is reached from a block input port with at most one cell between: ``s_a_tuser``, ``s_a_tlast`` and the same inputs of line B and the recovery stream into the first stage of their ingress, and ``m_gap_tready`` into ``m_gap_tvalid`` of ``u_arb`` (-4.4 ps). The input minimum of 0 ps leaves nothing to cover the 10 ps hold time of those flops. Every other endpoint has at least 1.9 ps. The block repair does not repair hold, and in a unit layout the flow's hold repair adds the delay.
 
-After the block repair (15.1 minutes for loading, repair and timing at a peak of 7.3 GB), the same block meets setup by 387.2 ps with no failing endpoint and no slew or capacitance violation (1,139,559 cells, 348,267.2 um2, 617 macros). Its worst path is the worst path of ``u_arb``, and the worst path between two units has 530.4 ps (``u_arb`` into the frame FIFO of ``u_ing_r``). Hold is unchanged at -10.0 ps on the same eight port endpoints, because the repair does not touch hold. The worst hold path between two units has 30.8 ps (``u_fv/rec_valid`` to ``u_out/rec_valid_s1``). Recovery at the slow corner has 2,283.0 ps and removal at the fast corner 89.5 ps. The synchronized reset reaches the last asynchronously reset flop 284.4 ps after the clock at the slow corner and the first 106.2 ps after it at the fast corner. A unit's ``rst_n`` keeps the data budget of 768 ps maximum and 0 ps minimum, which encloses both figures, so the recovery and removal checks of a unit run are never less strict than the block's.
+After the block repair (22.2 minutes for loading, repair and timing at a peak of 7.3 GB), the same block meets setup by 267.8 ps with no failing endpoint and no slew or capacitance violation (1,140,778 cells, 348,241.6 um2, 617 macros). Its worst path is the worst path of ``u_arb``, and the worst path between two units has 542.8 ps (``u_arb`` into the frame FIFO of ``u_ing_r``). Hold is unchanged at -10.0 ps on the same eight port endpoints, because the repair does not touch hold. The worst hold path between two units has 30.8 ps (``u_fv/rec_valid`` to ``u_out/rec_valid_s1``). Recovery at the slow corner has 2,275.1 ps and removal at the fast corner 94.0 ps. The synchronized reset reaches the last asynchronously reset flop 292.2 ps after the clock at the slow corner and the first 110.9 ps after it at the fast corner. A unit's ``rst_n`` keeps the data budget of 768 ps maximum and 0 ps minimum, which encloses both figures, so the recovery and removal checks of a unit run are never less strict than the block's.
 
-The stitched ``no_lineb`` block of this RTL, without ``u_ing_b``, fails setup as stitched by 1,577.2 ps at 2,286 endpoints, like the ``default`` block. After the block repair (17.8 minutes for loading, repair and timing at a peak of 7.1 GB) it meets setup by 387.2 ps with no failing endpoint and no slew or capacitance violation (1,114,422 cells, 339,279.0 um2, 595 macros), on the worst path of ``u_arb``. The worst path between two units has 530.4 ps (``u_arb`` into the frame FIFO of ``u_ing_r``). Hold fails at 6 endpoints, by 10.0 ps at the five port inputs of line A and the recovery stream and by 4.4 ps at ``m_gap_tready`` (total -54.2 ps), recovery has 2,272.6 ps and removal 94.9 ps. On the RTL of commit f7d8517 with the earlier constraints the same block had met setup by 16.3 ps.
+The stitched ``no_lineb`` block of the earlier RTL, without ``u_ing_b``, fails setup as stitched by 1,577.2 ps at 2,286 endpoints, like the ``default`` block. After the block repair (17.8 minutes for loading, repair and timing at a peak of 7.1 GB) it meets setup by 387.2 ps with no failing endpoint and no slew or capacitance violation (1,114,422 cells, 339,279.0 um2, 595 macros), on the worst path of ``u_arb``. The worst path between two units has 530.4 ps (``u_arb`` into the frame FIFO of ``u_ing_r``). Hold fails at 6 endpoints, by 10.0 ps at the five port inputs of line A and the recovery stream and by 4.4 ps at ``m_gap_tready`` (total -54.2 ps), recovery has 2,272.6 ps and removal 94.9 ps. On the RTL of commit f7d8517 with the earlier constraints the same block had met setup by 16.3 ps.
 
-The stitched ``no_spec`` block, whose ``u_spc`` is the unit of the ``SFH_NO_SPEC`` build, fails setup as stitched by the same 1,577.2 ps at 2,286 endpoints. After the block repair (12.0 minutes at a peak of 6.4 GB) it meets setup by 387.2 ps with no failing endpoint and no slew or capacitance violation (991,324 cells, 313,817.2 um2, 551 macros), again on the worst path of ``u_arb``, with 530.4 ps between two units and 573.4 ps inside ``u_spc``. Hold fails by 10.0 ps at the same 8 port endpoints as in the ``default`` block (total -74.2 ps), recovery has 2,286.3 ps and removal 87.8 ps.
+The stitched ``no_spec`` block of the earlier RTL, whose ``u_spc`` is the unit of the ``SFH_NO_SPEC`` build, fails setup as stitched by the same 1,577.2 ps at 2,286 endpoints. After the block repair (12.0 minutes at a peak of 6.4 GB) it meets setup by 387.2 ps with no failing endpoint and no slew or capacitance violation (991,324 cells, 313,817.2 um2, 551 macros), again on the worst path of ``u_arb``, with 530.4 ps between two units and 573.4 ps inside ``u_spc``. Hold fails by 10.0 ps at the same 8 port endpoints as in the ``default`` block (total -74.2 ps), recovery has 2,286.3 ps and removal 87.8 ps.
 
 The flat synthesis of the whole ``default`` block was started twice on an earlier RTL and stopped both times inside the flow's Yosys step, after 47 and 21 minutes. The flow's ABC mapping runs one module at a time, and ``sfh_spc_state`` alone took about 20 minutes in an earlier run. ``make synth`` therefore runs the stitched block.
 

@@ -52,7 +52,7 @@ The test command is `make -j"$(nproc)" -O lint test elab mutants-ci && make form
 | `make syn-top-BUILD` | The block of one build stitched from the units' buffered netlists and timed as a whole (outside CI) |
 | `make pnr-UNIT`, `make pnr` | Layout of one unit, or all, in the stock OpenROAD flow: `ing`, `ing_r`, `arb`, `sym` and `msx` to detailed routing, `spc`, `fv` and `out` to placement; setup at the slow and hold at the fast corner, DRC, unrouted nets and the ten worst paths (outside CI) |
 
-The test builds carry no coverage instrumentation, and every generated C++ file of a testbench is its own compile unit, because the coverage builds doubled the generated code and a concatenated compile unit of the `SFH_NO_SPEC` testbench took over 80 minutes alone. `.ci/run` took 19.1 minutes on a clean clone with a compiler cache warm from earlier builds (see the known issues).
+The test builds carry no coverage instrumentation, and every generated C++ file of a testbench is its own compile unit, because the coverage builds doubled the generated code and a concatenated compile unit of the `SFH_NO_SPEC` testbench took over 80 minutes alone. `.ci/run` took 20.2 minutes on a clean clone with a compiler cache warm from earlier builds (see the known issues).
 
 ## Measured results
 
@@ -81,10 +81,10 @@ Each figure was measured on this repository by the make target named beside it. 
 | Arbiter ordering, nothing lost, nothing duplicated | proved at small sizes | bounded proofs at depths 20, 18 and 18 (3-bit sequence numbers, three or two sessions, the design's four gap entries, a delivered map of 16 rows) passed in 40, 83 and 55 s at a load average of 3 to 6, after the tests of the test command | `make formal` (`order`, `lost`, `dup`) |
 | Gap closed or declared lost after its first request, formal | within timeout x (retries + 1) + 64 cycles | timeout x (retries + 1) + 25: the request scheduler by k-induction at timeout 1 to 7 and 0 to 3 retries (passes on this RTL), and the gap table keeps to the scheduler's contract in a bounded proof of depth 24 | `make formal` (`sched`, `progress`) |
 | Setup slack after buffering and sizing, units out of context at the slow corner, recovery checked after `repair_design`, input minimum 0 ps | at least 0 ps at 2,560 ps | `sfh_ing` +580.5, recovery `sfh_ing` +356.3, `sfh_arb` +341.1 (183,189 cells, worst path from the gap states through the held entry's end and the held-close compare to the map search state, 56 cells), `sfh_sym` +880.6, `sfh_msx` +602.3, `sfh_fv` +870.9, `sfh_out` +554.4 (142,023 cells, 122 macros), `sfh_spc` +218.5 (428,789 cells, 113,074 um2, 99 macros, worst path the input sequence bits to `s1_back_q` of the read-ahead stage, the sequence number less 8,191, 37 cells); every unit on this RTL, `sfh_arb` by its own unit target and the others by the unit rules within a run of `make syn-top-default` (see `doc/synthesis.rst`, Results) | `make syn-units-default` (`sfh_arb` by `make build/syn/units/default/arb/summary.txt`) |
-| Setup, hold, recovery and removal of the `SFH_NO_LINEB` block stitched from the units' buffered netlists, then buffered and sized as a whole, ideal clock, present constraints, the RTL before the last change of `sfh_arb` and `sfh_spc` (not run on this RTL) | at least 0 ps at 2,560 ps, setup and recovery at the slow corner, hold and removal at the fast corner | setup +387.2 ps, no failing endpoint, no slew or capacitance violation, 1,114,422 cells, 339,279 um2, 595 macros, worst path that of `u_arb`, worst between two units +530.4 ps; hold -10.0 ps at 6 endpoints (total -54.2 ps), the block inputs of line A and the recovery stream and `m_gap_tready`; recovery +2,272.6 ps, removal +94.9 ps. Before the block-level buffering -1,577.2 ps at 2,286 endpoints | `make syn-top-no_lineb` |
-| Setup, hold, recovery and removal of the default block stitched from the units' buffered netlists, then buffered and sized as a whole, ideal clock, present constraints, the RTL before the last change of `sfh_arb` and `sfh_spc` (not run on this RTL) | at least 0 ps at 2,560 ps, setup and recovery at the slow corner, hold and removal at the fast corner | setup +387.2 ps, no failing endpoint, no slew or capacitance violation, 1,139,559 cells, 348,267 um2, 617 macros, worst path that of `u_arb`, worst between two units +530.4 ps; hold -10.0 ps at 8 endpoints (total -74.2 ps), every one a block input port straight into a flop (`s_*_tuser`, `s_*_tlast`, `m_gap_tready` -4.4 ps), worst between two units +30.8 ps; recovery +2,283.0 ps, removal +89.5 ps. Before the block-level buffering -1,577.2 ps at 2,286 endpoints, from nets between units that no unit run buffers | `make syn-top-default` |
-| Setup, hold, recovery and removal of the `SFH_NO_SPEC` block stitched from the units' buffered netlists, then buffered and sized as a whole, ideal clock, present constraints, the RTL before the last change of `sfh_arb` and `sfh_spc` (not run on this RTL) | at least 0 ps at 2,560 ps, setup and recovery at the slow corner, hold and removal at the fast corner | setup +387.2 ps, no failing endpoint, no slew or capacitance violation, 991,324 cells, 313,817 um2, 551 macros, worst path that of `u_arb`, worst between two units +530.4 ps; hold -10.0 ps at the 8 endpoints of the default block (total -74.2 ps); recovery +2,286.3 ps, removal +87.8 ps. Before the block-level buffering -1,577.2 ps at 2,286 endpoints | `make syn-top-no_spec` |
-| Setup slack of `sfh_spc` in the `SFH_NO_SPEC` build, out of context after buffering and sizing, present constraints | at least 0 ps at 2,560 ps | +214.9 ps on the RTL before the last change of `sfh_spc` (not run on this RTL) (284,231 cells, 78,616 um2, 33 macros, depth 35) | `make syn-units-no_spec` |
+| Setup, hold, recovery and removal of the `SFH_NO_LINEB` block stitched from the units' buffered netlists, then buffered and sized as a whole, ideal clock, present constraints, the RTL before the last two changes of `sfh_arb` and `sfh_spc` (not run on this RTL) | at least 0 ps at 2,560 ps, setup and recovery at the slow corner, hold and removal at the fast corner | setup +387.2 ps, no failing endpoint, no slew or capacitance violation, 1,114,422 cells, 339,279 um2, 595 macros, worst path that of `u_arb`, worst between two units +530.4 ps; hold -10.0 ps at 6 endpoints (total -54.2 ps), the block inputs of line A and the recovery stream and `m_gap_tready`; recovery +2,272.6 ps, removal +94.9 ps. Before the block-level buffering -1,577.2 ps at 2,286 endpoints | `make syn-top-no_lineb` |
+| Setup, hold, recovery and removal of the default block stitched from the units' buffered netlists, then buffered and sized as a whole, ideal clock, present constraints | at least 0 ps at 2,560 ps, setup and recovery at the slow corner, hold and removal at the fast corner | setup +267.8 ps, no failing endpoint, no slew or capacitance violation, 1,140,778 cells, 348,242 um2, 617 macros, worst path that of `u_arb`, worst between two units +542.8 ps; hold -10.0 ps at 8 endpoints (total -74.2 ps), every one a block input port straight into a flop (`s_*_tuser`, `s_*_tlast`, `m_gap_tready` -4.4 ps), worst between two units +30.8 ps; recovery +2,275.1 ps, removal +94.0 ps. Before the block-level buffering -1,577.2 ps at 2,286 endpoints, from nets between units that no unit run buffers | `make syn-top-default` |
+| Setup, hold, recovery and removal of the `SFH_NO_SPEC` block stitched from the units' buffered netlists, then buffered and sized as a whole, ideal clock, present constraints, the RTL before the last two changes of `sfh_arb` and `sfh_spc` (not run on this RTL) | at least 0 ps at 2,560 ps, setup and recovery at the slow corner, hold and removal at the fast corner | setup +387.2 ps, no failing endpoint, no slew or capacitance violation, 991,324 cells, 313,817 um2, 551 macros, worst path that of `u_arb`, worst between two units +530.4 ps; hold -10.0 ps at the 8 endpoints of the default block (total -74.2 ps); recovery +2,286.3 ps, removal +87.8 ps. Before the block-level buffering -1,577.2 ps at 2,286 endpoints | `make syn-top-no_spec` |
+| Setup slack of `sfh_spc` in the `SFH_NO_SPEC` build, out of context after buffering and sizing, present constraints | at least 0 ps at 2,560 ps | +214.9 ps on the RTL before the last two changes of `sfh_spc` (not run on this RTL) (284,231 cells, 78,616 um2, 33 macros, depth 35) | `make syn-units-no_spec` |
 | Layout of `sfh_ing` in the stock flow, estimated wires, before detailed routing | no negative setup (slow corner) or hold (fast corner) slack after routing, every net routed, no DRC violation | after global routing +106.8 ps setup and +16.9 ps hold (worst over both corners), 26,352 cells, 22 macros, 9,003 um2, 41.8% utilization; detailed routing stopped in its first optimization iteration with 7,459 violations after the first pass (see the known issues); input minimum 128 ps, before the present constraints, not run again | `make pnr-ing` |
 | Line coverage per unit, branch arms counted (toggle coverage in brackets) | at least 90% of each unit's lines | `arb` 93.0% (96.6%), `ing` 94.9% (97.6%), `msx` 95.5% (96.8%), `sym` 93.2% (82.6%), `spc` 92.4% (92.3%), `fv` 92.3% (98.8%), `out` 98.2% (97.5%), `common` 100% (98.7%); 197 of 267 functional bins hit, 22 waived; from 11 default tests in a separate coverage build of the RTL of commit e86f704, not from `make coverage` (see the known issues) | coverage build of `make coverage`'s flags |
 | Mutant table, 31 one-line faults (deliberate test bugs) | every row killed, or proved equivalent by a tool, with at most two waived | 24 killed, 5 proved equivalent (m02 by `eqy`, m06, m13, m20 and m28 by their own proofs), m14 and m17 waived, none open | `make mutants-ci` |
@@ -108,11 +108,11 @@ Each line names what does not work or was not done, and why. Tests listed in `dv
 - The retry of the upper part of a split gap is bounded from the split rather than from its parent's last accepted request, so its wait can add to its parent's. The gap life limit still applies.
 - A replayed message is completed to a 64-bit tick from the newest whole tick, so it must be replayed within 2^31 ticks of that tick (an operating condition of the interface specification, section "Decay"). No top-level test has a symbol quiet for more than 2^32 ticks whose next message is replayed; `unit-fv` covers that case.
 - Arbiter progress is proved in two parts: the request scheduler by k-induction, and the gap table keeping to the scheduler's contract by a bounded proof of 24 cycles only. Within that depth the longest freeze is 5 cycles against the assumed limit of 8, and back-to-back fill frames of one gap lie beyond it.
-- `make formal` runs in CI after the tests and alone. Beside the three testbench builds and test lists, at a load average of about 30, the `lost`, `dup`, `order` and `progress` bounded runs went past their guards of 1,500, 1,200, 900 and 600 s in an earlier run, while every cover and both `sched` proofs passed. After the tests of the test command on this RTL, the whole target passed in 103 s at a load average of 5 to 8.
+- `make formal` runs in CI after the tests and alone. Beside the three testbench builds and test lists, at a load average of about 30, the `lost`, `dup`, `order` and `progress` bounded runs went past their guards of 1,500, 1,200, 900 and 600 s in an earlier run, while every cover and both `sched` proofs passed. After the tests of the test command on this RTL, the whole target passed in 143 s at a load average of 3 to 9.
 - The bounded proofs on the arbiter reach three or four frame decisions (depths 18 to 20). Several gaps open at once with retries, or a gap filled and then opened again, lie beyond them.
 - The mutant table has 31 rows, m21 among them, restored on the line that now does its job after it had left the table with its line reworded while it survived. `make mutants-ci` runs every row in CI and prints `whole table: 31 rows, 24 killed, 5 proved equivalent, 0 survived (0 listed as known), 2 waived, 0 not run`. The two waived rows are the two the table allows. m14 changes a condition whose two terms always agree, which `make mutants-proofs` proves for `sfh_spc_decide`, while the path from there to `sfh_out_gate` rests on reasoning. m17 writes ones rather than zeros into the bytes past a frame's last byte; it is not equivalent at `sfh_ing`, and that those bytes change nothing further down rests on reading `sfh_msx` and `sfh_spc`, because miters of `sfh_msx` did not decide within 15 minutes. The proofs of m06, m13 and m20 each compare the row's module together with part of its neighbours, under one assumption or comparison condition each that the chapter on planted faults states and, for m06, proves in the same run. The schema bench that runs the top-level rows is checked against plain copies by `make mutants-top-check`, outside CI. On this RTL it passed lint of the copy and proved the 21 rows outside `sfh_out_gate` equal to their plain copies and eight of the nine rewritten modules equal to `rtl/` with no select; `sfh_ing` at `LINE` 2 for m31 and with no select did not finish in an hour, and the rows m14, m15 and m29 of `sfh_out_gate` were left out, because that module's decision-queue RAM makes each proof run for more than 20 minutes.
 - Coverage is measured in part, and `make coverage` has not run to its end. Started on this RTL beside the other builds of this change, its three coverage testbenches had not finished compiling after 50 minutes and it was stopped. The figures of the measured-results table come from a separate coverage build of the default testbench (the flags of `make coverage`, C++ at -O0) with 11 tests on the RTL of commit e86f704, so the `SFH_NO_SPEC`, `SFH_NO_LINEB` and unit-bench runs are not in them. There 197 of 267 functional bins were hit, 22 are waived with a reason of the design in `dv/coverage/waivers.txt`, and 48 reachable bins are open, so `make coverage` fails until a run hits them. Still open with no test: `lagging_to_poisoned`, `lagging_to_stale`, `restoring_to_stale`, line A duplicate and retired drops, line B dropped and unknown-locator drops, line R duplicate drops. A test that stops at an assertion writes no coverage data.
-- `.ci/run` was timed on a clean clone of this change with an empty `HOME`, with two Yosys proof jobs of another run beside it: 19.1 minutes, the proofs of `make formal` 103 s of it and the whole mutant table inside the first make. The compiler cache was warm from earlier builds of the same RTL and testbench, so with an empty cache the four testbench builds (three builds and the schema bench of the mutant rows) take longer (about 49 minutes for the three at a load average of 20 to 30 in an earlier run).
+- `.ci/run` was timed on a clean clone of this change with an empty `HOME` (commit 7733cf0, whose later commits change only documents), with the block synthesis of `make syn-top-default` running beside it: 20.2 minutes, the proofs of `make formal` 143 s of it and the whole mutant table inside the first make. The compiler cache was warm from earlier builds of the same RTL and testbench, so with an empty cache the four testbench builds (three builds and the schema bench of the mutant rows) take longer (about 49 minutes for the three at a load average of 20 to 30 in an earlier run).
 - The speculation protocol model's earlier `CLOSE_MAX` results were measured before the read-ahead stage was added and were not run again.
 - A frame over the window limit, or beyond `expected` and over it, waits at the head of its FIFO while the limit can still rise (a session or snapshot hold, a frame or lost report on its way to `sfh_spc`, or, with no real gap open, a commit point that has not reached `expected` while no scan or walk holds the base). The picker keeps choosing it, so the other lines' frames wait as long, which a stalled record stream lengthens. If a dispatched frame never reached the `FRAME_END` decision of `sfh_spc`, a hold would never end. The checkers assert that the in-flight counts never underflow or overflow, but not that every hold ends.
 - The count field of a gap request is 16 bits wide, and a request for a gap of more than 65,535 numbers carries 65,535 from the gap's first missing number, so its upper part is asked for only by a retry, if one remains, after the lower part has been filled. The interface specification gives no rule for such a gap, and no test requests one (`window_long_gap_under_walk` loses its 80,000-number gap at the end of B-wait, with no request). This was found by reading the RTL.
