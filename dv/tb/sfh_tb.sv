@@ -530,11 +530,15 @@ module sfh_tb;
   endtask
 
   // quiet: venue drained, no answer pending, no record for a while, no gap and no walk
-  task automatic wait_quiet(input longint unsigned quiet_cycles);
+  // gives up at cycle limit with quiet clear
+  task automatic wait_quiet_until(input longint unsigned quiet_cycles, input longint unsigned limit,
+                                  output bit quiet);
     logic [31:0] status;
     longint unsigned last_records = 0, last_change = cycle;
+    quiet = 1'b0;
     forever begin
       repeat (128) @(posedge clk);
+      if (cycle >= limit) return;
       if (u_sb.n_records != last_records) begin
         last_records = u_sb.n_records;
         last_change  = cycle;
@@ -545,6 +549,12 @@ module sfh_tb;
       if (!status[SFH_STATUS_GAP_ACTIVE] && !status[SFH_STATUS_WALKS] && status[SFH_STATUS_OPEN_GAPS_LSB+:3] == 0)
         break;
     end
+    quiet = 1'b1;
+  endtask
+
+  task automatic wait_quiet(input longint unsigned quiet_cycles);
+    bit quiet;
+    wait_quiet_until(quiet_cycles, {64{1'b1}}, quiet);
   endtask
 
   // end of run checks against the model and the counters

@@ -60,28 +60,6 @@
     rec_ready_ppm = 1000000;
   endtask
 
-  // wait_quiet with a cycle limit, so a block that never delivers F fails with its state
-  task automatic expiry_wait_quiet(input longint unsigned quiet_cycles, input longint unsigned limit,
-                                   output bit quiet);
-    logic [31:0] status;
-    longint unsigned last_records = 0, last_change = cycle;
-    quiet = 1'b0;
-    forever begin
-      repeat (128) @(posedge clk);
-      if (cycle >= limit) return;
-      if (u_sb.n_records != last_records) begin
-        last_records = u_sb.n_records;
-        last_change  = cycle;
-      end
-      if (!sfh_dpi_venue_idle() || s_r_tvalid || u_agent.pending.size() > 0) continue;
-      if (cycle - last_change < quiet_cycles) continue;
-      apb_read(SFH_REG_STATUS, status);
-      if (!status[SFH_STATUS_GAP_ACTIVE] && !status[SFH_STATUS_WALKS] && status[SFH_STATUS_OPEN_GAPS_LSB+:3] == 0)
-        break;
-    end
-    quiet = 1'b1;
-  endtask
-
   // Line A sends S to S + 999 and loses S + 1,000 up to f_first, and frame F (f_first + 40) opens
   // its own gap past the window. X is restored as of S + 800 during B-wait and is left lagging by
   // line B's in-order frames of S + 1,000 to S + 1,079, and the record stream holds its walk past
@@ -154,7 +132,7 @@
       apb_read(SFH_REG_COMMIT_LO, p.commit_lo);
       polls.push_back(p);
     end
-    expiry_wait_quiet(2000, t + EXPIRY_QUIET_LIMIT, quiet);
+    wait_quiet_until(2000, t + EXPIRY_QUIET_LIMIT, quiet);
     if (quiet) begin
       expect_window = 1;
       end_checks();
