@@ -52,7 +52,7 @@ The test command is `make -j"$(nproc)" -O lint test elab mutants-ci && make form
 | `make syn-top-BUILD` | The block of one build stitched from the units' buffered netlists and timed as a whole (outside CI) |
 | `make pnr-UNIT`, `make pnr` | Layout of one unit, or all, in the stock OpenROAD flow: `ing`, `ing_r`, `arb`, `sym` and `msx` to detailed routing, `spc`, `fv` and `out` to placement; setup at the slow and hold at the fast corner, DRC, unrouted nets and the ten worst paths (outside CI) |
 
-The test builds carry no coverage instrumentation, and every generated C++ file of a testbench is its own compile unit, because the coverage builds doubled the generated code and a concatenated compile unit of the `SFH_NO_SPEC` testbench took over 80 minutes alone. `.ci/run` took 20.2 minutes on a clean clone with a compiler cache warm from earlier builds (see the known issues).
+The test builds carry no coverage instrumentation, and every generated C++ file of a testbench is its own compile unit, because the coverage builds doubled the generated code and a concatenated compile unit of the `SFH_NO_SPEC` testbench took over 80 minutes alone. `.ci/run` took 20.8 minutes on a clean clone with a compiler cache warm from earlier builds (see the known issues).
 
 ## Measured results
 
@@ -108,11 +108,11 @@ Each line names what does not work or was not done, and why. Tests listed in `dv
 - The retry of the upper part of a split gap is bounded from the split rather than from its parent's last accepted request, so its wait can add to its parent's. The gap life limit still applies.
 - A replayed message is completed to a 64-bit tick from the newest whole tick, so it must be replayed within 2^31 ticks of that tick (an operating condition of the interface specification, section "Decay"). No top-level test has a symbol quiet for more than 2^32 ticks whose next message is replayed; `unit-fv` covers that case.
 - Arbiter progress is proved in two parts: the request scheduler by k-induction, and the gap table keeping to the scheduler's contract by a bounded proof of 24 cycles only. Within that depth the longest freeze is 5 cycles against the assumed limit of 8, and back-to-back fill frames of one gap lie beyond it.
-- `make formal` runs in CI after the tests and alone. Beside the three testbench builds and test lists, at a load average of about 30, the `lost`, `dup`, `order` and `progress` bounded runs went past their guards of 1,500, 1,200, 900 and 600 s in an earlier run, while every cover and both `sched` proofs passed. After the tests of the test command on this RTL, the whole target passed in 143 s at a load average of 3 to 9.
+- `make formal` runs in CI after the tests and alone. Beside the three testbench builds and test lists, at a load average of about 30, the `lost`, `dup`, `order` and `progress` bounded runs went past their guards of 1,500, 1,200, 900 and 600 s in an earlier run, while every cover and both `sched` proofs passed. After the tests of the test command on this RTL, the whole target passed in 137 s at a load average of 3 to 7.
 - The bounded proofs on the arbiter reach three or four frame decisions (depths 18 to 20). Several gaps open at once with retries, or a gap filled and then opened again, lie beyond them.
 - The mutant table has 31 rows, m21 among them, restored on the line that now does its job after it had left the table with its line reworded while it survived. `make mutants-ci` runs every row in CI and prints `whole table: 31 rows, 24 killed, 5 proved equivalent, 0 survived (0 listed as known), 2 waived, 0 not run`. The two waived rows are the two the table allows. m14 changes a condition whose two terms always agree, which `make mutants-proofs` proves for `sfh_spc_decide`, while the path from there to `sfh_out_gate` rests on reasoning. m17 writes ones rather than zeros into the bytes past a frame's last byte; it is not equivalent at `sfh_ing`, and that those bytes change nothing further down rests on reading `sfh_msx` and `sfh_spc`, because miters of `sfh_msx` did not decide within 15 minutes. The proofs of m06, m13 and m20 each compare the row's module together with part of its neighbours, under one assumption or comparison condition each that the chapter on planted faults states and, for m06, proves in the same run. The schema bench that runs the top-level rows is checked against plain copies by `make mutants-top-check`, outside CI. On this RTL it passed lint of the copy and proved the 21 rows outside `sfh_out_gate` equal to their plain copies and eight of the nine rewritten modules equal to `rtl/` with no select; `sfh_ing` at `LINE` 2 for m31 and with no select did not finish in an hour, and the rows m14, m15 and m29 of `sfh_out_gate` were left out, because that module's decision-queue RAM makes each proof run for more than 20 minutes.
 - Coverage is measured in part, and `make coverage` has not run to its end. Started on this RTL beside the other builds of this change, its three coverage testbenches had not finished compiling after 50 minutes and it was stopped. The figures of the measured-results table come from a separate coverage build of the default testbench (the flags of `make coverage`, C++ at -O0) with 11 tests on the RTL of commit e86f704, so the `SFH_NO_SPEC`, `SFH_NO_LINEB` and unit-bench runs are not in them. There 197 of 267 functional bins were hit, 22 are waived with a reason of the design in `dv/coverage/waivers.txt`, and 48 reachable bins are open, so `make coverage` fails until a run hits them. Still open with no test: `lagging_to_poisoned`, `lagging_to_stale`, `restoring_to_stale`, line A duplicate and retired drops, line B dropped and unknown-locator drops, line R duplicate drops. A test that stops at an assertion writes no coverage data.
-- `.ci/run` was timed on a clean clone of this change with an empty `HOME` (commit 7733cf0, whose later commits change only documents), with the block synthesis of `make syn-top-default` running beside it: 20.2 minutes, the proofs of `make formal` 143 s of it and the whole mutant table inside the first make. The compiler cache was warm from earlier builds of the same RTL and testbench, so with an empty cache the four testbench builds (three builds and the schema bench of the mutant rows) take longer (about 49 minutes for the three at a load average of 20 to 30 in an earlier run).
+- `.ci/run` was timed on a clean clone of this change with an empty `HOME` (commit 8deffb0, whose later commits change only documents), with nothing else running: 20.8 minutes, the proofs of `make formal` 137 s of it and the whole mutant table inside the first make. The compiler cache was warm from earlier builds of the same RTL and testbench, so with an empty cache the four testbench builds (three builds and the schema bench of the mutant rows) take longer (about 49 minutes for the three at a load average of 20 to 30 in an earlier run).
 - The speculation protocol model's earlier `CLOSE_MAX` results were measured before the read-ahead stage was added and were not run again.
 - A frame over the window limit, or beyond `expected` and over it, waits at the head of its FIFO while the limit can still rise (a session or snapshot hold, a frame or lost report on its way to `sfh_spc`, or, with no real gap open, a commit point that has not reached `expected` while no scan or walk holds the base). The picker keeps choosing it, so the other lines' frames wait as long, which a stalled record stream lengthens. If a dispatched frame never reached the `FRAME_END` decision of `sfh_spc`, a hold would never end. The checkers assert that the in-flight counts never underflow or overflow, but not that every hold ends.
 - The count field of a gap request is 16 bits wide, and a request for a gap of more than 65,535 numbers carries 65,535 from the gap's first missing number, so its upper part is asked for only by a retry, if one remains, after the lower part has been filled. The interface specification gives no rule for such a gap, and no test requests one (`window_long_gap_under_walk` loses its 80,000-number gap at the end of B-wait, with no request). This was found by reading the RTL.
